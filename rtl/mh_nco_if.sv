@@ -1,0 +1,15 @@
+interface mh_nco_if
+  import mh_pkg::*;
+();
+
+  // read by the adaptation and the averaging, which are not built in this release
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_phase_t phase;
+  logic locked;
+  logic signed [FREQ_W-1:0] freq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  modport source(output phase, output locked, output freq);
+  modport sink(input phase, input locked, input freq);
+
+endinterface
