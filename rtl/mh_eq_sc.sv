@@ -1,0 +1,111 @@
+module mh_eq_sc
+  import mh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                         in_valid,
+    input logic         [NUM_LANES-1:0] in_pilot,
+    input sample_pair_t                 in_samples,
+    input coef_set_t                    coef,
+
+    output logic                      out_valid,
+    output logic      [NUM_LANES-1:0] out_pilot,
+    output sym_pair_t                 out_data
+);
+
+  localparam int LOOK_BACK = NUM_TAPS - 1 - CENTER_TAP;
+  localparam int LOOK_AHEAD = 2 * (NUM_LANES - 1) + CENTER_TAP - (SAMPLES_PER_WORD - 1);
+  localparam int WINDOW_LEN = LOOK_BACK + SAMPLES_PER_WORD + LOOK_AHEAD;
+  localparam int ROW[NUM_POL][NUM_POL] = '{'{ROW_XX, ROW_XY}, '{ROW_YX, ROW_YY}};
+
+  sample_pair_t input_word;
+  sample_pair_t current_word;
+  sample_t [NUM_POL-1:0][LOOK_BACK-1:0] previous_tail;
+  sample_t window[NUM_POL][WINDOW_LEN];
+
+  logic [LAT_EQ-1:0] valid_pipe;
+  logic [LAT_EQ-1:0][NUM_LANES-1:0] pilot_pipe;
+
+  // input register, look-ahead and tail of the previous word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_word <= '0;
+      current_word <= '0;
+      previous_tail <= '0;
+    end else begin
+      input_word   <= in_valid ? in_samples : '0;
+      current_word <= input_word;
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        for (int index = 0; index < LOOK_BACK; index++) begin
+          previous_tail[pol][index] <= current_word[pol][SAMPLES_PER_WORD-LOOK_BACK+index];
+        end
+      end
+    end
+  end
+
+  // sample window of the word being multiplied, oldest sample first
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int index = 0; index < LOOK_BACK; index++) begin
+        window[pol][index] = previous_tail[pol][index];
+      end
+      for (int index = 0; index < SAMPLES_PER_WORD; index++) begin
+        window[pol][LOOK_BACK+index] = current_word[pol][index];
+      end
+      for (int index = 0; index < LOOK_AHEAD; index++) begin
+        window[pol][LOOK_BACK+SAMPLES_PER_WORD+index] = input_word[pol][index];
+      end
+    end
+  end
+
+  // butterfly per lane and output polarization
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    for (genvar out_pol = 0; out_pol < NUM_POL; out_pol++) begin : g_out
+      logic signed [EQ_PROD_W-1:0] product_rr[NUM_POL][NUM_TAPS];
+      logic signed [EQ_PROD_W-1:0] product_ii[NUM_POL][NUM_TAPS];
+      logic signed [EQ_PROD_W-1:0] product_ri[NUM_POL][NUM_TAPS];
+      logic signed [EQ_PROD_W-1:0] product_ir[NUM_POL][NUM_TAPS];
+
+      for (genvar in_pol = 0; in_pol < NUM_POL; in_pol++) begin : g_in
+        for (genvar tap = 0; tap < NUM_TAPS; tap++) begin : g_tap
+          mh_eq_mult u_mult (
+              .clk       (clk),
+              .rst_n     (rst_n),
+              .sample    (window[in_pol][LOOK_BACK+2*lane+CENTER_TAP-tap]),
+              .coef      (coef[ROW[out_pol][in_pol]][tap]),
+              .product_rr(product_rr[in_pol][tap]),
+              .product_ii(product_ii[in_pol][tap]),
+              .product_ri(product_ri[in_pol][tap]),
+              .product_ir(product_ir[in_pol][tap])
+          );
+        end
+      end
+
+      mh_eq_sum u_sum (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .product_rr(product_rr),
+          .product_ii(product_ii),
+          .product_ri(product_ri),
+          .product_ir(product_ir),
+          .symbol    (out_data[out_pol][lane])
+      );
+    end
+  end
+
+  // word valid and pilot strobe, zeroed with the samples of an invalid word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_pipe <= '0;
+      pilot_pipe <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[LAT_EQ-2:0], in_valid};
+      pilot_pipe <= {pilot_pipe[LAT_EQ-2:0], in_valid ? in_pilot : NUM_LANES'(0)};
+    end
+  end
+
+  assign out_valid = valid_pipe[LAT_EQ-1];
+  assign out_pilot = pilot_pipe[LAT_EQ-1];
+
+endmodule
