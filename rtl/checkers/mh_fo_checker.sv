@@ -1,0 +1,80 @@
+module mh_fo_checker
+  import mh_pkg::*;
+#(
+    parameter int NUM_SC = NUM_SC_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_SC-1:0][NUM_LANES-1:0] in_valid,
+    input logic [NUM_SC-1:0][NUM_LANES-1:0] in_pilot,
+    input logic [NUM_SC-1:0][NUM_LANES-1:0][TAG_W-1:0] in_tag,
+    input logic in_marker,
+    input logic [NUM_SC-1:0][NUM_LANES-1:0] out_valid,
+    input logic [NUM_SC-1:0][NUM_LANES-1:0] out_pilot,
+    input logic [NUM_SC-1:0][NUM_LANES-1:0][TAG_W-1:0] out_tag,
+    input logic out_marker,
+    input logic nco_locked,
+    input logic signed [FREQ_W-1:0] nco_freq,
+    input logic status_locked,
+    input logic signed [FREQ_W-1:0] status_freq,
+    input logic loop_update,
+    input logic loop_in_band
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // lanes of a word share its valid before mh_align
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
+    a_word_valid :
+    assert property (in_valid[sc] == '0 || in_valid[sc] == '1);
+  end
+
+  // side information travels with the word
+  a_marker :
+  assert property (rst_n && $past(rst_n, LAT_FO) |-> out_marker == $past(in_marker, LAT_FO));
+  a_valid :
+  assert property (rst_n && $past(rst_n, LAT_FO) |-> out_valid == $past(in_valid, LAT_FO));
+  a_pilot :
+  assert property (rst_n && $past(rst_n, LAT_FO) |-> out_pilot == $past(in_pilot, LAT_FO));
+  a_tag :
+  assert property (rst_n && $past(rst_n, LAT_FO) |-> out_tag == $past(in_tag, LAT_FO));
+
+  // status and the NCO view report the same loop registers
+  a_mirror_lock :
+  assert property (nco_locked == status_locked);
+  a_mirror_freq :
+  assert property (nco_freq == status_freq);
+
+  // the loop state moves only on words with an included term
+  a_freq_hold :
+  assert property (!loop_update |=> $stable(status_freq));
+  a_lock_rise :
+  assert property ($rose(status_locked) |-> $past(loop_in_band));
+  a_lock_fall :
+  assert property ($fell(status_locked) |-> !$past(loop_in_band));
+
+endmodule
+
+bind mh_fo mh_fo_checker #(
+    .NUM_SC(NUM_SC)
+) u_mh_fo_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (in_if.lane_valid),
+    .in_pilot     (in_if.pilot),
+    .in_tag       (in_if.tag),
+    .in_marker    (in_if.marker),
+    .out_valid    (out_if.lane_valid),
+    .out_pilot    (out_if.pilot),
+    .out_tag      (out_if.tag),
+    .out_marker   (out_if.marker),
+    .nco_locked   (nco_if.locked),
+    .nco_freq     (nco_if.freq),
+    .status_locked(status_if.fo_locked),
+    .status_freq  (status_if.fo_freq),
+    .loop_update  (u_loop.contribute),
+    .loop_in_band (u_loop.in_band)
+);
