@@ -1,0 +1,47 @@
+module mh_slice
+  import mh_pkg::*;
+#(
+    parameter int NUM_SC = NUM_SC_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    mh_sym_if.sink     data_if,
+    mh_phase_if.sink   phase_if,
+    mh_cfg_if.sink     cfg_if,
+    mh_status_if.slice status_if,
+
+    output logic [NUM_SC-1:0][NUM_LANES-1:0] out_valid,
+    output logic [NUM_SC-1:0][NUM_LANES-1:0] out_pilot,
+    output logic [NUM_SC-1:0][NUM_POL-1:0][NUM_LANES-1:0][SOFT_W-1:0] out_i,
+    output logic [NUM_SC-1:0][NUM_POL-1:0][NUM_LANES-1:0][SOFT_W-1:0] out_q,
+    output logic [NUM_SC-1:0][NUM_POL-1:0][NUM_LANES-1:0][HARD_W-1:0] out_hard
+);
+
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
+    mh_slice_sc u_sc (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .marker     (data_if.marker),
+        .enable     (cfg_if.sc[sc].enable),
+        .soft_scale (cfg_if.sc[sc].soft_scale),
+        .data_valid (data_if.lane_valid[sc]),
+        .data_pilot (data_if.pilot[sc]),
+        .data_tag   (data_if.tag[sc]),
+        .data       (data_if.data[sc]),
+        .phase_valid(phase_if.lane_valid[sc]),
+        .phase      (phase_if.phase[sc]),
+        .phase_tag  (phase_if.tag[sc]),
+        .out_valid  (out_valid[sc]),
+        .out_pilot  (out_pilot[sc]),
+        .out_i      (out_i[sc]),
+        .out_q      (out_q[sc]),
+        .out_hard   (out_hard[sc])
+    );
+  end
+
+  // pilot acquisition and slip correction are not built yet
+  assign status_if.pilot_sync = '0;
+  assign status_if.slip = '0;
+
+endmodule

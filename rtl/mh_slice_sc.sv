@@ -1,0 +1,266 @@
+module mh_slice_sc
+  import mh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic               marker,
+    input logic               enable,
+    input logic [SCALE_W-1:0] soft_scale,
+
+    input logic      [NUM_LANES-1:0]            data_valid,
+    input logic      [NUM_LANES-1:0]            data_pilot,
+    input logic      [NUM_LANES-1:0][TAG_W-1:0] data_tag,
+    input sym_pair_t                            data,
+
+    input logic        [NUM_LANES-1:0]            phase_valid,
+    input lane_phase_t                            phase,
+    input logic        [NUM_LANES-1:0][TAG_W-1:0] phase_tag,
+
+    output logic [NUM_LANES-1:0] out_valid,
+    output logic [NUM_LANES-1:0] out_pilot,
+    output logic [NUM_POL-1:0][NUM_LANES-1:0][SOFT_W-1:0] out_i,
+    output logic [NUM_POL-1:0][NUM_LANES-1:0][SOFT_W-1:0] out_q,
+    output logic [NUM_POL-1:0][NUM_LANES-1:0][HARD_W-1:0] out_hard
+);
+
+  localparam int PRODUCT_W = SYM_W + PHASOR_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int SCALED_W = ROT_W + SCALE_W + 1;
+  localparam int ROUNDED_W = SCALED_W - SOFT_SHIFT;
+  localparam int QUADRANT_W = 2;
+
+  // the slice stage that applies a committed enable and soft scale
+  localparam int SCALE_STAGE = 4;
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+
+  typedef struct packed {
+    logic signed [ROT_W-1:0] re;
+    logic signed [ROT_W-1:0] im;
+  } rot_t;
+
+  typedef struct packed {
+    logic [NUM_LANES-1:0] valid;
+    logic [NUM_LANES-1:0] pilot;
+    logic [NUM_POL-1:0][NUM_LANES-1:0][SOFT_W-1:0] soft_i;
+    logic [NUM_POL-1:0][NUM_LANES-1:0][SOFT_W-1:0] soft_q;
+    logic [NUM_POL-1:0][NUM_LANES-1:0][HARD_W-1:0] hard;
+  } result_t;
+
+  function automatic rot_t quarter_turn(rot_t value, logic [QUADRANT_W-1:0] count);
+    unique case (count)
+      2'd0: return value;
+      2'd1: return '{re: value.im, im: -value.re};
+      2'd2: return '{re: -value.re, im: -value.im};
+      default: return '{re: -value.im, im: value.re};
+    endcase
+  endfunction
+
+  function automatic logic signed [SOFT_W-1:0] soft_clamp(scaled_t scaled);
+    logic signed [ROUNDED_W-1:0] rounded;
+    rounded = ROUNDED_W'((scaled + SCALED_W'(1 << (SOFT_SHIFT - 1))) >>> SOFT_SHIFT);
+    if (rounded > ROUNDED_W'(SOFT_MAX)) return SOFT_W'(SOFT_MAX);
+    if (rounded < -ROUNDED_W'(SOFT_MAX)) return -SOFT_W'(SOFT_MAX);
+    return rounded[SOFT_W-1:0];
+  endfunction
+
+  // control pipeline up to the scale stage
+  logic [SCALE_STAGE-1:0][NUM_LANES-1:0] valid_pipe;
+  logic [SCALE_STAGE-1:0][NUM_LANES-1:0] pilot_pipe;
+  logic [SCALE_STAGE-1:0] marker_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_pipe  <= '0;
+      pilot_pipe  <= '0;
+      marker_pipe <= '0;
+    end else begin
+      valid_pipe  <= {valid_pipe[SCALE_STAGE-2:0], data_valid};
+      pilot_pipe  <= {pilot_pipe[SCALE_STAGE-2:0], data_pilot};
+      marker_pipe <= {marker_pipe[SCALE_STAGE-2:0], marker};
+    end
+  end
+
+  // phasor lookup, with the data and both tags held beside it
+  phasor_t [NUM_LANES-1:0] phasor;
+  sym_pair_t lookup_data;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the lookup tags and phase valid are read only by the bound checker at the multiply
+  logic [NUM_LANES-1:0][TAG_W-1:0] lookup_data_tag;
+  logic [NUM_LANES-1:0][TAG_W-1:0] lookup_phase_tag;
+  logic [NUM_LANES-1:0] lookup_phase_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lookup
+    mh_phasor u_phasor (
+        .clk   (clk),
+        .phase (phase[lane]),
+        .phasor(phasor[lane])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_data <= '0;
+      lookup_data_tag <= '0;
+      lookup_phase_tag <= '0;
+      lookup_phase_valid <= '0;
+    end else begin
+      lookup_data <= data;
+      lookup_data_tag <= data_tag;
+      lookup_phase_tag <= phase_tag;
+      lookup_phase_valid <= phase_valid;
+    end
+  end
+
+  // products
+  product_t [NUM_POL-1:0][NUM_LANES-1:0] re_cos;
+  product_t [NUM_POL-1:0][NUM_LANES-1:0] im_sin;
+  product_t [NUM_POL-1:0][NUM_LANES-1:0] im_cos;
+  product_t [NUM_POL-1:0][NUM_LANES-1:0] re_sin;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      re_cos <= '0;
+      im_sin <= '0;
+      im_cos <= '0;
+      re_sin <= '0;
+    end else begin
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          re_cos[pol][lane] <= lookup_data[pol][lane].re * phasor[lane].re;
+          im_sin[pol][lane] <= lookup_data[pol][lane].im * phasor[lane].im;
+          im_cos[pol][lane] <= lookup_data[pol][lane].im * phasor[lane].re;
+          re_sin[pol][lane] <= lookup_data[pol][lane].re * phasor[lane].im;
+        end
+      end
+    end
+  end
+
+  // sums and rounding, the rotated symbol always fits without saturation
+  rot_t [NUM_POL-1:0][NUM_LANES-1:0] derotated;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      derotated <= '0;
+    end else begin
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          logic signed [SUM_W-1:0] sum_re;
+          logic signed [SUM_W-1:0] sum_im;
+          sum_re = SUM_W'(re_cos[pol][lane]) + SUM_W'(im_sin[pol][lane]) + SUM_W'(1 << (PHASOR_FRAC - 1));
+          sum_im = SUM_W'(im_cos[pol][lane]) - SUM_W'(re_sin[pol][lane]) + SUM_W'(1 << (PHASOR_FRAC - 1));
+          derotated[pol][lane].re <= ROT_W'(sum_re >>> PHASOR_FRAC);
+          derotated[pol][lane].im <= ROT_W'(sum_im >>> PHASOR_FRAC);
+        end
+      end
+    end
+  end
+
+  // quadrant correction, held at zero until pilot acquisition drives it
+  logic [NUM_POL-1:0][QUADRANT_W-1:0] correction;
+  rot_t [NUM_POL-1:0][ NUM_LANES-1:0] corrected;
+
+  assign correction = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected <= '0;
+    end else begin
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          corrected[pol][lane] <= quarter_turn(derotated[pol][lane], correction[pol]);
+        end
+      end
+    end
+  end
+
+  // committed enable and soft scale
+  logic enable_active;
+  logic [SCALE_W-1:0] scale_active;
+  logic enable_now;
+  logic [SCALE_W-1:0] scale_now;
+
+  assign enable_now = marker_pipe[SCALE_STAGE-1] ? enable : enable_active;
+  assign scale_now  = marker_pipe[SCALE_STAGE-1] ? soft_scale : scale_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_active <= 1'b0;
+      scale_active  <= '0;
+    end else begin
+      enable_active <= enable_now;
+      scale_active  <= scale_now;
+    end
+  end
+
+  // decisions and soft scaling
+  logic [NUM_LANES-1:0] decided_valid;
+  logic [NUM_LANES-1:0] decided_pilot;
+  logic [NUM_POL-1:0][NUM_LANES-1:0][HARD_W-1:0] decided_hard;
+  scaled_t [NUM_POL-1:0][NUM_LANES-1:0] scaled_i;
+  scaled_t [NUM_POL-1:0][NUM_LANES-1:0] scaled_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decided_valid <= '0;
+      decided_pilot <= '0;
+      decided_hard <= '0;
+      scaled_i <= '0;
+      scaled_q <= '0;
+    end else begin
+      decided_valid <= valid_pipe[SCALE_STAGE-1] & {NUM_LANES{enable_now}};
+      decided_pilot <= pilot_pipe[SCALE_STAGE-1];
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          decided_hard[pol][lane] <= {
+            qam_gray(qam_level(corrected[pol][lane].re)),
+            qam_gray(qam_level(corrected[pol][lane].im))
+          };
+          scaled_i[pol][lane] <= corrected[pol][lane].re * $signed({1'b0, scale_now});
+          scaled_q[pol][lane] <= corrected[pol][lane].im * $signed({1'b0, scale_now});
+        end
+      end
+    end
+  end
+
+  // soft rounding and clamp
+  result_t result;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result <= '0;
+    end else begin
+      result.valid <= decided_valid;
+      result.pilot <= decided_pilot;
+      result.hard  <= decided_hard;
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          result.soft_i[pol][lane] <= soft_clamp(scaled_i[pol][lane]);
+          result.soft_q[pol][lane] <= soft_clamp(scaled_q[pol][lane]);
+        end
+      end
+    end
+  end
+
+  // output balance
+  result_t [LAT_BALANCE-1:0] balance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      balance <= '0;
+    end else begin
+      balance <= {balance[LAT_BALANCE-2:0], result};
+    end
+  end
+
+  assign out_valid = balance[LAT_BALANCE-1].valid;
+  assign out_pilot = balance[LAT_BALANCE-1].pilot;
+  assign out_i = balance[LAT_BALANCE-1].soft_i;
+  assign out_q = balance[LAT_BALANCE-1].soft_q;
+  assign out_hard = balance[LAT_BALANCE-1].hard;
+
+endmodule
