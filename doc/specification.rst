@@ -227,7 +227,10 @@ fourth power enough to leave a residual offset of several MHz.
 
 A term is included when the subcarrier is enabled, its word is valid, the
 previous symbol's word is valid, and the subcarrier is not failed while the
-loop is locked. c[n] is true when at least one term is included.
+loop is locked. Because the sum is formed before the loop filter has seen the
+words just ahead of it, the lock flag used here is the one after word n - 6,
+and the failed flags are those that mh_wavg presents in clock n + 12. c[n] is
+true when at least one term is included.
 
 Angle. theta = angle(S[n]) in units of 2^-16 turn, by CORDIC vectoring with
 X = S.re and Y = S.im. If X < 0 the vector is first turned by a quarter turn
@@ -307,8 +310,11 @@ Skew. The data word from mh_fo and the block's u are delayed together by the
 subcarrier's skew d (0 to 63 symbols), so output position p takes symbol
 p - d. The four output lanes can carry phases of two blocks, and everything
 after this step is per lane. The data path adds 17 clocks so that the data of
-a block meets the phase of the same block at mh_slice. The data delay sits
-behind the RAM wrapper (one read and one write port, 34 words deep).
+a block meets the phase of the same block at mh_slice. A symbol-granular
+skew needs two consecutive source words in one clock, so the data delay is
+two RAM banks of 16 words behind the RAM wrapper, one for even and one for
+odd words, each with one read and one write port. A word is read at most 31
+clocks after it is written.
 
 Skew change. A commit whose marker is on word M and that changes a
 subcarrier's skew from d_old to d_new restarts that subcarrier's delay line.
@@ -317,7 +323,10 @@ p - d_new from then on. A lane is valid only when its symbol was valid at the
 input and, after the switch, belongs to word M or later. A larger skew leaves
 a gap of d_new - d_old invalid lanes. A smaller skew drops the first
 d_old - d_new symbols of word M onward. No symbol is delivered twice and no
-output lane holds two symbols. The subcarrier's pilot sync restarts and it
+output lane holds two symbols. The restart flag is raised on output word
+M + floor(d_old / 4), the word that holds position 4M + d_old, and only when
+the skew of a running subcarrier changes. The commit at the end of a datapath
+reset raises no restart. The subcarrier's pilot sync restarts and it
 re-enters the average as a restored subcarrier.
 
 Offset. The phase sent to mh_wavg is ``v = (u - c) mod 4096`` per lane, where

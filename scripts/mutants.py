@@ -1,0 +1,213 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants listed in dv/mutants/mutants.tsv.
+
+draw: picks lines of a unit with shuf and a fault for each from OPERATORS, and
+appends the rows to the table. Rows are never rewritten by a later draw.
+run: applies each row to a copy of rtl/, builds the testbench against the copy
+and runs the row's test, which must fail for the mutant to count as killed.
+"""
+
+import argparse
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+UNITS = ["mh_eq", "mh_eq_adapt", "mh_fo", "mh_bps", "mh_align", "mh_wavg", "mh_slice", "mh_csr"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (">>>", ">>"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " | "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("(!", "("),
+    ("'0", "'1"),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|valid|marker|lock|locked|count|counter|state|enable|load|skew|restart|ready|write|pending|commit)\b|==|!=|&&|\|\|")
+# reset branches, reset values and loop headers make trivial or equivalent mutants
+NOT_LOGIC = re.compile(r"if \(!rst_n\)|<=\s*'\{default: '0\};|^\s*[\w\[\]\.]+\s*<=\s*'0;|\bfor \(|\$error|\$display")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|logic|function|endfunction|assign\s+\w+\s*=\s*\w+\s*;|end|begin|else\s*$|\)|\.|[a-z_]+\s+u_)")
+
+
+def load_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def save_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def unit_files(unit):
+    longer = [other for other in UNITS if other != unit and other.startswith(unit + "_")]
+
+    def owned(stem, name):
+        return stem == name or stem.startswith(name + "_")
+
+    return [
+        path
+        for path in sorted((ROOT / "rtl").glob(f"{unit}*.sv"))
+        if owned(path.stem, unit)
+        and not path.stem.endswith("_if")
+        and not any(owned(path.stem, other) for other in longer)
+    ]
+
+
+def candidates(unit, used):
+    found = []
+    for path in unit_files(unit):
+        relative = path.relative_to(ROOT).as_posix()
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if (relative, str(number)) in used or SKIP.match(text) or NOT_LOGIC.search(text) or "//" in text:
+                continue
+            for old, new in OPERATORS:
+                if old in text and not (old == " < " and "<=" in text):
+                    kind = "control" if CONTROL_WORDS.search(text) else "data"
+                    found.append((relative, number, kind, text, old, new))
+                    break
+    return found
+
+
+def shuf(lines, count, seed):
+    source = f"/tmp/mutants_seed_{seed}"
+    pathlib.Path(source).write_bytes((str(seed) * 4096).encode())
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(lines) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    rows = load_table()
+    used = {(row["file"], row["line"]) for row in rows}
+    pool = candidates(args.unit, used)
+    control = [item for item in pool if item[2] == "control"]
+    data = [item for item in pool if item[2] == "data"]
+    wanted_control = min((args.count + 1) // 2, len(control))
+    picked = []
+    for group, count in ((control, wanted_control), (data, args.count - wanted_control)):
+        keys = [f"{index}" for index in range(len(group))]
+        for key in shuf(keys, count, args.seed):
+            picked.append(group[int(key)])
+    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    for relative, number, kind, text, old, new in picked:
+        rows.append({
+            "id": str(next_id),
+            "unit": args.unit,
+            "file": relative,
+            "line": str(number),
+            "class": kind,
+            "old": text.strip(),
+            "new": text.replace(old, new, 1).strip(),
+            "test": args.test,
+            "waiver": "",
+        })
+        next_id += 1
+    save_table(rows)
+    print(f"drew {len(picked)} mutants for {args.unit}")
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run(args):
+    rows = load_table()
+    if not rows:
+        print("mutants: table is empty", file=sys.stderr)
+        return 1
+    build = pathlib.Path(args.build).resolve()
+    survivors = []
+    results = []
+    for row in rows:
+        if args.only and row["id"] not in args.only:
+            continue
+        tree = build / f"m{row['id']}"
+        if tree.exists():
+            shutil.rmtree(tree)
+        tree.mkdir(parents=True)
+        for folder in ("rtl", "dv", "sw", "scripts", "syn"):
+            if (ROOT / folder).exists():
+                shutil.copytree(ROOT / folder, tree / folder)
+        shutil.copy(ROOT / "Makefile", tree / "Makefile")
+        if not apply(row, tree):
+            results.append((row, "line gone"))
+            survivors.append(row)
+            continue
+        command = ["make", "-C", str(tree), "mutant-test", f"TEST={row['test']}", f"BUILD={tree / 'build'}"]
+        log = tree / "run.log"
+        with log.open("w") as handle:
+            status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
+        text = log.read_text()
+        if "MUTANT-BUILD-FAILED" in text:
+            verdict = "no build"
+        elif status != 0:
+            verdict = "killed"
+        else:
+            verdict = "waived" if row["waiver"] else "survived"
+        results.append((row, verdict))
+        if verdict in ("survived", "no build"):
+            survivors.append(row)
+    for row, verdict in results:
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['file']}:{row['line']:<5} {row['test']:<16} {verdict}")
+    killed = sum(1 for _, verdict in results if verdict == "killed")
+    print(f"{killed} passed, {len(results) - killed} failed")
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("unit")
+    draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--seed", default="moorhen")
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--build", required=True)
+    run_parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
