@@ -105,7 +105,8 @@ Offset   Name          Type  Reset      Fields
 Subcarrier registers
 ~~~~~~~~~~~~~~~~~~~~
 
-Subcarrier k (0 to NUM_SC - 1) has eight registers at 0x100 + 0x20 k. Offsets
+Subcarrier k (0 to NUM_SC - 1) has seven registers at 0x100 + 0x20 k, and
+offset +0x1C is unmapped. Offsets
 of subcarriers at or above NUM_SC are unmapped. The reset values of SC_STATE
 hold while ``rst_n`` is low. Afterwards ENABLED shows the active enable and
 REFERENCE is set on the subcarrier that STATUS.REFERENCE names.
@@ -154,6 +155,11 @@ commit and clears. The superframe counter starts at zero in that clock.
 Commit
 ------
 
+COMMIT.LOAD is an ordinary byte-strobed field while no request is pending.
+Writing 1 to COMMIT.REQ sets the request, and writing 0 never clears it. The
+commit that takes the request clears both REQ and LOAD, and ``presetn``
+clears both as well.
+
 A superframe is 256 clocks. The superframe boundaries are the clocks in which
 the superframe counter is zero, that is words 0, 256, 512 and so on. A
 request set by a write that completes before a boundary is taken at that
@@ -180,7 +186,7 @@ Meeting points
 Requests that meet                                Outcome
 ================================================  ===============================================================
 Shadow write and commit in one clock              The write is held two clocks and belongs to the next commit
-Write of COMMIT.REQ while a request is pending    The request stays single and the LOAD masks are ORed
+Write of COMMIT.LOAD while a request is pending   The written mask is ORed into the pending one, whatever REQ
 Write of COMMIT.REQ in a commit clock             Held as any write, so it requests the next commit
 Commit request during ``rst_n``                   Stays pending and is taken by the commit at the end of reset
 ``presetn`` with a request pending                The request is dropped

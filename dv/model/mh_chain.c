@@ -1,0 +1,425 @@
+#include <string.h>
+#include "mh_model.h"
+#include "mh_model_int.h"
+
+#define RING 64
+#define HALF_RING 32
+#define LAG MH_MODEL_LAG
+
+typedef struct {
+  int valid[MH_NUM_SC];
+  int pilot[MH_NUM_SC];
+  int x_re[MH_NUM_SC][MH_NUM_POL][MH_SAMPLES];
+  int x_im[MH_NUM_SC][MH_NUM_POL][MH_SAMPLES];
+  int commit;
+  int load;
+  mh_cfg_t cfg;
+
+  int y_re[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES];
+  int y_im[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES];
+  int z_re[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES];
+  int z_im[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES];
+  int nco_phase[MH_NUM_LANES];
+  int freq;
+  int included;
+  int sum_re, sum_im;
+  int residual;
+  int64_t loop_f, loop_r, smooth;
+  int locked;
+
+  int bps_index[MH_NUM_SC];
+  int bps_quality[MH_NUM_SC];
+  int u[MH_NUM_SC];
+} word_state_t;
+
+typedef struct {
+  int word;
+  int load;
+  mh_cfg_t cfg;
+} pending_commit_t;
+
+typedef struct {
+  int active;
+  int word;
+  int d_old;
+  int d_new;
+} skew_switch_t;
+
+static word_state_t ring[RING];
+static int half_sums[HALF_RING][MH_NUM_SC][MH_NUM_PHASES];
+static int num_sc = MH_NUM_SC;
+static int next_word;
+
+static pending_commit_t pending[4];
+static int num_pending;
+
+static int coef_re[MH_NUM_SC][MH_NUM_COEF], coef_im[MH_NUM_SC][MH_NUM_COEF];
+static uint32_t nco_acc;
+static int64_t loop_f, loop_r, smooth;
+static int locked, in_band_count, out_band_count;
+static int prev_q_re[MH_NUM_SC][MH_NUM_POL], prev_q_im[MH_NUM_SC][MH_NUM_POL];
+static int unwrap_u[MH_NUM_SC];
+static int skew_cur[MH_NUM_SC], skew_first_symbol[MH_NUM_SC];
+static skew_switch_t skew_switch[MH_NUM_SC];
+
+static word_state_t *at(int word) { return &ring[mh_mod(word, RING)]; }
+
+void mh_model_init(int sc_count)
+{
+  num_sc = sc_count < 1 ? 1 : (sc_count > MH_NUM_SC ? MH_NUM_SC : sc_count);
+  mh_regs_init(num_sc);
+  mh_model_datapath_reset();
+}
+
+void mh_model_datapath_reset(void)
+{
+  memset(ring, 0, sizeof ring);
+  memset(half_sums, 0, sizeof half_sums);
+  memset(coef_re, 0, sizeof coef_re);
+  memset(coef_im, 0, sizeof coef_im);
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
+    coef_re[sc][0 * MH_NUM_TAPS + 3] = 1024 << 8;
+    coef_re[sc][3 * MH_NUM_TAPS + 3] = 1024 << 8;
+  }
+  nco_acc = 0;
+  loop_f = loop_r = smooth = 0;
+  locked = in_band_count = out_band_count = 0;
+  memset(prev_q_re, 0, sizeof prev_q_re);
+  memset(prev_q_im, 0, sizeof prev_q_im);
+  memset(unwrap_u, 0, sizeof unwrap_u);
+  memset(skew_cur, 0, sizeof skew_cur);
+  memset(skew_first_symbol, 0, sizeof skew_first_symbol);
+  memset(skew_switch, 0, sizeof skew_switch);
+  num_pending = 0;
+  next_word = 0;
+}
+
+void mh_model_commit(int word, int load_mask)
+{
+  for (int i = 0; i < num_pending; i++)
+    if (pending[i].word == word) {
+      pending[i].load |= load_mask;
+      mh_regs_decode(&pending[i].cfg);
+      return;
+    }
+  if (num_pending == 4)
+    return;
+  pending[num_pending].word = word;
+  pending[num_pending].load = load_mask;
+  mh_regs_decode(&pending[num_pending].cfg);
+  num_pending++;
+}
+
+/* input register and configuration of word n */
+static void accept_word(int n, const int *valid, const int *pilot, const int *in_i, const int *in_q)
+{
+  word_state_t *w = at(n);
+  int found = 0;
+
+  memset(w, 0, sizeof *w);
+  for (int i = 0; i < num_pending; i++)
+    if (pending[i].word == n) {
+      w->commit = 1;
+      w->load = pending[i].load;
+      w->cfg = pending[i].cfg;
+      pending[i] = pending[--num_pending];
+      found = 1;
+      break;
+    }
+  if (n == 0) {
+    if (!found)
+      mh_regs_decode(&w->cfg);
+    w->commit = 1;
+    w->load = 0xFF;
+  } else if (!found) {
+    w->cfg = at(n - 1)->cfg;
+  }
+
+  for (int sc = 0; sc < num_sc; sc++) {
+    w->valid[sc] = valid[sc] ? 1 : 0;
+    w->pilot[sc] = w->valid[sc] ? (pilot[sc] & 0xF) : 0;
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      for (int k = 0; k < MH_SAMPLES; k++) {
+        int idx = sc * 16 + pol * 8 + k;
+        w->x_re[sc][pol][k] = w->valid[sc] ? (int)mh_sat(in_i[idx], 10) : 0;
+        w->x_im[sc][pol][k] = w->valid[sc] ? (int)mh_sat(in_q[idx], 10) : 0;
+      }
+  }
+}
+
+/* mh_eq_adapt load and mh_eq butterfly of word m */
+static void equalize(int m)
+{
+  word_state_t *w = at(m);
+  word_state_t *prev = at(m - 1);
+  word_state_t *next = at(m + 1);
+
+  for (int sc = 0; sc < num_sc; sc++) {
+    int h_re[MH_NUM_COEF], h_im[MH_NUM_COEF];
+    int xs_re[MH_NUM_POL][24], xs_im[MH_NUM_POL][24];
+
+    if ((w->load >> sc) & 1)
+      for (int c = 0; c < MH_NUM_COEF; c++) {
+        coef_re[sc][c] = w->cfg.coef_re[sc][c] * 256;
+        coef_im[sc][c] = w->cfg.coef_im[sc][c] * 256;
+      }
+    for (int c = 0; c < MH_NUM_COEF; c++) {
+      h_re[c] = (int)mh_sat(mh_round(coef_re[sc][c], 8), 12);
+      h_im[c] = (int)mh_sat(mh_round(coef_im[sc][c], 8), 12);
+    }
+
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      for (int k = 0; k < MH_SAMPLES; k++) {
+        xs_re[pol][k] = m > 0 ? prev->x_re[sc][pol][k] : 0;
+        xs_im[pol][k] = m > 0 ? prev->x_im[sc][pol][k] : 0;
+        xs_re[pol][k + 8] = w->x_re[sc][pol][k];
+        xs_im[pol][k + 8] = w->x_im[sc][pol][k];
+        xs_re[pol][k + 16] = next->x_re[sc][pol][k];
+        xs_im[pol][k + 16] = next->x_im[sc][pol][k];
+      }
+
+    for (int out = 0; out < MH_NUM_POL; out++)
+      for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+        int64_t acc_re = 0, acc_im = 0;
+        int j = 8 + 2 * lane;
+        for (int in = 0; in < MH_NUM_POL; in++) {
+          int row = out * 2 + in;
+          for (int t = 0; t < MH_NUM_TAPS; t++) {
+            int c_re = h_re[row * MH_NUM_TAPS + t], c_im = h_im[row * MH_NUM_TAPS + t];
+            int x_re = xs_re[in][j + 3 - t], x_im = xs_im[in][j + 3 - t];
+            acc_re += (int64_t)c_re * x_re - (int64_t)c_im * x_im;
+            acc_im += (int64_t)c_re * x_im + (int64_t)c_im * x_re;
+          }
+        }
+        w->y_re[sc][out][lane] = (int)mh_sat(mh_round(acc_re, 10), 12);
+        w->y_im[sc][out][lane] = (int)mh_sat(mh_round(acc_im, 10), 12);
+      }
+  }
+}
+
+/* mh_fo derotation, detector, angle and loop filter of word m */
+static void frequency_loop(int m)
+{
+  word_state_t *w = at(m);
+  word_state_t *prev = at(m - 1);
+  const mh_cfg_t *cfg = &w->cfg;
+  int f = m >= 14 ? (int)mh_asr(at(m - 14)->loop_f, 8) : 0;
+  int64_t sum_re = 0, sum_im = 0;
+  int included = 0;
+
+  for (int lane = 0; lane < MH_NUM_LANES; lane++)
+    w->nco_phase[lane] = (int)(((nco_acc + (uint32_t)(lane * f) + 2048u) & 0xFFFFFFu) >> 12);
+  w->freq = f;
+
+  for (int sc = 0; sc < num_sc; sc++)
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+        int re, im;
+        mh_model_derotate(w->y_re[sc][pol][lane], w->y_im[sc][pol][lane], w->nco_phase[lane], &re, &im);
+        w->z_re[sc][pol][lane] = (int)mh_sat(re, 12);
+        w->z_im[sc][pol][lane] = (int)mh_sat(im, 12);
+      }
+
+  for (int sc = 0; sc < num_sc; sc++)
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+        int q_re = mh_model_fd_quantize(w->z_re[sc][pol][lane]);
+        int q_im = mh_model_fd_quantize(w->z_im[sc][pol][lane]);
+        int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
+        if (cfg->enable[sc] && w->valid[sc] && prev_valid) {
+          int t_re, t_im;
+          mh_model_fd_term(q_re, q_im, prev_q_re[sc][pol], prev_q_im[sc][pol], &t_re, &t_im);
+          sum_re += t_re;
+          sum_im += t_im;
+          included = 1;
+        }
+        prev_q_re[sc][pol] = q_re;
+        prev_q_im[sc][pol] = q_im;
+      }
+
+  w->included = included;
+  w->sum_re = (int)sum_re;
+  w->sum_im = (int)sum_im;
+  w->residual = 0;
+  if (included) {
+    int e = mh_model_cordic((int)sum_re, (int)sum_im);
+    int kp = locked ? cfg->trk_kp : cfg->acq_kp;
+    int ki = locked ? cfg->trk_ki : cfg->acq_ki;
+    int64_t band = (int64_t)cfg->lock_band << 6;
+    w->residual = e;
+    loop_r = mh_sat(loop_r + mh_asr((int64_t)e * (1 << 10), ki), 32);
+    loop_f = mh_sat(loop_f + mh_asr((int64_t)e * (1 << 14), kp) + mh_asr(loop_r, 8), 32);
+    smooth = smooth + mh_asr(((int64_t)e * 64) - smooth, 6);
+    if (smooth <= band && smooth >= -band) {
+      in_band_count++;
+      out_band_count = 0;
+    } else {
+      out_band_count++;
+      in_band_count = 0;
+    }
+  } else {
+    out_band_count++;
+    in_band_count = 0;
+  }
+  {
+    int count = cfg->lock_count ? cfg->lock_count : 1;
+    if (in_band_count > count)
+      in_band_count = count;
+    if (out_band_count > count)
+      out_band_count = count;
+    if (in_band_count >= count) {
+      if (!locked && mh_model_option("fo_clear_r", -1) > 0)
+        loop_r = 0;
+      locked = 1;
+    }
+    if (out_band_count >= count)
+      locked = 0;
+  }
+  w->loop_f = loop_f;
+  w->loop_r = loop_r;
+  w->smooth = smooth;
+  w->locked = locked;
+
+  nco_acc = (nco_acc + 4u * (uint32_t)f) & 0xFFFFFFu;
+}
+
+/* mh_bps distances of word m, then the window and unwrap of block m - 4 */
+static void phase_search(int m)
+{
+  word_state_t *w = at(m);
+  int block = m - 4;
+
+  for (int sc = 0; sc < num_sc; sc++)
+    for (int h = 0; h < 2; h++)
+      for (int b = 0; b < MH_NUM_PHASES; b++) {
+        int sum = 0;
+        if (w->valid[sc])
+          for (int lane = 2 * h; lane < 2 * h + 2; lane++)
+            sum += mh_model_bps_distance(b, w->z_re[sc][0][lane], w->z_im[sc][0][lane], w->z_re[sc][1][lane],
+                                         w->z_im[sc][1][lane]);
+        half_sums[mh_mod(2 * m + h, HALF_RING)][sc][b] = sum;
+      }
+
+  if (block < 0)
+    return;
+  for (int sc = 0; sc < num_sc; sc++) {
+    word_state_t *blk = at(block);
+    int window[16 * MH_NUM_PHASES];
+    for (int k = 0; k < 16; k++) {
+      int half = 2 * block - 7 + k;
+      for (int b = 0; b < MH_NUM_PHASES; b++)
+        window[k * MH_NUM_PHASES + b] = half < 0 ? 0 : half_sums[mh_mod(half, HALF_RING)][sc][b];
+    }
+    mh_model_bps_window(window, &blk->bps_index[sc], &blk->bps_quality[sc]);
+    if (blk->valid[sc])
+      unwrap_u[sc] = mh_model_unwrap(unwrap_u[sc], blk->bps_index[sc]);
+    blk->u[sc] = unwrap_u[sc];
+  }
+}
+
+/* mh_align skew and mh_slice of output word w */
+static void output_word(int w, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
+{
+  word_state_t *ow = at(w);
+
+  for (int sc = 0; sc < num_sc; sc++) {
+    if (w == 0) {
+      skew_cur[sc] = ow->cfg.skew[sc];
+      skew_first_symbol[sc] = 0;
+      skew_switch[sc].active = 0;
+    } else if (ow->commit && ow->cfg.skew[sc] != at(w - 1)->cfg.skew[sc]) {
+      skew_switch[sc].active = 1;
+      skew_switch[sc].word = w;
+      skew_switch[sc].d_old = at(w - 1)->cfg.skew[sc];
+      skew_switch[sc].d_new = ow->cfg.skew[sc];
+    }
+
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int64_t position = 4 * (int64_t)w + lane;
+      int64_t symbol;
+      word_state_t *src;
+      int ok;
+
+      if (skew_switch[sc].active && position >= 4 * (int64_t)skew_switch[sc].word + skew_switch[sc].d_old) {
+        skew_cur[sc] = skew_switch[sc].d_new;
+        skew_first_symbol[sc] = 4 * skew_switch[sc].word;
+        skew_switch[sc].active = 0;
+      }
+      symbol = position - skew_cur[sc];
+      ok = symbol >= 0 && symbol >= skew_first_symbol[sc];
+      src = at((int)(symbol >> 2));
+      ok = ok && src->valid[sc] && ow->cfg.enable[sc];
+      if (!ok)
+        continue;
+
+      out_valid[sc] |= 1 << lane;
+      out_pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      for (int pol = 0; pol < MH_NUM_POL; pol++) {
+        int idx = sc * 8 + pol * 4 + lane;
+        mh_model_slice_symbol(src->z_re[sc][pol][symbol & 3], src->z_im[sc][pol][symbol & 3], src->u[sc],
+                              ow->cfg.soft_scale[sc], &out_i[idx], &out_q[idx], &out_hard[idx]);
+      }
+    }
+  }
+}
+
+void mh_model_step(const int *valid, const int *pilot, const int *in_i, const int *in_q, int *out_valid,
+                   int *out_pilot, int *out_i, int *out_q, int *out_hard, int *fo_locked, int *fo_freq)
+{
+  int n = next_word++;
+  int w = n - LAG;
+
+  accept_word(n, valid, pilot, in_i, in_q);
+  if (n >= 1) {
+    equalize(n - 1);
+    frequency_loop(n - 1);
+    phase_search(n - 1);
+  }
+
+  memset(out_valid, 0, MH_NUM_SC * sizeof(int));
+  memset(out_pilot, 0, MH_NUM_SC * sizeof(int));
+  memset(out_i, 0, 64 * sizeof(int));
+  memset(out_q, 0, 64 * sizeof(int));
+  memset(out_hard, 0, 64 * sizeof(int));
+  *fo_locked = 0;
+  *fo_freq = 0;
+  if (w < 0)
+    return;
+  output_word(w, out_valid, out_pilot, out_i, out_q, out_hard);
+  *fo_locked = at(w)->locked;
+  *fo_freq = (int)mh_asr(at(w)->loop_f, 8);
+}
+
+int mh_model_word(void) { return next_word; }
+
+int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
+{
+  word_state_t *w;
+
+  if (word < 0 || word >= next_word - 1 || word < next_word - RING + 2)
+    return 0;
+  w = at(word);
+  sc &= 7;
+  pol &= 1;
+  lane &= 3;
+  if (!strcmp(name, "y_re")) return w->y_re[sc][pol][lane];
+  if (!strcmp(name, "y_im")) return w->y_im[sc][pol][lane];
+  if (!strcmp(name, "z_re")) return w->z_re[sc][pol][lane];
+  if (!strcmp(name, "z_im")) return w->z_im[sc][pol][lane];
+  if (!strcmp(name, "nco_phase")) return w->nco_phase[lane];
+  if (!strcmp(name, "freq")) return w->freq;
+  if (!strcmp(name, "included")) return w->included;
+  if (!strcmp(name, "sum_re")) return w->sum_re;
+  if (!strcmp(name, "sum_im")) return w->sum_im;
+  if (!strcmp(name, "residual")) return w->residual;
+  if (!strcmp(name, "loop_f")) return (int)w->loop_f;
+  if (!strcmp(name, "loop_r")) return (int)w->loop_r;
+  if (!strcmp(name, "smooth")) return (int)w->smooth;
+  if (!strcmp(name, "locked")) return w->locked;
+  if (word > next_word - 2 - 4)
+    return 0;
+  if (!strcmp(name, "bps_index")) return w->bps_index[sc];
+  if (!strcmp(name, "bps_quality")) return w->bps_quality[sc];
+  if (!strcmp(name, "u")) return w->u[sc];
+  return 0;
+}

@@ -1,0 +1,426 @@
+#include <math.h>
+#include <string.h>
+#include "mh_model.h"
+#include "mh_model_int.h"
+
+#define GLOBAL_RING 512
+#define TX_RING 16384
+#define PULSE_HALF 15
+#define LOOK_AHEAD (PULSE_HALF + 2)
+#define NUM_SCORES 4
+
+typedef struct {
+  uint64_t s[4];
+} rng_t;
+
+typedef struct {
+  rng_t rng;
+  int word;
+  int symbols_made;
+  int pilot_phase;
+  uint32_t lfsr[MH_NUM_POL];
+  signed char tx_i[MH_NUM_POL][TX_RING];
+  signed char tx_q[MH_NUM_POL][TX_RING];
+  int skew;
+  int valid;
+  int noise_only;
+  double gap_prob;
+  int slip;
+  double last_phase;
+} chan_sc_t;
+
+typedef struct {
+  double tx_phase[GLOBAL_RING][MH_SAMPLES];
+  double rx_phase[GLOBAL_RING][MH_SAMPLES];
+  double pol_angle[GLOBAL_RING];
+  int words_made;
+  rng_t rng;
+  double tx_acc, lo_acc, fo_acc;
+} chan_global_t;
+
+static int chan_num_sc = MH_NUM_SC;
+static chan_sc_t chan[MH_NUM_SC];
+static chan_global_t global;
+static double pulse[2 * PULSE_HALF + 2];
+
+static double freq_offset_hz, drift_hz, tx_linewidth, lo_linewidth, snr_db = 300.0;
+static double pol_theta, pol_phi, pol_rate, tilt_db, symbol_rate = 1.8e9;
+
+static uint64_t splitmix(uint64_t *x)
+{
+  uint64_t z = (*x += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static void rng_seed(rng_t *r, uint64_t seed)
+{
+  for (int i = 0; i < 4; i++)
+    r->s[i] = splitmix(&seed);
+}
+
+static uint64_t rotl(uint64_t x, int k) { return (x << k) | (x >> (64 - k)); }
+
+static uint64_t rng_next(rng_t *r)
+{
+  uint64_t result = rotl(r->s[1] * 5, 7) * 9;
+  uint64_t t = r->s[1] << 17;
+  r->s[2] ^= r->s[0];
+  r->s[3] ^= r->s[1];
+  r->s[1] ^= r->s[2];
+  r->s[0] ^= r->s[3];
+  r->s[2] ^= t;
+  r->s[3] = rotl(r->s[3], 45);
+  return result;
+}
+
+static double rng_uniform(rng_t *r) { return (double)(rng_next(r) >> 11) * (1.0 / 9007199254740992.0); }
+
+static double rng_gauss(rng_t *r)
+{
+  double u1 = rng_uniform(r), u2 = rng_uniform(r);
+  if (u1 < 1e-300)
+    u1 = 1e-300;
+  return sqrt(-2.0 * log(u1)) * cos(2.0 * M_PI * u2);
+}
+
+/* raised cosine at the half-symbol offsets, pulse[k] = g(k - PULSE_HALF + 0.5) */
+static void pulse_build(void)
+{
+  const double beta = 0.1;
+  for (int k = 0; k < 2 * PULSE_HALF + 2; k++) {
+    double t = (k - PULSE_HALF) + 0.5;
+    double sinc = sin(M_PI * t) / (M_PI * t);
+    double den = 1.0 - 4.0 * beta * beta * t * t;
+    pulse[k] = fabs(den) < 1e-12 ? M_PI / 4.0 * sinc : sinc * cos(M_PI * beta * t) / den;
+  }
+}
+
+static int lfsr_bit(uint32_t *s)
+{
+  int b = ((*s >> 14) ^ (*s >> 13)) & 1;
+  *s = ((*s << 1) | (uint32_t)b) & 0x7FFF;
+  return b;
+}
+
+static void make_symbol(chan_sc_t *c)
+{
+  int s = c->symbols_made++;
+  int slot = s % TX_RING;
+
+  for (int pol = 0; pol < MH_NUM_POL; pol++) {
+    if (s % 64 == c->pilot_phase) {
+      c->tx_i[pol][slot] = lfsr_bit(&c->lfsr[pol]) ? -3 : 3;
+      c->tx_q[pol][slot] = lfsr_bit(&c->lfsr[pol]) ? -3 : 3;
+    } else {
+      uint64_t bits = rng_next(&c->rng) >> 60;
+      c->tx_i[pol][slot] = (signed char)(2 * (int)(bits & 3) - 3);
+      c->tx_q[pol][slot] = (signed char)(2 * (int)((bits >> 2) & 3) - 3);
+    }
+  }
+}
+
+static double wrap(double p)
+{
+  return p - 2.0 * M_PI * floor((p + M_PI) / (2.0 * M_PI));
+}
+
+/* common processes: transmit laser, local oscillator with frequency offset, polarization */
+static void make_global_word(void)
+{
+  int word = global.words_made++;
+  int slot = word % GLOBAL_RING;
+  double ts = 1.0 / (2.0 * symbol_rate);
+
+  for (int k = 0; k < MH_SAMPLES; k++) {
+    double symbol = 4.0 * word + k / 2.0;
+    double freq = freq_offset_hz + drift_hz * symbol;
+    global.tx_phase[slot][k] = global.tx_acc;
+    global.rx_phase[slot][k] = wrap(global.lo_acc + global.fo_acc);
+    if (tx_linewidth > 0.0)
+      global.tx_acc += sqrt(2.0 * M_PI * tx_linewidth * ts) * rng_gauss(&global.rng);
+    if (lo_linewidth > 0.0)
+      global.lo_acc += sqrt(2.0 * M_PI * lo_linewidth * ts) * rng_gauss(&global.rng);
+    global.fo_acc = wrap(global.fo_acc + 2.0 * M_PI * freq * ts);
+  }
+  global.tx_acc = wrap(global.tx_acc);
+  global.lo_acc = wrap(global.lo_acc);
+  global.pol_angle[slot] = pol_theta + pol_rate * 4.0 * word;
+}
+
+static double tx_phase_at(int sample)
+{
+  if (sample < 0)
+    return 0.0;
+  return global.tx_phase[(sample / MH_SAMPLES) % GLOBAL_RING][sample % MH_SAMPLES];
+}
+
+void mh_chan_init(int num_sc, int seed)
+{
+  uint64_t x = (uint64_t)(uint32_t)seed * 0x100000001ull + 12345;
+
+  chan_num_sc = num_sc < 1 ? 1 : (num_sc > MH_NUM_SC ? MH_NUM_SC : num_sc);
+  freq_offset_hz = drift_hz = tx_linewidth = lo_linewidth = 0.0;
+  snr_db = 300.0;
+  pol_theta = pol_phi = pol_rate = tilt_db = 0.0;
+  symbol_rate = 1.8e9;
+  pulse_build();
+
+  memset(&global, 0, sizeof global);
+  rng_seed(&global.rng, splitmix(&x));
+  memset(chan, 0, sizeof chan);
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
+    chan_sc_t *c = &chan[sc];
+    rng_seed(&c->rng, splitmix(&x));
+    c->pilot_phase = (int)(rng_next(&c->rng) % 64);
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      do
+        c->lfsr[pol] = (uint32_t)(rng_next(&c->rng) & 0x7FFF);
+      while (c->lfsr[pol] == 0);
+    c->valid = 1;
+  }
+}
+
+void mh_chan_set(const char *name, double value)
+{
+  if (!strcmp(name, "freq_offset_hz")) freq_offset_hz = value;
+  else if (!strcmp(name, "drift_hz_per_symbol")) drift_hz = value;
+  else if (!strcmp(name, "linewidth_hz")) tx_linewidth = lo_linewidth = value;
+  else if (!strcmp(name, "tx_linewidth_hz")) tx_linewidth = value;
+  else if (!strcmp(name, "lo_linewidth_hz")) lo_linewidth = value;
+  else if (!strcmp(name, "snr_db")) snr_db = value;
+  else if (!strcmp(name, "pol_theta")) pol_theta = value;
+  else if (!strcmp(name, "pol_phi")) pol_phi = value;
+  else if (!strcmp(name, "pol_rate")) pol_rate = value;
+  else if (!strcmp(name, "tilt_db")) tilt_db = value;
+  else if (!strcmp(name, "symbol_rate")) symbol_rate = value;
+}
+
+void mh_chan_set_sc(int sc, const char *name, double value)
+{
+  chan_sc_t *c;
+
+  if (sc < 0 || sc >= MH_NUM_SC)
+    return;
+  c = &chan[sc];
+  if (!strcmp(name, "skew_symbols")) c->skew = (int)lround(value);
+  else if (!strcmp(name, "valid")) c->valid = value != 0.0;
+  else if (!strcmp(name, "noise_only")) c->noise_only = value != 0.0;
+  else if (!strcmp(name, "valid_gap_prob")) c->gap_prob = value;
+  else if (!strcmp(name, "slip")) c->slip += (int)lround(value);
+}
+
+static double tilt_gain(int sc)
+{
+  double db = chan_num_sc > 1 ? tilt_db * ((double)sc / (chan_num_sc - 1) - 0.5) : 0.0;
+  return pow(10.0, db / 20.0);
+}
+
+void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q)
+{
+  chan_sc_t *c;
+  int word, slot;
+  double gain, sigma, angle, phi;
+
+  if (sc < 0 || sc >= MH_NUM_SC) {
+    *valid = 0;
+    *pilot = 0;
+    memset(in_i, 0, 16 * sizeof(int));
+    memset(in_q, 0, 16 * sizeof(int));
+    return;
+  }
+  c = &chan[sc];
+  word = c->word++;
+  while (global.words_made <= word)
+    make_global_word();
+  while (c->symbols_made < 4 * word + 4 + LOOK_AHEAD)
+    make_symbol(c);
+  slot = word % GLOBAL_RING;
+  gain = tilt_gain(sc);
+  sigma = snr_db >= 200.0 ? 0.0 : sqrt(10.0 / pow(10.0, snr_db / 10.0) / 2.0);
+  angle = global.pol_angle[slot];
+  phi = pol_phi;
+
+  *pilot = 0;
+  for (int lane = 0; lane < MH_NUM_LANES; lane++)
+    if ((4 * word + lane) % 64 == c->pilot_phase)
+      *pilot |= 1 << lane;
+
+  for (int k = 0; k < MH_SAMPLES; k++) {
+    int sample = MH_SAMPLES * word + k;
+    double sig_re[MH_NUM_POL], sig_im[MH_NUM_POL];
+    double phase = tx_phase_at(sample - 2 * c->skew) + global.rx_phase[slot][k] + c->slip * M_PI / 2.0;
+    double cp = cos(phase), sp = sin(phase);
+    double out_re[MH_NUM_POL], out_im[MH_NUM_POL];
+
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      double re = 0.0, im = 0.0;
+      if (c->noise_only) {
+        re = sqrt(5.0) * rng_gauss(&c->rng);
+        im = sqrt(5.0) * rng_gauss(&c->rng);
+      } else if (k % 2 == 0) {
+        int slot_tx = (sample / 2) % TX_RING;
+        re = c->tx_i[pol][slot_tx];
+        im = c->tx_q[pol][slot_tx];
+      } else {
+        int center = sample / 2;
+        for (int t = -PULSE_HALF; t <= PULSE_HALF; t++) {
+          int symbol = center - t;
+          double g = pulse[t + PULSE_HALF];
+          if (symbol < 0)
+            continue;
+          re += g * c->tx_i[pol][symbol % TX_RING];
+          im += g * c->tx_q[pol][symbol % TX_RING];
+        }
+      }
+      sig_re[pol] = re * cp - im * sp;
+      sig_im[pol] = re * sp + im * cp;
+    }
+
+    {
+      double ct = cos(angle), st = sin(angle), cf = cos(phi), sf = sin(phi);
+      out_re[0] = ct * (cf * sig_re[0] - sf * sig_im[0]) - st * sig_re[1];
+      out_im[0] = ct * (cf * sig_im[0] + sf * sig_re[0]) - st * sig_im[1];
+      out_re[1] = st * sig_re[0] + ct * (cf * sig_re[1] + sf * sig_im[1]);
+      out_im[1] = st * sig_im[0] + ct * (cf * sig_im[1] - sf * sig_re[1]);
+    }
+
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      double re = gain * out_re[pol], im = gain * out_im[pol];
+      if (sigma > 0.0) {
+        re += sigma * rng_gauss(&c->rng);
+        im += sigma * rng_gauss(&c->rng);
+      }
+      in_i[pol * 8 + k] = (int)mh_sat(llround(64.0 * re), 10);
+      in_q[pol * 8 + k] = (int)mh_sat(llround(64.0 * im), 10);
+    }
+    if (k == 0)
+      c->last_phase = wrap(phase);
+  }
+
+  *valid = c->valid;
+  if (c->gap_prob > 0.0 && rng_uniform(&c->rng) < c->gap_prob)
+    *valid = 0;
+}
+
+void mh_chan_taps(int sc, int *coef_re, int *coef_im)
+{
+  int latest = global.words_made > 0 ? global.words_made - 1 : 0;
+  double angle = global.words_made > 0 ? global.pol_angle[latest % GLOBAL_RING] : pol_theta;
+  double g = 1024.0 / tilt_gain(sc < 0 ? 0 : sc);
+  double ct = cos(angle), st = sin(angle), cf = cos(pol_phi), sf = sin(pol_phi);
+  double re[4] = {ct * cf, st, -st, ct * cf};
+  double im[4] = {-ct * sf, 0.0, 0.0, ct * sf};
+
+  memset(coef_re, 0, MH_NUM_COEF * sizeof(int));
+  memset(coef_im, 0, MH_NUM_COEF * sizeof(int));
+  for (int row = 0; row < MH_NUM_ROWS; row++) {
+    coef_re[row * MH_NUM_TAPS + 3] = (int)mh_sat(llround(g * re[row]), 12);
+    coef_im[row * MH_NUM_TAPS + 3] = (int)mh_sat(llround(g * im[row]), 12);
+  }
+}
+
+double mh_chan_true_phase(int sc, int pol)
+{
+  (void)pol;
+  if (sc < 0 || sc >= MH_NUM_SC)
+    return 0.0;
+  return chan[sc].last_phase;
+}
+
+int mh_chan_tx_symbol(int sc, int pol, int symbol, int *level_i, int *level_q)
+{
+  chan_sc_t *c;
+
+  if (sc < 0 || sc >= MH_NUM_SC || pol < 0 || pol > 1 || symbol < 0)
+    return 0;
+  c = &chan[sc];
+  if (symbol >= c->symbols_made || symbol < c->symbols_made - TX_RING + 64)
+    return 0;
+  *level_i = c->tx_i[pol][symbol % TX_RING];
+  *level_q = c->tx_q[pol][symbol % TX_RING];
+  return 1;
+}
+
+typedef struct {
+  double symbols, sym_err, bit_err;
+  int segment;
+  double seg_sym[4], seg_bit[4];
+} score_t;
+
+static score_t scores[NUM_SCORES][MH_NUM_SC][MH_NUM_POL];
+
+static int gray_of_level(int level) { return level == -3 ? 0 : (level == -1 ? 1 : (level == 1 ? 3 : 2)); }
+
+static void score_flush(score_t *sc, double *sym_err, double *bit_err)
+{
+  int best = 0;
+  for (int k = 1; k < 4; k++)
+    if (sc->seg_sym[k] < sc->seg_sym[best])
+      best = k;
+  *sym_err += sc->seg_sym[best];
+  *bit_err += sc->seg_bit[best];
+}
+
+void mh_score_reset(int id)
+{
+  id &= NUM_SCORES - 1;
+  memset(scores[id], 0, sizeof scores[id]);
+  for (int sc = 0; sc < MH_NUM_SC; sc++)
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      scores[id][sc][pol].segment = -1;
+}
+
+void mh_score_word(int id, int word, const int *skew, const int *out_valid, const int *out_hard)
+{
+  id &= NUM_SCORES - 1;
+  for (int sc = 0; sc < chan_num_sc; sc++)
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int symbol = 4 * word + lane - (skew ? skew[sc] : 0);
+      if (!((out_valid[sc] >> lane) & 1))
+        continue;
+      for (int pol = 0; pol < MH_NUM_POL; pol++) {
+        score_t *score = &scores[id][sc][pol];
+        int li, lq;
+        int hard = out_hard[sc * 8 + pol * 4 + lane] & 0xF;
+        if (!mh_chan_tx_symbol(sc, pol, symbol, &li, &lq))
+          continue;
+        if (symbol / 64 != score->segment) {
+          if (score->segment >= 0)
+            score_flush(score, &score->sym_err, &score->bit_err);
+          memset(score->seg_sym, 0, sizeof score->seg_sym);
+          memset(score->seg_bit, 0, sizeof score->seg_bit);
+          score->segment = symbol / 64;
+        }
+        score->symbols += 1.0;
+        for (int k = 0; k < 4; k++) {
+          int expect = (gray_of_level(li) << 2) | gray_of_level(lq);
+          int diff = hard ^ expect;
+          int t = li;
+          li = -lq;
+          lq = t;
+          if (diff) {
+            score->seg_sym[k] += 1.0;
+            score->seg_bit[k] += __builtin_popcount((unsigned)diff);
+          }
+        }
+      }
+    }
+}
+
+void mh_score_result(int id, int sc, double *symbols, double *symbol_errors, double *bit_errors)
+{
+  id &= NUM_SCORES - 1;
+  *symbols = *symbol_errors = *bit_errors = 0.0;
+  if (sc < 0 || sc >= MH_NUM_SC)
+    return;
+  for (int pol = 0; pol < MH_NUM_POL; pol++) {
+    score_t *score = &scores[id][sc][pol];
+    *symbols += score->symbols;
+    *symbol_errors += score->sym_err;
+    *bit_errors += score->bit_err;
+    if (score->segment >= 0)
+      score_flush(score, symbol_errors, bit_errors);
+  }
+}

@@ -1,0 +1,232 @@
+#include <complex.h>
+#include <math.h>
+#include <string.h>
+#include "mh_model.h"
+#include "mh_model_int.h"
+
+#define RING 64
+#define HALF_RING 32
+
+typedef struct {
+  int valid[MH_NUM_SC];
+  int pilot[MH_NUM_SC];
+  double complex x[MH_NUM_SC][MH_NUM_POL][MH_SAMPLES];
+  double complex z[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES];
+  double loop_f;
+  int locked;
+  int u[MH_NUM_SC];
+} dword_t;
+
+static dword_t ring[RING];
+static double half_sums[HALF_RING][MH_NUM_SC][MH_NUM_PHASES];
+static double complex taps[MH_NUM_SC][MH_NUM_COEF];
+static mh_cfg_t cfg;
+static int num_sc, next_word;
+static double nco, loop_f, loop_r, smooth;
+static int locked, in_band_count, out_band_count;
+static double complex prev_z[MH_NUM_SC][MH_NUM_POL];
+static int unwrap_u[MH_NUM_SC];
+
+static dword_t *at(int word) { return &ring[mh_mod(word, RING)]; }
+
+void mh_double_init(int sc_count)
+{
+  num_sc = sc_count < 1 ? 1 : (sc_count > MH_NUM_SC ? MH_NUM_SC : sc_count);
+  mh_regs_decode(&cfg);
+  for (int sc = 0; sc < MH_NUM_SC; sc++)
+    for (int c = 0; c < MH_NUM_COEF; c++)
+      taps[sc][c] = (cfg.coef_re[sc][c] + I * cfg.coef_im[sc][c]) / 1024.0;
+  memset(ring, 0, sizeof ring);
+  memset(half_sums, 0, sizeof half_sums);
+  memset(prev_z, 0, sizeof prev_z);
+  memset(unwrap_u, 0, sizeof unwrap_u);
+  nco = loop_f = loop_r = smooth = 0.0;
+  locked = in_band_count = out_band_count = 0;
+  next_word = 0;
+}
+
+void mh_double_taps(int sc, const double *coef_re, const double *coef_im)
+{
+  if (sc < 0 || sc >= MH_NUM_SC)
+    return;
+  for (int c = 0; c < MH_NUM_COEF; c++)
+    taps[sc][c] = coef_re[c] + I * coef_im[c];
+}
+
+static double slice_level(double v) { return v < -2.0 ? -3.0 : (v < 0.0 ? -1.0 : (v < 2.0 ? 1.0 : 3.0)); }
+
+/* distance to the nearest level, clamped like the fixed chain's 127 at a level spacing of 128 */
+static double bps_error(double v) { return fmin(fabs(v - slice_level(v)), 127.0 / 64.0); }
+
+static void process(int m)
+{
+  dword_t *w = at(m), *prev = at(m - 1), *next = at(m + 1);
+  double f = m >= 14 ? at(m - 14)->loop_f : 0.0;
+  double complex sum = 0.0;
+  int included = 0;
+
+  /* equalizer and derotation */
+  for (int sc = 0; sc < num_sc; sc++)
+    for (int out = 0; out < MH_NUM_POL; out++)
+      for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+        double complex acc = 0.0;
+        for (int in = 0; in < MH_NUM_POL; in++)
+          for (int t = 0; t < MH_NUM_TAPS; t++) {
+            int j = 2 * lane + 3 - t;
+            double complex x = j < 0 ? (m > 0 ? prev->x[sc][in][j + 8] : 0.0)
+                                     : (j >= 8 ? next->x[sc][in][j - 8] : w->x[sc][in][j]);
+            acc += taps[sc][(out * 2 + in) * MH_NUM_TAPS + t] * x;
+          }
+        w->z[sc][out][lane] = acc / 64.0 * cexp(-2.0 * M_PI * I * (nco + lane * f));
+      }
+  nco = fmod(nco + 4.0 * f, 1.0);
+
+  /* fourth-power differential detector */
+  for (int sc = 0; sc < num_sc; sc++)
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+        double complex z = w->z[sc][pol][lane];
+        int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
+        if (cfg.enable[sc] && w->valid[sc] && prev_valid) {
+          double complex d = z * conj(prev_z[sc][pol]);
+          d = d * d;
+          sum += d * d;
+          included = 1;
+        }
+        prev_z[sc][pol] = z;
+      }
+
+  /* loop filter and lock */
+  if (included) {
+    double e = carg(sum) / (2.0 * M_PI) / 4.0;
+    int kp = locked ? cfg.trk_kp : cfg.acq_kp;
+    int ki = locked ? cfg.trk_ki : cfg.acq_ki;
+    double band = cfg.lock_band / 262144.0;
+    loop_r += e * ldexp(1.0, -(ki + 12));
+    loop_f += e * ldexp(1.0, -kp) + loop_r;
+    smooth += (e - smooth) / 64.0;
+    if (fabs(smooth) <= band) {
+      in_band_count++;
+      out_band_count = 0;
+    } else {
+      out_band_count++;
+      in_band_count = 0;
+    }
+  } else {
+    out_band_count++;
+    in_band_count = 0;
+  }
+  {
+    int count = cfg.lock_count ? cfg.lock_count : 1;
+    if (in_band_count >= count) {
+      in_band_count = count;
+      if (!locked && mh_model_option("fo_clear_r", -1) > 0)
+        loop_r = 0.0;
+      locked = 1;
+    }
+    if (out_band_count >= count) {
+      out_band_count = count;
+      locked = 0;
+    }
+  }
+  w->loop_f = loop_f;
+  w->locked = locked;
+
+  /* phase search distances */
+  for (int sc = 0; sc < num_sc; sc++)
+    for (int h = 0; h < 2; h++)
+      for (int b = 0; b < MH_NUM_PHASES; b++) {
+        double total = 0.0;
+        double complex rot = cexp(-2.0 * M_PI * I * (b - 8) / 64.0);
+        if (w->valid[sc])
+          for (int lane = 2 * h; lane < 2 * h + 2; lane++)
+            for (int pol = 0; pol < MH_NUM_POL; pol++) {
+              double complex r = w->z[sc][pol][lane] * rot;
+              double er = bps_error(creal(r)), ei = bps_error(cimag(r));
+              total += er * er + ei * ei;
+            }
+        half_sums[mh_mod(2 * m + h, HALF_RING)][sc][b] = total;
+      }
+
+  /* window and unwrap of block m - 4 */
+  if (m - 4 >= 0)
+    for (int sc = 0; sc < num_sc; sc++) {
+      int block = m - 4, best = 0;
+      double best_sum = 0.0;
+      for (int b = 0; b < MH_NUM_PHASES; b++) {
+        double total = 0.0;
+        for (int k = 0; k < 16; k++) {
+          int half = 2 * block - 7 + k;
+          if (half >= 0)
+            total += half_sums[mh_mod(half, HALF_RING)][sc][b];
+        }
+        if (b == 0 || total < best_sum) {
+          best = b;
+          best_sum = total;
+        }
+      }
+      if (at(block)->valid[sc])
+        unwrap_u[sc] = mh_model_unwrap(unwrap_u[sc], best);
+      at(block)->u[sc] = unwrap_u[sc];
+    }
+}
+
+void mh_double_step(const int *valid, const int *pilot, const int *in_i, const int *in_q, int *out_valid,
+                    int *out_pilot, int *out_i, int *out_q, int *out_hard, int *fo_locked, double *fo_freq)
+{
+  int n = next_word++;
+  int word = n - MH_MODEL_LAG;
+  dword_t *w = at(n);
+
+  memset(w, 0, sizeof *w);
+  for (int sc = 0; sc < num_sc; sc++) {
+    w->valid[sc] = valid[sc] ? 1 : 0;
+    w->pilot[sc] = w->valid[sc] ? pilot[sc] & 0xF : 0;
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      for (int k = 0; k < MH_SAMPLES; k++)
+        if (w->valid[sc])
+          w->x[sc][pol][k] = in_i[sc * 16 + pol * 8 + k] + I * in_q[sc * 16 + pol * 8 + k];
+  }
+  if (n >= 1)
+    process(n - 1);
+
+  memset(out_valid, 0, MH_NUM_SC * sizeof(int));
+  memset(out_pilot, 0, MH_NUM_SC * sizeof(int));
+  memset(out_i, 0, 64 * sizeof(int));
+  memset(out_q, 0, 64 * sizeof(int));
+  memset(out_hard, 0, 64 * sizeof(int));
+  *fo_locked = 0;
+  *fo_freq = 0.0;
+  if (word < 0)
+    return;
+
+  /* skew is fixed at its value when the model was started */
+  for (int sc = 0; sc < num_sc; sc++)
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int symbol = 4 * word + lane - cfg.skew[sc];
+      dword_t *src;
+      if (symbol < 0 || !cfg.enable[sc])
+        continue;
+      src = at(symbol >> 2);
+      if (!src->valid[sc])
+        continue;
+      out_valid[sc] |= 1 << lane;
+      out_pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      for (int pol = 0; pol < MH_NUM_POL; pol++) {
+        double complex v = src->z[sc][pol][symbol & 3] * cexp(-2.0 * M_PI * I * src->u[sc] / 4096.0);
+        double comp[2] = {creal(v), cimag(v)};
+        int gray[2], soft[2];
+        for (int k = 0; k < 2; k++) {
+          int level = comp[k] < -2.0 ? 0 : (comp[k] < 0.0 ? 1 : (comp[k] < 2.0 ? 2 : 3));
+          double scaled = round(comp[k] * 64.0 * cfg.soft_scale[sc] / 128.0);
+          gray[k] = ((level >> 1) << 1) | ((level >> 1) ^ (level & 1));
+          soft[k] = (int)(scaled > 127.0 ? 127.0 : (scaled < -127.0 ? -127.0 : scaled));
+        }
+        out_i[sc * 8 + pol * 4 + lane] = soft[0];
+        out_q[sc * 8 + pol * 4 + lane] = soft[1];
+        out_hard[sc * 8 + pol * 4 + lane] = (gray[0] << 2) | gray[1];
+      }
+    }
+  *fo_locked = at(word)->locked;
+  *fo_freq = at(word)->loop_f;
+}

@@ -1,0 +1,97 @@
+#ifndef MH_MODEL_H
+#define MH_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * mh_model_step consumes input word n and returns output word n - MH_MODEL_LAG
+ * (all zero while that is negative), with the loop filter state after the same
+ * word. The lag is needed because output word w depends on input words up to
+ * w + 5 (equalizer look-ahead and the phase search window), so the testbench
+ * compares the returned word with the ports in clock n - MH_MODEL_LAG + 40.
+ */
+#define MH_MODEL_LAG 5
+
+/* channel model */
+void mh_chan_init(int num_sc, int seed);
+void mh_chan_set(const char *name, double value);
+void mh_chan_set_sc(int sc, const char *name, double value);
+void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q);
+void mh_chan_taps(int sc, int *coef_re, int *coef_im);
+double mh_chan_true_phase(int sc, int pol);
+
+/* transmitted symbol of a subcarrier, polarization and symbol index as levels -3, -1, 1, 3;
+   returns 0 when the symbol is no longer (or not yet) held */
+int mh_chan_tx_symbol(int sc, int pol, int symbol, int *level_i, int *level_q);
+
+/* fixed-point chain */
+void mh_model_init(int num_sc);
+void mh_model_shadow_reset(void);
+void mh_model_shadow_write(int addr, int data, int strb);
+void mh_model_datapath_reset(void);
+void mh_model_commit(int word, int load_mask);
+void mh_model_step(const int *valid, const int *pilot, const int *in_i, const int *in_q,
+                   int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard,
+                   int *fo_locked, int *fo_freq);
+
+/* shadow register value as mirrored by the model */
+int mh_model_shadow_read(int addr);
+
+/* number of the next input word */
+int mh_model_word(void);
+
+/*
+ * Internal values of an input word that the chain has already processed:
+ * "y_re", "y_im", "z_re", "z_im" (mh_eq and mh_fo outputs), "nco_phase",
+ * "freq" (f used by the word), "included", "sum_re", "sum_im", "residual" (e),
+ * "loop_f", "loop_r", "smooth", "locked" (after the word), and per block
+ * "bps_index", "bps_quality", "u". Returns 0 outside the held range.
+ */
+int mh_model_probe(const char *name, int word, int sc, int pol, int lane);
+
+/*
+ * Experimental overrides for accuracy studies: the detector shifts ("fd_sym_shift",
+ * "fd_diff_shift", "fd_sq_shift", "fd_quad_shift"), "fd_round" (0 floors in place of
+ * rounding) and "fo_clear_r" (1 clears R in the word in which lock sets, in both chains).
+ * Returns the old value, or -1 for an unknown name. A negative value only reads. The
+ * defaults are the specified behaviour.
+ */
+int mh_model_option(const char *name, int value);
+
+/* per-unit fixed-point functions */
+int mh_model_phasor_entry(int r);
+void mh_model_phasor(int phase, int *c, int *s);
+void mh_model_derotate(int re, int im, int phase, int *out_re, int *out_im);
+int mh_model_cordic(int x, int y);
+int mh_model_fd_quantize(int v);
+void mh_model_fd_term(int q_re, int q_im, int prev_re, int prev_im, int *t_re, int *t_im);
+int mh_model_bps_distance(int b, int x_re, int x_im, int y_re, int y_im);
+void mh_model_bps_window(const int *half_sums, int *index, int *quality); /* [16 half blocks][16 phases] */
+int mh_model_unwrap(int u, int index);
+void mh_model_slice_symbol(int re, int im, int phase, int soft_scale, int *soft_re, int *soft_im, int *hard);
+
+/* double-precision chain, same input and output shape as mh_model_step and the same lag */
+void mh_double_init(int num_sc);
+void mh_double_taps(int sc, const double *coef_re, const double *coef_im);
+void mh_double_step(const int *valid, const int *pilot, const int *in_i, const int *in_q,
+                    int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard,
+                    int *fo_locked, double *fo_freq);
+
+/*
+ * Error counting against the transmitted symbols. Output word w of a
+ * subcarrier with skew d holds symbols 4w + lane - d. Within every interval of
+ * 64 symbols the errors are counted for each of the four quadrant rotations of
+ * the transmitted constellation and the best rotation is taken, which stands in
+ * for the pilot-aided quadrant correction that this release does not have.
+ */
+void mh_score_reset(int id);
+void mh_score_word(int id, int word, const int *skew, const int *out_valid, const int *out_hard);
+void mh_score_result(int id, int sc, double *symbols, double *symbol_errors, double *bit_errors);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

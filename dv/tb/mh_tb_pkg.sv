@@ -1,0 +1,853 @@
+package mh_tb_pkg;
+
+  import mh_pkg::*;
+
+  // c model
+  import "DPI-C" function void mh_chan_init(input int num_sc, input int seed);
+  import "DPI-C" function void mh_chan_set(input string name, input real value);
+  import "DPI-C" function void mh_chan_set_sc(input int sc, input string name, input real value);
+  import "DPI-C" function void mh_chan_word(input int sc, output int valid, output int pilot,
+                                            output int in_i[16], output int in_q[16]);
+  import "DPI-C" function void mh_chan_taps(input int sc, output int coef_re[28], output int coef_im[28]);
+  import "DPI-C" function real mh_chan_true_phase(input int sc, input int pol);
+  import "DPI-C" function void mh_model_init(input int num_sc);
+  import "DPI-C" function void mh_model_shadow_reset();
+  import "DPI-C" function void mh_model_shadow_write(input int addr, input int data, input int strb);
+  import "DPI-C" function void mh_model_datapath_reset();
+  import "DPI-C" function void mh_model_commit(input int word, input int load_mask);
+  import "DPI-C" function void mh_model_step(input int valid[8], input int pilot[8], input int in_i[128],
+                                             input int in_q[128], output int out_valid[8],
+                                             output int out_pilot[8], output int out_i[64],
+                                             output int out_q[64], output int out_hard[64],
+                                             output int fo_locked, output int fo_freq);
+  import "DPI-C" function int mh_tb_model_lag();
+
+  localparam int RING = 128;
+  localparam int STATUS_DELAY = 19;
+  localparam int NUM_COEF = NUM_ROWS * NUM_TAPS;
+  localparam int APB_TIMEOUT = 64;
+
+  // register map
+  localparam int ADDR_ID = 'h000;
+  localparam int ADDR_COMMIT = 'h004;
+  localparam int ADDR_STATUS = 'h008;
+  localparam int ADDR_SC_ENABLE = 'h00C;
+  localparam int ADDR_REF_CFG = 'h010;
+  localparam int ADDR_FO_GAIN = 'h014;
+  localparam int ADDR_FO_LOCK_CFG = 'h018;
+  localparam int ADDR_FO_FREQ = 'h01C;
+  localparam int ADDR_WAVG_CFG = 'h020;
+  localparam int ADDR_OUTLIER_QUAL = 'h024;
+  localparam int ADDR_FAIL_CFG = 'h028;
+  localparam int ADDR_PILOT_CFG = 'h02C;
+  localparam int ADDR_ADAPT_STEP = 'h030;
+  localparam int ADDR_CMA_RADIUS = 'h034;
+  localparam int ADDR_CMA_SWITCH = 'h038;
+  localparam int ADDR_DEGEN_CFG = 'h03C;
+  localparam int ADDR_COUNT_CLEAR = 'h040;
+  localparam int ADDR_SC_BASE = 'h100;
+  localparam int SC_STRIDE = 'h20;
+  localparam int SC_CFG = 'h00;
+  localparam int SC_STATE = 'h04;
+  localparam int SC_SNR = 'h08;
+  localparam int SC_WEIGHT = 'h0C;
+  localparam int SC_SLIPS = 'h10;
+  localparam int SC_RESEEDS = 'h14;
+  localparam int SC_OFFSET = 'h18;
+  localparam int ADDR_TAP_BASE = 'h400;
+  localparam int ADDR_ADAPTED_BASE = 'h800;
+
+  localparam bit [31:0] FO_LOCK_BIT = 32'h1;
+  localparam bit [31:0] COMMIT_PENDING_BIT = 32'h2;
+  localparam bit [31:0] PHASE_VALID_BIT = 32'h4;
+  localparam bit [31:0] REFERENCE_FIELD = 32'h70;
+
+  typedef enum int {
+    REG_NONE,
+    REG_RW,
+    REG_RO,
+    REG_WO,
+    REG_COMMIT
+  } reg_kind_e;
+
+  typedef enum int {
+    APB_IDLE,
+    APB_SETUP,
+    APB_ACCESS
+  } apb_phase_e;
+
+  function automatic int sc_addr(int sc, int offset);
+    return ADDR_SC_BASE + SC_STRIDE * sc + offset;
+  endfunction
+
+  function automatic int tap_addr(int sc, int row, int tap);
+    return ADDR_TAP_BASE + 'h80 * sc + 'h20 * row + 4 * tap;
+  endfunction
+
+  function automatic bit [31:0] tap_word(int re, int im);
+    bit [31:0] word = '0;
+    word[11:0] = re[11:0];
+    word[27:16] = im[11:0];
+    return word;
+  endfunction
+
+  function automatic bit [31:0] identity_tap(int row, int tap);
+    return ((row == ROW_XX || row == ROW_YY) && tap == CENTER_TAP) ? tap_word(COEF_ONE, 0) : '0;
+  endfunction
+
+  function automatic int sext(bit [31:0] value, int bits);
+    return int'(value << (32 - bits)) >>> (32 - bits);
+  endfunction
+
+  class mh_rng;
+    bit [63:0] state;
+
+    function new(int unsigned seed);
+      state = 64'h9E37_79B9_7F4A_7C15 ^ {32'h0, seed};
+      void'(next());
+      void'(next());
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[63:32];
+    endfunction
+
+    function int range(int low, int high);
+      return low + int'(next() % (high - low + 1));
+    endfunction
+
+    function real uniform();
+      return real'(next()) / 4294967296.0;
+    endfunction
+  endclass
+
+  class mh_apb_item;
+    bit write;
+    int addr;
+    bit [31:0] data;
+    bit [3:0] strb;
+    bit [31:0] rdata;
+    bit slverr;
+    bit done;
+    int wait_states;
+    int done_word;
+    longint done_cycle;
+
+    function new(bit write, int addr, bit [31:0] data, bit [3:0] strb);
+      this.write = write;
+      this.addr = addr;
+      this.data = data;
+      this.strb = strb;
+    endfunction
+  endclass
+
+  // register map and shadow mirror
+  class mh_regs;
+    int num_sc;
+    bit [31:0] shadow[int];
+    bit [31:0] global_reset[int];
+    bit [31:0] global_mask[int];
+
+    function new(int num_sc);
+      this.num_sc = num_sc;
+      global_reset[ADDR_SC_ENABLE] = 32'hFF;
+      global_mask[ADDR_SC_ENABLE] = 32'hFF;
+      global_reset[ADDR_REF_CFG] = 32'h0;
+      global_mask[ADDR_REF_CFG] = 32'h7;
+      global_reset[ADDR_FO_GAIN] = 32'hFCF7;
+      global_mask[ADDR_FO_GAIN] = 32'hFFFF;
+      global_reset[ADDR_FO_LOCK_CFG] = 32'h0100_0800;
+      global_mask[ADDR_FO_LOCK_CFG] = 32'hFFFF_FFFF;
+      global_reset[ADDR_WAVG_CFG] = 32'h2_0840;
+      global_mask[ADDR_WAVG_CFG] = 32'hF_1FFF;
+      global_reset[ADDR_OUTLIER_QUAL] = 32'h1_FFFF;
+      global_mask[ADDR_OUTLIER_QUAL] = 32'h1_FFFF;
+      global_reset[ADDR_FAIL_CFG] = 32'h33_4000;
+      global_mask[ADDR_FAIL_CFG] = 32'hFF_FFFF;
+      global_reset[ADDR_PILOT_CFG] = 32'h43;
+      global_mask[ADDR_PILOT_CFG] = 32'hFF;
+      global_reset[ADDR_ADAPT_STEP] = 32'hEAC;
+      global_mask[ADDR_ADAPT_STEP] = 32'hFFF;
+      global_reset[ADDR_CMA_RADIUS] = 32'h34D;
+      global_mask[ADDR_CMA_RADIUS] = 32'hFFFF;
+      global_reset[ADDR_CMA_SWITCH] = 32'h8_0100;
+      global_mask[ADDR_CMA_SWITCH] = 32'hFF_FFFF;
+      global_reset[ADDR_DEGEN_CFG] = 32'h100;
+      global_mask[ADDR_DEGEN_CFG] = 32'hFFF;
+    endfunction
+
+    function void reset();
+      shadow.delete();
+    endfunction
+
+    function reg_kind_e kind(int addr);
+      int relative;
+      int sc;
+      int offset;
+      if (addr % 4 != 0 || addr < 0 || addr >= 'h1000) return REG_NONE;
+      if (addr < ADDR_SC_BASE) begin
+        case (addr)
+          ADDR_ID, ADDR_STATUS, ADDR_FO_FREQ: return REG_RO;
+          ADDR_COMMIT: return REG_COMMIT;
+          ADDR_COUNT_CLEAR: return REG_WO;
+          default: return global_mask.exists(addr) ? REG_RW : REG_NONE;
+        endcase
+      end
+      if (addr < ADDR_SC_BASE + SC_STRIDE * NUM_SC_MAX) begin
+        sc = (addr - ADDR_SC_BASE) / SC_STRIDE;
+        offset = (addr - ADDR_SC_BASE) % SC_STRIDE;
+        if (sc >= num_sc) return REG_NONE;
+        if (offset == SC_CFG) return REG_RW;
+        if (offset <= SC_OFFSET) return REG_RO;
+        return REG_NONE;
+      end
+      if (addr >= ADDR_TAP_BASE && addr < 'hC00) begin
+        relative = addr % 'h400;
+        if (relative / 'h80 >= num_sc || (relative % 'h20) / 4 == NUM_TAPS) return REG_NONE;
+        return addr < ADDR_ADAPTED_BASE ? REG_RW : REG_RO;
+      end
+      return REG_NONE;
+    endfunction
+
+    function bit is_error(int addr, bit write);
+      reg_kind_e k = kind(addr);
+      return k == REG_NONE || (k == REG_RO && write);
+    endfunction
+
+    function bit [31:0] reset_value(int addr);
+      int relative;
+      if (global_reset.exists(addr)) return global_reset[addr];
+      if (addr >= ADDR_SC_BASE && addr < ADDR_TAP_BASE) return (addr % SC_STRIDE == SC_CFG) ? 32'h2000 : '0;
+      if (addr >= ADDR_TAP_BASE && addr < 'hC00) begin
+        relative = addr % 'h80;
+        return identity_tap(relative / 'h20, (relative % 'h20) / 4);
+      end
+      return '0;
+    endfunction
+
+    function bit [31:0] write_mask(int addr);
+      if (global_mask.exists(addr)) return global_mask[addr];
+      if (addr >= ADDR_SC_BASE && addr < ADDR_TAP_BASE) return 32'h3_FF3F;
+      return 32'h0FFF_0FFF;
+    endfunction
+
+    function bit [31:0] get(int addr);
+      return shadow.exists(addr) ? shadow[addr] : reset_value(addr);
+    endfunction
+
+    function void write(int addr, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] bytes;
+      if (kind(addr) != REG_RW) return;
+      for (int b = 0; b < 4; b++) bytes[8*b+:8] = {8{strb[b]}};
+      bytes &= write_mask(addr);
+      shadow[addr] = (get(addr) & ~bytes) | (data & bytes);
+    endfunction
+
+    function bit [31:0] tap(int sc, int row, int tap_index);
+      return get(tap_addr(sc, row, tap_index));
+    endfunction
+  endclass
+
+  class mh_word;
+    int valid[8];
+    int pilot[8];
+    int in_i[128];
+    int in_q[128];
+  endclass
+
+  class mh_outputs;
+    int valid[8];
+    int pilot[8];
+    int out_i[64];
+    int out_q[64];
+    int hard[64];
+    int fo_locked;
+    int fo_freq;
+  endclass
+
+  // stimulus from the channel model
+  class mh_source;
+    int num_sc;
+    mh_rng rng;
+    bit [7:0] silent;
+    bit [7:0] probe;
+    int chan_i[16];
+    int chan_q[16];
+
+    function new(int num_sc, mh_rng rng);
+      this.num_sc = num_sc;
+      this.rng = rng;
+      silent = '0;
+      probe = '0;
+    endfunction
+
+    function int junk_pilot();
+      int lane = rng.range(0, 7);
+      return lane < 4 ? (1 << lane) : 0;
+    endfunction
+
+    function void junk(mh_word word, int sc, bit valid);
+      word.valid[sc] = int'(valid);
+      word.pilot[sc] = junk_pilot();
+      for (int s = 0; s < 16; s++) begin
+        word.in_i[sc*16+s] = rng.range(-512, 511);
+        word.in_q[sc*16+s] = rng.range(-512, 511);
+      end
+    endfunction
+
+    // Words outside datapath reset come from the channel unless the subcarrier is silent. Silent
+    // and in-reset words carry random samples so that the zeroing of invalid input is exercised.
+    function void next(bit running, mh_word word);
+      int valid;
+      int pilot;
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        if (sc >= num_sc) begin
+          word.valid[sc] = 0;
+          word.pilot[sc] = 0;
+          for (int s = 0; s < 16; s++) begin
+            word.in_i[sc*16+s] = 0;
+            word.in_q[sc*16+s] = 0;
+          end
+        end else if (!running) begin
+          junk(word, sc, rng.next() % 2 == 1);
+        end else if (silent[sc] && !probe[sc]) begin
+          junk(word, sc, 0);
+        end else begin
+          mh_chan_word(sc, valid, pilot, chan_i, chan_q);
+          word.valid[sc] = probe[sc] ? 1 : valid;
+          word.pilot[sc] = pilot;
+          for (int s = 0; s < 16; s++) begin
+            word.in_i[sc*16+s] = chan_i[s];
+            word.in_q[sc*16+s] = chan_q[s];
+          end
+        end
+      end
+      if (running) probe = '0;
+    endfunction
+  endclass
+
+  // fixed-point chain, one word per clock
+  class mh_model_stepper;
+    int lag;
+    int last_output;
+    mh_outputs ring[RING];
+    mh_outputs discard;
+
+    function new(int num_sc);
+      mh_model_init(num_sc);
+      lag = mh_tb_model_lag();
+      last_output = -1;
+      foreach (ring[n]) ring[n] = new();
+      discard = new();
+    endfunction
+
+    function void restart();
+      mh_model_datapath_reset();
+      last_output = -1;
+    endfunction
+
+    // stepping input word n returns output word n - lag and the loop state after it
+    function void step(int word, mh_word in_word);
+      mh_outputs result = word < lag ? discard : ring[(word-lag)%RING];
+      mh_model_step(in_word.valid, in_word.pilot, in_word.in_i, in_word.in_q, result.valid,
+                    result.pilot, result.out_i, result.out_q, result.hard, result.fo_locked,
+                    result.fo_freq);
+      if (word >= lag) last_output = word - lag;
+    endfunction
+
+    function bit ready(int word);
+      return word >= 0 && word <= last_output && word > last_output - RING;
+    endfunction
+
+    function mh_outputs output_word(int word);
+      return ring[word%RING];
+    endfunction
+
+    // loop state reported by a status read completing in the clock of the given word
+    function void status(int word, output int locked, output int freq);
+      locked = 0;
+      freq = 0;
+      if (word - STATUS_DELAY >= 0) begin
+        locked = ring[(word-STATUS_DELAY)%RING].fo_locked;
+        freq = ring[(word-STATUS_DELAY)%RING].fo_freq;
+      end
+    endfunction
+  endclass
+
+  // Lane validity and pilot flags predicted from the input words, the committed skews and
+  // enables, independently of the C model.
+  class mh_lane_predictor;
+    int num_sc;
+    bit [3:0] input_pilot[8][RING];
+    bit input_valid[8][RING];
+    int skew_word[8][$];
+    int skew_value[8][$];
+    int enable_word[$];
+    bit [7:0] enable_value[$];
+
+    function new(int num_sc);
+      this.num_sc = num_sc;
+    endfunction
+
+    function void restart(int skew[8], bit [7:0] enable);
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        skew_word[sc].delete();
+        skew_value[sc].delete();
+        skew_word[sc].push_back(0);
+        skew_value[sc].push_back(skew[sc]);
+      end
+      enable_word.delete();
+      enable_value.delete();
+      enable_word.push_back(0);
+      enable_value.push_back(enable);
+    endfunction
+
+    function void commit(int word, int skew[8], bit [7:0] enable);
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        if (skew_value[sc][$] != skew[sc]) begin
+          skew_word[sc].push_back(word);
+          skew_value[sc].push_back(skew[sc]);
+        end
+      end
+      if (enable_value[$] != enable) begin
+        enable_word.push_back(word);
+        enable_value.push_back(enable);
+      end
+    endfunction
+
+    function void record(int word, mh_word in_word);
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        input_valid[sc][word%RING] = in_word.valid[sc] != 0;
+        input_pilot[sc][word%RING] = in_word.valid[sc] != 0 ? 4'(in_word.pilot[sc]) : 4'h0;
+      end
+    endfunction
+
+    // output word o, lane l carries position 4o + l
+    function void predict(int out_word, int sc, int lane, output bit valid, output bit pilot);
+      int position = 4 * out_word + lane;
+      int regime;
+      int symbol;
+      int source_word;
+      int e;
+      valid = 0;
+      pilot = 0;
+      if (out_word < 0) return;
+      regime = skew_word[sc].size() - 1;
+      while (regime > 0 && position < 4 * skew_word[sc][regime] + skew_value[sc][regime-1]) regime--;
+      symbol = position - skew_value[sc][regime];
+      if (symbol < 0 || (regime > 0 && symbol < 4 * skew_word[sc][regime])) return;
+      e = enable_word.size() - 1;
+      while (e > 0 && enable_word[e] > out_word) e--;
+      if (!enable_value[e][sc]) return;
+      source_word = symbol / 4;
+      valid = input_valid[sc][source_word%RING];
+      pilot = input_pilot[sc][source_word%RING][symbol%4];
+    endfunction
+  endclass
+
+  class mh_env;
+    virtual mh_tb_if vif;
+    int num_sc;
+    string test_name;
+    mh_rng rng;
+    mh_regs regs;
+    mh_source source;
+    mh_model_stepper model;
+    mh_lane_predictor predictor;
+    mh_word drive_word;
+    mh_outputs seen;
+
+    // controls applied from the next clock
+    bit rst_n_ctl;
+    bit presetn_ctl;
+
+    // clock bookkeeping
+    longint cycle;
+    longint max_cycles;
+    int word;
+    int reset_run;
+
+    // register port
+    mh_apb_item apb_queue[$];
+    mh_apb_item apb_current;
+    apb_phase_e apb_phase;
+
+    // commit requests and active configuration
+    bit pending;
+    bit [7:0] commit_load;
+    int last_commit_word;
+    bit [7:0] last_commit_load;
+    int commits_taken;
+    int active_skew[8];
+    bit [7:0] active_enable;
+    bit [31:0] active_coef[8][NUM_COEF];
+
+    // status seen through reads
+    int first_lock_word;
+    bit unlock_seen;
+    bit last_lock_read;
+
+    // results
+    int errors;
+    int errors_shown;
+    longint compared;
+    longint valid_lanes_seen;
+    longint invalid_lanes_seen;
+
+    function new(virtual mh_tb_if vif, int num_sc);
+      this.vif = vif;
+      this.num_sc = num_sc;
+      max_cycles = 400_000;
+      errors_shown = 20;
+      void'($value$plusargs("ERRORS=%d", errors_shown));
+      word = -1;
+      apb_phase = APB_IDLE;
+      first_lock_word = -1;
+      drive_word = new();
+      seen = new();
+      regs = new(num_sc);
+      predictor = new(num_sc);
+    endfunction
+
+    function void start(string test_name, int seed);
+      this.test_name = test_name;
+      rng = new(seed);
+      source = new(num_sc, rng);
+      mh_chan_init(num_sc, seed);
+      model = new(num_sc);
+      vif.rst_n = 0;
+      vif.presetn = 0;
+      vif.psel = 0;
+      vif.penable = 0;
+      vif.checks_on = 0;
+    endfunction
+
+    function void error(string message);
+      errors++;
+      if (errors <= errors_shown) $display("ERROR clock %0d word %0d: %s", cycle, word, message);
+      else if (errors == errors_shown + 1) $display("further errors not shown");
+    endfunction
+
+    function void note(string message);
+      $display("%s: %s", test_name, message);
+    endfunction
+
+    task clock();
+      @(negedge vif.clk);
+      drive();
+      #0.5;
+      sample();
+    endtask
+
+    function void drive();
+      cycle++;
+      if (cycle > max_cycles) begin
+        error($sformatf("watchdog: no end after %0d clocks", max_cycles));
+        report();
+      end
+      vif.rst_n = rst_n_ctl;
+      vif.presetn = presetn_ctl;
+      word = rst_n_ctl ? word + 1 : -1;
+      source.next(rst_n_ctl, drive_word);
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        vif.in_valid[sc] = drive_word.valid[sc][0];
+        vif.in_pilot[sc] = drive_word.pilot[sc][NUM_LANES-1:0];
+        for (int pol = 0; pol < NUM_POL; pol++) begin
+          for (int s = 0; s < SAMPLES_PER_WORD; s++) begin
+            vif.in_i[sc][pol][s] = drive_word.in_i[sc*16+pol*8+s][SAMPLE_W-1:0];
+            vif.in_q[sc][pol][s] = drive_word.in_q[sc*16+pol*8+s][SAMPLE_W-1:0];
+          end
+        end
+      end
+      apb_drive();
+    endfunction
+
+    function void apb_drive();
+      case (apb_phase)
+        APB_SETUP: begin
+          apb_phase = APB_ACCESS;
+          vif.penable = 1;
+        end
+        APB_ACCESS: ;
+        default: begin
+          if (apb_queue.size() > 0) begin
+            apb_current = apb_queue.pop_front();
+            apb_phase = APB_SETUP;
+            vif.psel = 1;
+            vif.penable = 0;
+            vif.paddr = apb_current.addr[APB_ADDR_W-1:0];
+            vif.pwrite = apb_current.write;
+            vif.pwdata = apb_current.write ? apb_current.data : rng.next();
+            vif.pstrb = apb_current.write ? apb_current.strb : 4'h0;
+            vif.pprot = 3'(rng.next());
+          end else begin
+            vif.psel = 0;
+            vif.penable = 0;
+            vif.pwrite = rng.next() % 2 == 1;
+            vif.paddr = 12'(rng.next());
+          end
+        end
+      endcase
+    endfunction
+
+    function bit commit_hold();
+      return word >= 0 && (word % SUPERFRAME_CLOCKS) < 2;
+    endfunction
+
+    function void capture();
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        seen.valid[sc] = int'(vif.out_valid[sc]);
+        seen.pilot[sc] = int'(vif.out_pilot[sc]);
+        for (int pol = 0; pol < NUM_POL; pol++) begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            seen.out_i[sc*8+pol*4+lane] = sext(32'(vif.out_i[sc][pol][lane]), SOFT_W);
+            seen.out_q[sc*8+pol*4+lane] = sext(32'(vif.out_q[sc][pol][lane]), SOFT_W);
+            seen.hard[sc*8+pol*4+lane] = int'(vif.out_hard[sc][pol][lane]);
+          end
+        end
+      end
+    endfunction
+
+    function void sample();
+      bit completing_read;
+      capture();
+
+      // register port
+      completing_read = apb_phase == APB_ACCESS && vif.pready && !apb_current.write;
+      if (vif.checks_on && !completing_read && vif.prdata != 0)
+        error($sformatf("prdata 0x%08x outside a completing read", vif.prdata));
+      if (apb_phase == APB_ACCESS) apb_access();
+
+      // commit, model step and scoreboard
+      if (rst_n_ctl) begin
+        reset_run = 0;
+        if (word % SUPERFRAME_CLOCKS == 0) take_commit();
+        model.step(word, drive_word);
+        predictor.record(word, drive_word);
+      end else begin
+        reset_run++;
+      end
+      compare();
+
+      if (!presetn_ctl) begin
+        regs.reset();
+        mh_model_shadow_reset();
+        pending = 0;
+        commit_load = '0;
+      end
+    endfunction
+
+    function void apb_access();
+      bit expect_ready = presetn_ctl && !(apb_current.write && commit_hold());
+      if (vif.pready !== expect_ready)
+        error($sformatf("pready %0b, expected %0b (%s 0x%03x, presetn %0b, word %0d)", vif.pready,
+                        expect_ready, apb_current.write ? "write" : "read", apb_current.addr,
+                        presetn_ctl, word));
+      if (vif.pready === 1'b1) begin
+        apb_complete();
+      end else if (++apb_current.wait_states > APB_TIMEOUT) begin
+        error($sformatf("apb transfer to 0x%03x never completes", apb_current.addr));
+        apb_current.done = 1;
+        apb_current.slverr = 1;
+        apb_phase = APB_IDLE;
+      end
+    endfunction
+
+    function void apb_complete();
+      mh_apb_item item = apb_current;
+      bit expect_error = regs.is_error(item.addr, item.write);
+      bit [31:0] expected;
+      bit [31:0] check_mask;
+      item.done = 1;
+      item.rdata = vif.prdata;
+      item.slverr = vif.pslverr;
+      item.done_word = word;
+      item.done_cycle = cycle;
+      apb_phase = APB_IDLE;
+      if (item.slverr != expect_error)
+        error($sformatf("pslverr %0b, expected %0b (%s 0x%03x)", item.slverr, expect_error,
+                        item.write ? "write" : "read", item.addr));
+      if (item.write) begin
+        if (!item.slverr) apply_write(item);
+      end else if (item.slverr) begin
+        if (item.rdata != 0) error($sformatf("failed read of 0x%03x returns 0x%08x", item.addr, item.rdata));
+      end else begin
+        expect_read(item.addr, expected, check_mask);
+        if ((item.rdata & check_mask) != (expected & check_mask))
+          error($sformatf("read 0x%03x: expected 0x%08x (mask 0x%08x), seen 0x%08x", item.addr,
+                          expected, check_mask, item.rdata));
+        if (item.addr == ADDR_STATUS) lock_read(item.rdata[0]);
+      end
+    endfunction
+
+    // LOAD is a plain field while no request is pending, and any LOAD write while one is pending
+    // ORs its mask in. The commit that takes the request clears REQ and LOAD.
+    function void apply_write(mh_apb_item item);
+      bit request;
+      regs.write(item.addr, item.data, item.strb);
+      mh_model_shadow_write(item.addr, int'(item.data), int'(item.strb));
+      if (item.addr != ADDR_COMMIT) return;
+      request = item.strb[0] && item.data[0];
+      if (item.strb[1] && !pending) commit_load = item.data[15:8];
+      else if (item.strb[1]) commit_load |= item.data[15:8];
+      if (request) pending = 1;
+    endfunction
+
+    function void lock_read(bit locked);
+      if (locked && first_lock_word < 0) first_lock_word = word - STATUS_DELAY;
+      if (!locked && last_lock_read) unlock_seen = 1;
+      last_lock_read = locked;
+    endfunction
+
+    function void clear_lock_tracking();
+      first_lock_word = -1;
+      unlock_seen = 0;
+      last_lock_read = 0;
+    endfunction
+
+    // expected read data and the bits that are checked
+    function void expect_read(int addr, output bit [31:0] value, output bit [31:0] check_mask);
+      int locked;
+      int freq;
+      int relative;
+      int sc;
+      bit in_reset = !rst_n_ctl;
+      bit commit_clock = word >= 0 && word % SUPERFRAME_CLOCKS == 0;
+      value = '0;
+      check_mask = '1;
+      if (!in_reset && word >= STATUS_DELAY && !model.ready(word - STATUS_DELAY))
+        error($sformatf("model loop state of word %0d is not available", word - STATUS_DELAY));
+      model.status(word, locked, freq);
+      case (regs.kind(addr))
+        REG_RW: value = regs.get(addr);
+        REG_COMMIT: begin
+          value = {16'h0, commit_load, 7'h0, pending};
+          if (commit_clock) check_mask = ~32'h1;
+        end
+        REG_RO: begin
+          if (addr == ADDR_ID) begin
+            value = {16'h4D48, 8'(num_sc), 8'h01};
+          end else if (addr == ADDR_STATUS) begin
+            check_mask = ~(PHASE_VALID_BIT | REFERENCE_FIELD);
+            if (in_reset || commit_clock) check_mask &= ~COMMIT_PENDING_BIT;
+            if (!in_reset) value = {30'h0, pending, locked[0]};
+          end else if (addr == ADDR_FO_FREQ) begin
+            if (!in_reset) value = {8'h0, freq[23:0]};
+          end else if (addr < ADDR_TAP_BASE) begin
+            relative = (addr - ADDR_SC_BASE) % SC_STRIDE;
+            if (!in_reset && !(relative inside {SC_SLIPS, SC_RESEEDS, SC_OFFSET})) check_mask = '0;
+          end else begin
+            relative = addr - ADDR_ADAPTED_BASE;
+            sc = relative / 'h80;
+            relative = relative % 'h80;
+            if (in_reset) value = identity_tap(relative / 'h20, (relative % 'h20) / 4);
+            else value = active_coef[sc][(relative/'h20)*NUM_TAPS+(relative%'h20)/4];
+            if (!in_reset && last_commit_load[sc] && word - last_commit_word < 8) check_mask = '0;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // commit clock: reset end or a pending request
+    function void take_commit();
+      bit [7:0] load;
+      if (word == 0) begin
+        model.restart();
+        load = '1;
+      end else if (pending) begin
+        mh_model_commit(word, int'(commit_load));
+        load = commit_load;
+      end else begin
+        return;
+      end
+      pending = 0;
+      commit_load = '0;
+      last_commit_word = word;
+      last_commit_load = load;
+      commits_taken++;
+      active_enable = 8'(regs.get(ADDR_SC_ENABLE));
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        active_skew[sc] = sc < num_sc ? int'(regs.get(sc_addr(sc, SC_CFG)) & 32'h3F) : 0;
+        if (sc < num_sc && load[sc])
+          for (int c = 0; c < NUM_COEF; c++) active_coef[sc][c] = regs.tap(sc, c / NUM_TAPS, c % NUM_TAPS);
+      end
+      if (word == 0) predictor.restart(active_skew, active_enable);
+      else predictor.commit(word, active_skew, active_enable);
+    endfunction
+
+    function void compare();
+      mh_outputs expected;
+      bit predicted_valid;
+      bit predicted_pilot;
+      int out_word;
+      int index;
+      if (!rst_n_ctl) begin
+        if (reset_run >= 2)
+          for (int sc = 0; sc < num_sc; sc++)
+            if (seen.valid[sc] != 0) error($sformatf("out_valid[%0d] = 0x%0h during rst_n", sc, seen.valid[sc]));
+        return;
+      end
+      out_word = word - LAT_TOTAL;
+      for (int sc = 0; sc < num_sc; sc++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          predictor.predict(out_word, sc, lane, predicted_valid, predicted_pilot);
+          if (seen.valid[sc][lane] != predicted_valid)
+            error($sformatf("sc %0d lane %0d: out_valid %0b, expected %0b from the input stream", sc,
+                            lane, seen.valid[sc][lane], predicted_valid));
+          else if (predicted_valid && seen.pilot[sc][lane] != predicted_pilot)
+            error($sformatf("sc %0d lane %0d: out_pilot %0b, expected %0b from the input stream", sc,
+                            lane, seen.pilot[sc][lane], predicted_pilot));
+          if (seen.valid[sc][lane]) valid_lanes_seen++;
+          else invalid_lanes_seen++;
+        end
+      end
+      if (out_word < 0) return;
+      if (!model.ready(out_word)) begin
+        error($sformatf("model output of word %0d is not available", out_word));
+        return;
+      end
+
+      expected = model.output_word(out_word);
+      for (int sc = 0; sc < num_sc; sc++) begin
+        if (seen.valid[sc] != expected.valid[sc]) begin
+          error($sformatf("sc %0d: out_valid expected 0x%0h seen 0x%0h", sc, expected.valid[sc],
+                          seen.valid[sc]));
+          continue;
+        end
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (!expected.valid[sc][lane]) continue;
+          if (seen.pilot[sc][lane] != expected.pilot[sc][lane])
+            error($sformatf("sc %0d lane %0d: out_pilot expected %0b seen %0b", sc, lane,
+                            expected.pilot[sc][lane], seen.pilot[sc][lane]));
+          for (int pol = 0; pol < NUM_POL; pol++) begin
+            index = sc * 8 + pol * 4 + lane;
+            compared++;
+            if (seen.out_i[index] != expected.out_i[index] || seen.out_q[index] != expected.out_q[index] ||
+                seen.hard[index] != expected.hard[index])
+              error($sformatf("sc %0d pol %0d lane %0d: expected i %0d q %0d hard %0h, seen i %0d q %0d hard %0h",
+                              sc, pol, lane, expected.out_i[index], expected.out_q[index],
+                              expected.hard[index], seen.out_i[index], seen.out_q[index],
+                              seen.hard[index]));
+          end
+        end
+      end
+    endfunction
+
+    function void assertion_failed(string name);
+      error({"assertion ", name});
+    endfunction
+
+    function void report();
+      $display("%s: %0d symbols compared, %0d valid and %0d invalid lanes, %0d commits, %0d clocks",
+               test_name, compared, valid_lanes_seen, invalid_lanes_seen, commits_taken, cycle);
+      if (errors == 0) $display("%s PASSED", test_name);
+      else $display("%s FAILED with %0d errors", test_name, errors);
+      $finish;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,726 @@
+package mh_tb_tests_pkg;
+
+  import mh_pkg::*;
+  import mh_tb_pkg::*;
+
+  class mh_test;
+    mh_env env;
+    string name;
+    int seed;
+    int words;
+    longint min_compared;
+
+    function new(mh_env env, string name);
+      this.env = env;
+      this.name = name;
+      seed = 1;
+      void'($value$plusargs("SEED=%d", seed));
+      words = 16_384;
+      min_compared = -1;
+    endfunction
+
+    virtual task body();
+    endtask
+
+    task run();
+      env.start(name, seed);
+      env.note($sformatf("seed %0d, %0d subcarriers", seed, env.num_sc));
+      if (min_compared < 0) min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
+      body();
+      env.source.silent = '1;
+      clocks(LAT_TOTAL + 4 * MAX_SKEW_WORDS);
+      if (env.compared < min_compared)
+        env.error($sformatf("only %0d symbols compared, at least %0d required", env.compared, min_compared));
+      env.report();
+    endtask
+
+    task clocks(int count);
+      repeat (count) env.clock();
+    endtask
+
+    // both resets, then the register port out of reset with the datapath still held
+    task power_up();
+      env.rst_n_ctl = 0;
+      env.presetn_ctl = 0;
+      clocks(2);
+      env.vif.checks_on = 1;
+      clocks(2);
+      env.presetn_ctl = 1;
+      clocks(1);
+    endtask
+
+    task release_datapath();
+      env.rst_n_ctl = 1;
+    endtask
+
+    task datapath_reset(int count);
+      env.rst_n_ctl = 0;
+      clocks(count);
+      env.rst_n_ctl = 1;
+    endtask
+
+    function mh_apb_item post(bit write, int addr, bit [31:0] data = 0, bit [3:0] strb = 4'hF);
+      mh_apb_item item = new(write, addr, data, strb);
+      env.apb_queue.push_back(item);
+      return item;
+    endfunction
+
+    task finish_item(mh_apb_item item);
+      while (!item.done) env.clock();
+    endtask
+
+    task write(int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+      finish_item(post(1, addr, data, strb));
+    endtask
+
+    task read(int addr, output bit [31:0] data);
+      mh_apb_item item = post(0, addr);
+      finish_item(item);
+      data = item.rdata;
+    endtask
+
+    task check_read(int addr);
+      bit [31:0] data;
+      read(addr, data);
+    endtask
+
+    task request_commit(bit [7:0] load);
+      write(ADDR_COMMIT, {16'h0, load, 8'h01});
+    endtask
+
+    task commit(bit [7:0] load);
+      int waited = 0;
+      request_commit(load);
+      while (env.pending) begin
+        env.clock();
+        if (++waited > 2 * SUPERFRAME_CLOCKS) begin
+          env.error("commit request never taken");
+          break;
+        end
+      end
+    endtask
+
+    task wait_superframe_clock(int position);
+      if (env.word < 0) env.error("waiting for a superframe position in datapath reset");
+      else
+        do env.clock(); while (env.word % SUPERFRAME_CLOCKS != position);
+    endtask
+
+    task set_sc_cfg(int sc, int skew, int soft_scale, int mode = 0);
+      write(sc_addr(sc, SC_CFG), (mode << 16) | (soft_scale << 8) | skew);
+    endtask
+
+    task write_taps(int sc, int coef_re[NUM_COEF], int coef_im[NUM_COEF]);
+      for (int c = 0; c < NUM_COEF; c++) write(tap_addr(sc, c / NUM_TAPS, c % NUM_TAPS), tap_word(coef_re[c], coef_im[c]));
+    endtask
+
+    task program_channel_taps();
+      int coef_re[NUM_COEF];
+      int coef_im[NUM_COEF];
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        mh_chan_taps(sc, coef_re, coef_im);
+        write_taps(sc, coef_re, coef_im);
+      end
+    endtask
+
+    task read_adapted_taps(int sc);
+      for (int c = 0; c < NUM_COEF; c++) check_read(ADDR_ADAPTED_BASE + tap_addr(sc, c / NUM_TAPS, c % NUM_TAPS) - ADDR_TAP_BASE);
+    endtask
+
+    // keep one status read in flight
+    task poll(int count);
+      bit frequency = 0;
+      repeat (count) begin
+        if (env.apb_queue.size() == 0 && env.apb_phase == APB_IDLE) begin
+          void'(post(0, frequency ? ADDR_FO_FREQ : ADDR_STATUS));
+          frequency = !frequency;
+        end
+        env.clock();
+      end
+    endtask
+
+    task poll_for_lock(int limit);
+      int start = env.word;
+      while (env.first_lock_word < 0 && env.word - start < limit) poll(1);
+    endtask
+
+    function bit [7:0] all_sc();
+      return 8'((1 << env.num_sc) - 1);
+    endfunction
+  endclass
+
+  class t_smoke extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_smoke");
+    endfunction
+
+    task body();
+      mh_chan_set("snr_db", 20.0);
+      power_up();
+      release_datapath();
+      clocks(words);
+    endtask
+  endclass
+
+  class t_channel extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_channel");
+    endfunction
+
+    task body();
+      int skew;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 40e6);
+      mh_chan_set("drift_hz_per_symbol", 20.0);
+      mh_chan_set("pol_theta", 0.6);
+      mh_chan_set("pol_phi", 0.9);
+      mh_chan_set("tilt_db", 3.0);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      program_channel_taps();
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        skew = (7 * sc + 3) % 64;
+        mh_chan_set_sc(sc, "skew_symbols", real'(skew));
+        set_sc_cfg(sc, skew, 'h20);
+      end
+      release_datapath();
+      clocks(words);
+    endtask
+  endclass
+
+  class t_random extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_random");
+    endfunction
+
+    task random_config();
+      bit [7:0] enable;
+      do enable = 8'(env.rng.next()) & all_sc(); while ($countones(enable) < (env.num_sc + 1) / 2);
+      write(ADDR_SC_ENABLE, {24'h0, enable});
+      for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, env.rng.range(0, 63), env.rng.range(8, 255));
+      write(ADDR_FO_GAIN, {16'h0, 4'(env.rng.range(11, 15)), 4'(env.rng.range(7, 12)),
+                           4'(env.rng.range(7, 14)), 4'(env.rng.range(3, 8))});
+      write(ADDR_FO_LOCK_CFG, {16'(env.rng.range(32, 1024)), 16'(env.rng.range(200, 2000))});
+    endtask
+
+    task body();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", (env.rng.uniform() - 0.5) * 160e6);
+      mh_chan_set("drift_hz_per_symbol", (env.rng.uniform() - 0.5) * 100.0);
+      mh_chan_set("pol_theta", env.rng.uniform() * 3.14159);
+      mh_chan_set("pol_phi", env.rng.uniform() * 3.14159);
+      mh_chan_set("tilt_db", env.rng.uniform() * 6.0);
+      mh_chan_set("snr_db", 14.0 + env.rng.uniform() * 12.0);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        mh_chan_set_sc(sc, "skew_symbols", real'(env.rng.range(0, 63)));
+        mh_chan_set_sc(sc, "valid_gap_prob", env.rng.uniform() * 0.2);
+      end
+      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 4 / 10;
+      power_up();
+      program_channel_taps();
+      random_config();
+      release_datapath();
+      clocks(words / 2);
+      random_config();
+      commit(8'h0);
+      clocks(words / 2);
+    endtask
+  endclass
+
+  class t_valid_gaps extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_valid_gaps");
+    endfunction
+
+    task body();
+      int skews[8] = '{5, 22, 39, 50, 13, 1, 62, 31};
+      mh_chan_set("snr_db", 20.0);
+      mh_chan_set("linewidth_hz", 150e3);
+      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 4 / 10;
+      power_up();
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        mh_chan_set_sc(sc, "valid_gap_prob", 0.1 + 0.05 * sc);
+        mh_chan_set_sc(sc, "skew_symbols", real'(skews[sc]));
+        set_sc_cfg(sc, skews[sc], 'h20);
+      end
+      release_datapath();
+      clocks(words);
+      if (env.invalid_lanes_seen < longint'(words) * env.num_sc / 4)
+        env.error($sformatf("only %0d invalid output lanes, the gaps did not reach the output",
+                            env.invalid_lanes_seen));
+    endtask
+  endclass
+
+  class t_latency extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_latency");
+    endfunction
+
+    task body();
+      int skews[6] = '{0, 1, 2, 3, 17, 63};
+      int found[8];
+      int start;
+      int symbol;
+      int skew;
+      mh_chan_set("snr_db", 25.0);
+      min_compared = 6 * NUM_LANES * NUM_POL * env.num_sc;
+      power_up();
+      release_datapath();
+      env.source.silent = '1;
+      clocks(100);
+      foreach (skews[k]) begin
+        skew = skews[k];
+        for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, skew, 'h20);
+        commit(8'h0);
+        clocks(100);
+
+        // one valid word after silence, expected in four consecutive output positions
+        env.source.probe = all_sc();
+        clocks(1);
+        start = env.word;
+        found = '{default: 0};
+        repeat (LAT_TOTAL + MAX_SKEW_WORDS + 4) begin
+          clocks(1);
+          for (int sc = 0; sc < env.num_sc; sc++) begin
+            for (int lane = 0; lane < NUM_LANES; lane++) begin
+              if (!env.seen.valid[sc][lane]) continue;
+              symbol = found[sc]++;
+              if (env.word - start != LAT_TOTAL + (symbol + skew) / 4 || lane != (symbol + skew) % 4)
+                env.error($sformatf("skew %0d sc %0d: input lane %0d left after %0d clocks in lane %0d, expected %0d clocks in lane %0d",
+                                    skew, sc, symbol, env.word - start, lane,
+                                    LAT_TOTAL + (symbol + skew) / 4, (symbol + skew) % 4));
+              if (sc == 0)
+                env.note($sformatf("skew %2d: input lane %0d measured at %0d clocks in output lane %0d",
+                                   skew, symbol, env.word - start, lane));
+            end
+          end
+        end
+        for (int sc = 0; sc < env.num_sc; sc++)
+          if (found[sc] != NUM_LANES)
+            env.error($sformatf("skew %0d sc %0d: %0d valid output lanes for one input word", skew, sc, found[sc]));
+      end
+    endtask
+  endclass
+
+  class t_commit_skew extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_commit_skew");
+    endfunction
+
+    task body();
+      int reference_skews[6] = '{2, 63, 0, 3, 40, 39};
+      int normal_skews[6] = '{30, 5, 6, 6, 47, 0};
+      mh_chan_set("snr_db", 20.0);
+      mh_chan_set("linewidth_hz", 150e3);
+      power_up();
+      for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, 10, 'h20);
+      release_datapath();
+      clocks(1000);
+      foreach (reference_skews[k]) begin
+        set_sc_cfg(0, reference_skews[k], 'h20);
+        set_sc_cfg(3 % env.num_sc, normal_skews[k], k == 3 ? 'h28 : 'h20);
+        commit(8'h0);
+        env.note($sformatf("skews %0d and %0d committed on word %0d", reference_skews[k],
+                           normal_skews[k], env.last_commit_word));
+        clocks(env.rng.range(300, 700));
+      end
+      clocks(words - env.word);
+    endtask
+  endclass
+
+  class t_coef_load extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_coef_load");
+    endfunction
+
+    task body();
+      int coef_re[NUM_COEF];
+      int coef_im[NUM_COEF];
+      mh_chan_set("pol_theta", 0.7);
+      mh_chan_set("pol_phi", 0.4);
+      mh_chan_set("tilt_db", 2.0);
+      mh_chan_set("snr_db", 20.0);
+      power_up();
+      program_channel_taps();
+      release_datapath();
+      clocks(1500);
+      for (int sc = 0; sc < env.num_sc; sc++) read_adapted_taps(sc);
+
+      // new taps in the shadow of every subcarrier, committed without load bits
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        mh_chan_taps(sc, coef_re, coef_im);
+        for (int row = 0; row < NUM_ROWS; row++) begin
+          coef_re[row*NUM_TAPS+2] += 40 + 8 * sc;
+          coef_im[row*NUM_TAPS+4] -= 24;
+        end
+        write_taps(sc, coef_re, coef_im);
+      end
+      set_sc_cfg(2 % env.num_sc, 0, 'h30);
+      commit(8'h0);
+      clocks(600);
+      for (int sc = 0; sc < env.num_sc; sc++) read_adapted_taps(sc);
+
+      // one load bit
+      commit(8'(1 << (5 % env.num_sc)));
+      clocks(600);
+      for (int sc = 0; sc < env.num_sc; sc++) read_adapted_taps(sc);
+      clocks(words - env.word);
+    endtask
+  endclass
+
+  class t_fo_lock extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_fo_lock");
+    endfunction
+
+    task body();
+      real offsets[5] = '{-100e6, -50e6, 0.0, 50e6, 100e6};
+      int run_words = 10_000;
+      min_compared = longint'(run_words) * 5 * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
+      power_up();
+      foreach (offsets[k]) begin
+        mh_chan_init(env.num_sc, seed + k);
+        mh_chan_set("linewidth_hz", 150e3);
+        mh_chan_set("snr_db", 18.0);
+        mh_chan_set("freq_offset_hz", offsets[k]);
+        if (k > 0) datapath_reset(4);
+        else release_datapath();
+        env.clear_lock_tracking();
+        poll(run_words);
+        if (env.first_lock_word < 0)
+          env.error($sformatf("offset %0.0f MHz: no lock in %0d words", offsets[k] / 1e6, run_words));
+        else if (env.first_lock_word > 9000)
+          env.error($sformatf("offset %0.0f MHz: lock after %0d words", offsets[k] / 1e6, env.first_lock_word));
+        env.note($sformatf("offset %0.0f MHz: FO_LOCK read set from word %0d", offsets[k] / 1e6,
+                           env.first_lock_word));
+      end
+    endtask
+  endclass
+
+  class t_fo_delay extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_fo_delay");
+    endfunction
+
+    task body();
+      real offsets[2] = '{100e6, -70e6};
+      int probe_word;
+      int first_change;
+      int delay;
+      int freq;
+      bit [PHASE_W-1:0] expected;
+      lane_phase_t changed;
+      power_up();
+      foreach (offsets[k]) begin
+        mh_chan_init(env.num_sc, seed + k);
+        mh_chan_set("freq_offset_hz", offsets[k]);
+        env.source.silent = '1;
+        if (k > 0) datapath_reset(4);
+        else release_datapath();
+        repeat (1000) begin
+          clocks(1);
+          if (env.word > LAT_TOTAL && env.vif.nco_phase != '0)
+            env.error($sformatf("nco phase 0x%0h moves without input", env.vif.nco_phase));
+        end
+
+        env.source.probe = all_sc();
+        clocks(1);
+        probe_word = env.word;
+        first_change = -1;
+        repeat (LAT_TOTAL) begin
+          clocks(1);
+          if (first_change < 0 && env.vif.nco_phase != '0) begin
+            first_change = env.word;
+            changed = env.vif.nco_phase;
+          end
+        end
+        freq = env.model.output_word(probe_word).fo_freq;
+        if (first_change < 0) begin
+          env.error($sformatf("offset %0.0f MHz: phase never changed (model f %0d)", offsets[k] / 1e6, freq));
+          continue;
+        end
+
+        // the phase shown in clock c belongs to the word multiplied in clock c - 2
+        delay = (first_change - 2) - (probe_word + LAT_EQ);
+        env.note($sformatf("offset %0.0f MHz: frequency loop delay %0d clocks", offsets[k] / 1e6, delay));
+        if (delay != FO_LOOP_DELAY)
+          env.error($sformatf("frequency loop delay %0d clocks, expected %0d", delay, FO_LOOP_DELAY));
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          expected = PHASE_W'(((lane * freq + 2048) & 32'hFF_FFFF) >> (NCO_W - PHASE_W));
+          if (changed[lane] != expected)
+            env.error($sformatf("lane %0d first corrected phase 0x%03x, expected 0x%03x for f %0d", lane,
+                                changed[lane], expected, freq));
+        end
+      end
+
+      env.source.silent = '0;
+      clocks(words);
+    endtask
+  endclass
+
+  class t_reacquire extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_reacquire");
+    endfunction
+
+    task body();
+      int return_word;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      mh_chan_set("freq_offset_hz", 50e6);
+      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 6 / 10;
+      power_up();
+      release_datapath();
+      env.clear_lock_tracking();
+      poll_for_lock(9000);
+      if (env.first_lock_word < 0) env.error("no first lock within 9000 words");
+      env.note($sformatf("first lock from word %0d", env.first_lock_word));
+      poll(1000);
+      if (!env.last_lock_read) env.error("lock lost before the interruption");
+
+      // every subcarrier interrupted
+      for (int sc = 0; sc < env.num_sc; sc++) mh_chan_set_sc(sc, "valid", 0.0);
+      poll(2000);
+      if (env.last_lock_read) env.error("FO_LOCK still set after 2000 clocks without input");
+
+      for (int sc = 0; sc < env.num_sc; sc++) mh_chan_set_sc(sc, "valid", 1.0);
+      mh_chan_set("freq_offset_hz", 80e6);
+      env.clear_lock_tracking();
+      return_word = env.word;
+      poll_for_lock(9000);
+      if (env.first_lock_word < 0) env.error("no lock within 9000 words after the signal returned");
+      else env.note($sformatf("lock again %0d words after the signal returned", env.first_lock_word - return_word));
+      poll(words - env.word);
+    endtask
+  endclass
+
+  class t_resets extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_resets");
+    endfunction
+
+    task body();
+      mh_apb_item item;
+      int commits;
+      mh_chan_set("pol_theta", 0.8);
+      mh_chan_set("pol_phi", 0.3);
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 7 / 10;
+      power_up();
+      program_channel_taps();
+      for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, 0, 'h30);
+      release_datapath();
+      clocks(3000);
+
+      // datapath reset alone, with a commit request pending
+      wait_superframe_clock(100);
+      set_sc_cfg(1 % env.num_sc, 0, 'h28);
+      request_commit(8'h0);
+      env.rst_n_ctl = 0;
+      check_read(ADDR_COMMIT);
+      check_read(ADDR_STATUS);
+      check_read(ADDR_FO_FREQ);
+      for (int offset = SC_STATE; offset <= SC_OFFSET; offset += 4) check_read(sc_addr(0, offset));
+      read_adapted_taps(0);
+      set_sc_cfg(2 % env.num_sc, 0, 'h38);
+      check_read(ADDR_COMMIT);
+      clocks(10);
+      item = post(1, sc_addr(4 % env.num_sc, SC_CFG), 32'h3400);
+      clocks(1);
+      env.rst_n_ctl = 1;
+      finish_item(item);
+      if (item.done_word != 2) env.error($sformatf("write in the reset commit clock completed in word %0d", item.done_word));
+      check_read(ADDR_COMMIT);
+      clocks(20);
+      for (int sc = 0; sc < env.num_sc; sc++) read_adapted_taps(sc);
+      clocks(2000);
+
+      // register port reset alone, dropping a pending request
+      wait_superframe_clock(40);
+      set_sc_cfg(3 % env.num_sc, 0, 'h24);
+      request_commit(8'h0);
+      commits = env.commits_taken;
+      env.presetn_ctl = 0;
+      clocks(3);
+      item = post(0, sc_addr(0, SC_CFG));
+      clocks(8);
+      env.presetn_ctl = 1;
+      finish_item(item);
+      if (item.wait_states < 7) env.error($sformatf("read completed after %0d wait states in presetn", item.wait_states));
+      check_read(ADDR_COMMIT);
+      check_read(sc_addr(1 % env.num_sc, SC_CFG));
+      clocks(SUPERFRAME_CLOCKS + 20);
+      if (env.commits_taken != commits) env.error("a request dropped by presetn was taken");
+
+      for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, 0, 'h2C);
+      commit(8'h0);
+      clocks(words - env.word);
+    endtask
+  endclass
+
+  class t_apb extends mh_test;
+    int rw_addr[$];
+    int ro_addr[$];
+    int bad_addr[$];
+
+    function new(mh_env env);
+      super.new(env, "t_apb");
+    endfunction
+
+    function void build_lists();
+      for (int addr = ADDR_SC_ENABLE; addr <= ADDR_DEGEN_CFG; addr += 4)
+        if (addr != ADDR_FO_FREQ) rw_addr.push_back(addr);
+      ro_addr = '{ADDR_ID, ADDR_STATUS, ADDR_FO_FREQ};
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        rw_addr.push_back(sc_addr(sc, SC_CFG));
+        for (int offset = SC_STATE; offset <= SC_OFFSET; offset += 4) ro_addr.push_back(sc_addr(sc, offset));
+        for (int c = 0; c < NUM_COEF; c++) begin
+          rw_addr.push_back(tap_addr(sc, c / NUM_TAPS, c % NUM_TAPS));
+          ro_addr.push_back(ADDR_ADAPTED_BASE - ADDR_TAP_BASE + tap_addr(sc, c / NUM_TAPS, c % NUM_TAPS));
+        end
+      end
+      bad_addr = '{'h044, 'h0FC, sc_addr(0, 'h1C), 'h200, 'h3FC, tap_addr(0, 0, 7), tap_addr(0, 3, 7) + 'h400, 'hC00, 'hFFC};
+      for (int sc = env.num_sc; sc < NUM_SC_MAX; sc++) bad_addr.push_back(sc_addr(sc, SC_CFG));
+      if (env.num_sc < NUM_SC_MAX) bad_addr.push_back(tap_addr(env.num_sc, 0, 0));
+    endfunction
+
+    task read_everything();
+      check_read(ADDR_COMMIT);
+      check_read(ADDR_COUNT_CLEAR);
+      foreach (ro_addr[k]) check_read(ro_addr[k]);
+      foreach (rw_addr[k]) check_read(rw_addr[k]);
+    endtask
+
+    task body();
+      mh_apb_item item;
+      int coef_re[NUM_COEF];
+      int coef_im[NUM_COEF];
+      mh_chan_set("snr_db", 20.0);
+      build_lists();
+      power_up();
+
+      // reset values, status in datapath reset
+      read_everything();
+      release_datapath();
+      clocks(100);
+
+      // read-write fields with partial strobes
+      foreach (rw_addr[k]) begin
+        repeat (3) begin
+          write(rw_addr[k], env.rng.next(), 4'(env.rng.next()));
+          check_read(rw_addr[k]);
+        end
+      end
+      foreach (rw_addr[k]) write(rw_addr[k], env.regs.reset_value(rw_addr[k]));
+      read_everything();
+
+      // load mask written without a request
+      repeat (4) begin
+        write(ADDR_COMMIT, env.rng.next() & ~32'h1, 4'(env.rng.next()));
+        check_read(ADDR_COMMIT);
+        check_read(ADDR_STATUS);
+      end
+      write(ADDR_COMMIT, 32'h0);
+      check_read(ADDR_COMMIT);
+
+      // errors
+      foreach (ro_addr[k]) write(ro_addr[k], env.rng.next());
+      write(ADDR_COUNT_CLEAR, 32'hFFFF);
+      foreach (bad_addr[k]) begin
+        write(bad_addr[k], env.rng.next());
+        check_read(bad_addr[k]);
+      end
+      for (int offset = 1; offset < 4; offset++) begin
+        write(ADDR_SC_ENABLE + offset, 32'h0);
+        check_read(ADDR_SC_ENABLE + offset);
+        write(tap_addr(0, ROW_XX, CENTER_TAP) + offset, 32'h0);
+        write(ADDR_COMMIT + offset, 32'hFFFF_FFFF);
+      end
+      read_everything();
+
+      // write completing just before a commit clock
+      set_sc_cfg(1 % env.num_sc, 0, 'h44);
+      wait_superframe_clock(253);
+      item = post(1, ADDR_COMMIT, 32'h1);
+      finish_item(item);
+      if (item.done_word % SUPERFRAME_CLOCKS != SUPERFRAME_CLOCKS - 1)
+        env.error($sformatf("commit write completed in word %0d", item.done_word));
+      clocks(4);
+      check_read(ADDR_COMMIT);
+      if (env.last_commit_word != item.done_word + 1) env.error("request before a commit clock not taken");
+
+      // commit request written in a commit clock belongs to the next commit
+      wait_superframe_clock(254);
+      item = post(1, ADDR_COMMIT, 32'h1);
+      finish_item(item);
+      if (item.done_word % SUPERFRAME_CLOCKS != 2)
+        env.error($sformatf("write with access in a commit clock completed in word %0d", item.done_word));
+      check_read(ADDR_COMMIT);
+      check_read(ADDR_STATUS);
+
+      // write in the clock after a commit clock, read in a commit clock
+      wait_superframe_clock(255);
+      item = post(1, sc_addr(2 % env.num_sc, SC_CFG), 32'h2A00);
+      finish_item(item);
+      if (item.done_word % SUPERFRAME_CLOCKS != 2)
+        env.error($sformatf("write with access after a commit clock completed in word %0d", item.done_word));
+      wait_superframe_clock(254);
+      item = post(0, ADDR_ID);
+      finish_item(item);
+      if (item.done_word % SUPERFRAME_CLOCKS != 0)
+        env.error($sformatf("read with access in a commit clock completed in word %0d", item.done_word));
+
+      // load masks of two requests are ORed
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        for (int c = 0; c < NUM_COEF; c++) begin
+          coef_re[c] = env.rng.range(-300, 300);
+          coef_im[c] = env.rng.range(-300, 300);
+        end
+        coef_re[CENTER_TAP] = 900;
+        coef_re[ROW_YY*NUM_TAPS+CENTER_TAP] = 900;
+        write_taps(sc, coef_re, coef_im);
+      end
+      wait_superframe_clock(10);
+      request_commit(8'h01);
+      request_commit(8'(1 << (2 % env.num_sc)));
+      check_read(ADDR_COMMIT);
+      while (env.pending) env.clock();
+      clocks(20);
+      check_read(ADDR_COMMIT);
+      for (int sc = 0; sc < env.num_sc; sc++) read_adapted_taps(sc);
+      clocks(words - env.word);
+    endtask
+  endclass
+
+  function automatic mh_test create_test(string name, mh_env env);
+    t_smoke smoke;
+    t_channel channel;
+    t_random random;
+    t_valid_gaps valid_gaps;
+    t_latency latency;
+    t_commit_skew commit_skew;
+    t_coef_load coef_load;
+    t_fo_lock fo_lock;
+    t_fo_delay fo_delay;
+    t_reacquire reacquire;
+    t_resets resets;
+    t_apb apb;
+    case (name)
+      "t_smoke": begin smoke = new(env); return smoke; end
+      "t_channel": begin channel = new(env); return channel; end
+      "t_random": begin random = new(env); return random; end
+      "t_valid_gaps": begin valid_gaps = new(env); return valid_gaps; end
+      "t_latency": begin latency = new(env); return latency; end
+      "t_commit_skew": begin commit_skew = new(env); return commit_skew; end
+      "t_coef_load": begin coef_load = new(env); return coef_load; end
+      "t_fo_lock": begin fo_lock = new(env); return fo_lock; end
+      "t_fo_delay": begin fo_delay = new(env); return fo_delay; end
+      "t_reacquire": begin reacquire = new(env); return reacquire; end
+      "t_resets": begin resets = new(env); return resets; end
+      "t_apb": begin apb = new(env); return apb; end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,4 @@
+dv/tb/mh_tb_if.sv
+dv/tb/mh_tb_pkg.sv
+dv/tb/mh_tb_tests_pkg.sv
+dv/tb/tb_top.sv

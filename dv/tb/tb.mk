@@ -1,0 +1,63 @@
+TESTS := t_smoke t_channel t_random t_valid_gaps t_latency t_commit_skew t_coef_load \
+         t_fo_lock t_fo_delay t_reacquire t_resets t_apb
+
+TB_F := dv/tb/tb.f
+TB_DIR := $(BUILD)/tb
+TB_BIN := $(TB_DIR)/Vtb_top
+TB_SRCS := $(shell sed -e 's/\s*\/\/.*//' -e '/^\s*$$/d' $(TB_F))
+TB_CHECKERS := $(if $(wildcard $(CHECKERS_F)),-f $(CHECKERS_F))
+TB_RUN_FLAGS := +verilator+rand+reset+2
+TB_MODEL_LIB := $(TB_DIR)/libmh_model.a
+TB_C_SRCS := dv/tb/mh_tb_dpi.c
+
+# Warnings stay visible but do not stop the build, because a mutant can add a width warning
+# and would then count as not built. The lint target checks the RTL with -Wall.
+TB_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal \
+            --x-initial unique --x-assign unique \
+            --top-module tb_top -GNUM_SC=$(NUM_SC) -j $(JOBS) \
+            -LDFLAGS -lm
+
+.PHONY: tb test mutant-test tb-always
+
+tb: $(TB_BIN)
+
+# The model is C99 (complex arithmetic), so it is compiled with the C compiler into a library
+# rather than handed to Verilator, whose makefile would compile it as C++.
+$(TB_MODEL_LIB): $(MODEL_SRCS) $(TB_C_SRCS) $(wildcard dv/model/*.h)
+	@rm -rf $(TB_DIR)/model $@
+	@mkdir -p $(TB_DIR)/model
+	cd $(TB_DIR)/model && $(CC) $(or $(MODEL_CFLAGS),-O2) -I$(abspath dv/model) -c $(abspath $(MODEL_SRCS) $(TB_C_SRCS))
+	ar rcs $@ $(TB_DIR)/model/*.o
+
+$(TB_BIN): $(RTL_SRCS) $(TB_SRCS) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
+	@mkdir -p $(TB_DIR)
+	verilator $(TB_FLAGS) -f $(RTL_F) $(TB_CHECKERS) -f $(TB_F) $(abspath $(TB_MODEL_LIB)) \
+	  -Mdir $(TB_DIR)/obj -o $(abspath $(TB_BIN))
+
+# Each test writes its verdict to a file and the recipe itself succeeds, so that one
+# failing test does not stop the others under make -k or -j.
+$(TB_DIR)/%.result: $(TB_BIN) tb-always
+	@$(TB_BIN) +TEST=$* $(TB_RUN_FLAGS) > $(TB_DIR)/$*.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q "^$* PASSED" $(TB_DIR)/$*.log; then \
+	  echo "$* passed" > $@; else echo "$* failed" > $@; fi; \
+	grep -E "^$* (PASSED|FAILED)" $(TB_DIR)/$*.log || echo "$* FAILED without a result line"
+
+$(TB_DIR)/model_selftest.result: $(BUILD)/model/mh_model_test tb-always
+	@mkdir -p $(TB_DIR)
+	@$(BUILD)/model/mh_model_test > $(TB_DIR)/model_selftest.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q "^PASSED: 0 failures" $(TB_DIR)/model_selftest.log; then \
+	  echo "model_selftest passed" > $@; echo "model_selftest PASSED"; \
+	else \
+	  echo "model_selftest failed" > $@; echo "model_selftest FAILED: $$(grep -m 1 '^FAIL ' $(TB_DIR)/model_selftest.log || tail -n 1 $(TB_DIR)/model_selftest.log)"; \
+	fi
+
+test: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TESTS)))
+	@passed=$$(cat $^ | grep -c ' passed$$'); failed=$$(cat $^ | grep -c ' failed$$'); \
+	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+
+mutant-test:
+	@$(MAKE) --no-print-directory $(TB_BIN) || { echo "MUTANT-BUILD-FAILED"; exit 1; }
+	@$(TB_BIN) +TEST=$(TEST) $(TB_RUN_FLAGS) > $(TB_DIR)/$(TEST).log 2>&1; \
+	grep -E "^$(TEST) (PASSED|FAILED)" $(TB_DIR)/$(TEST).log; grep -q "^$(TEST) PASSED" $(TB_DIR)/$(TEST).log
+
+tb-always:

@@ -1,0 +1,113 @@
+module tb_top
+  import mh_pkg::*;
+  import mh_tb_pkg::*;
+  import mh_tb_tests_pkg::*;
+#(
+    parameter int NUM_SC = NUM_SC_MAX
+);
+
+  mh_tb_if bus ();
+
+  logic [NUM_SC-1:0][NUM_LANES-1:0] out_valid;
+  logic [NUM_SC-1:0][NUM_LANES-1:0] out_pilot;
+  logic [NUM_SC-1:0][NUM_POL-1:0][NUM_LANES-1:0][SOFT_W-1:0] out_i;
+  logic [NUM_SC-1:0][NUM_POL-1:0][NUM_LANES-1:0][SOFT_W-1:0] out_q;
+  logic [NUM_SC-1:0][NUM_POL-1:0][NUM_LANES-1:0][HARD_W-1:0] out_hard;
+
+  mh_env env;
+  mh_test test;
+  string test_name;
+
+  initial begin
+    bus.clk = 0;
+    forever #1 bus.clk = ~bus.clk;
+  end
+
+  mh_cpr #(
+      .NUM_SC(NUM_SC)
+  ) dut (
+      .clk      (bus.clk),
+      .rst_n    (bus.rst_n),
+      .presetn  (bus.presetn),
+      .in_valid (bus.in_valid[NUM_SC-1:0]),
+      .in_pilot (bus.in_pilot[NUM_SC-1:0]),
+      .in_i     (bus.in_i[NUM_SC-1:0]),
+      .in_q     (bus.in_q[NUM_SC-1:0]),
+      .out_valid(out_valid),
+      .out_pilot(out_pilot),
+      .out_i    (out_i),
+      .out_q    (out_q),
+      .out_hard (out_hard),
+      .paddr    (bus.paddr),
+      .psel     (bus.psel),
+      .penable  (bus.penable),
+      .pwrite   (bus.pwrite),
+      .pwdata   (bus.pwdata),
+      .pstrb    (bus.pstrb),
+      .pprot    (bus.pprot),
+      .prdata   (bus.prdata),
+      .pready   (bus.pready),
+      .pslverr  (bus.pslverr)
+  );
+
+  always_comb begin
+    bus.out_valid = '0;
+    bus.out_pilot = '0;
+    bus.out_i = '0;
+    bus.out_q = '0;
+    bus.out_hard = '0;
+    bus.out_valid[NUM_SC-1:0] = out_valid;
+    bus.out_pilot[NUM_SC-1:0] = out_pilot;
+    bus.out_i[NUM_SC-1:0] = out_i;
+    bus.out_q[NUM_SC-1:0] = out_q;
+    bus.out_hard[NUM_SC-1:0] = out_hard;
+  end
+
+  assign bus.nco_phase = dut.nco_bus.phase;
+
+  initial begin
+    env = new(bus, NUM_SC);
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "t_smoke";
+    test = create_test(test_name, env);
+    if (test == null) begin
+      $display("%s FAILED: unknown test", test_name);
+      $finish;
+    end else begin
+      test.run();
+    end
+  end
+
+  // port rules
+  property prdata_idle;
+    @(posedge bus.clk) disable iff (!bus.checks_on)
+      !(bus.psel && bus.penable && bus.pready && !bus.pwrite) |-> bus.prdata == '0;
+  endproperty
+
+  property ready_in_presetn;
+    @(posedge bus.clk) disable iff (!bus.checks_on) !bus.presetn |-> !bus.pready;
+  endproperty
+
+  property quiet_in_reset;
+    @(posedge bus.clk) disable iff (!bus.checks_on)
+      !bus.rst_n && !$past(bus.rst_n) |-> out_valid == '0;
+  endproperty
+
+  property strb_on_reads;
+    @(posedge bus.clk) disable iff (!bus.checks_on) bus.psel && !bus.pwrite |-> bus.pstrb == '0;
+  endproperty
+
+  assert property (prdata_idle)
+  else env.assertion_failed("prdata_idle");
+  assert property (ready_in_presetn)
+  else env.assertion_failed("ready_in_presetn");
+  assert property (quiet_in_reset)
+  else env.assertion_failed("quiet_in_reset");
+  assert property (strb_on_reads)
+  else env.assertion_failed("strb_on_reads");
+
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_stimulus
+    assert property (@(posedge bus.clk) disable iff (!bus.checks_on) $onehot0(bus.in_pilot[sc]))
+    else env.assertion_failed($sformatf("pilot strobe of sc %0d", sc));
+  end
+
+endmodule
