@@ -85,7 +85,8 @@ Offset   Name          Type  Reset      Fields
 0x004    COMMIT        RW    0x0        [0] REQ: write 1 to request a commit, reads 1 while pending.
                                         [15:8] LOAD: coefficient load mask of the pending request
 0x008    STATUS        RO    0x0        [0] FO_LOCK, [1] COMMIT_PENDING, [2] PHASE_VALID, [6:4] REFERENCE
-0x00C    SC_ENABLE     RW    0xFF       [7:0] subcarrier enable
+0x00C    SC_ENABLE     RW    0xFF       [7:0] subcarrier enable, one bit per subcarrier below NUM_SC,
+                                        reset with all those bits set
 0x010    REF_CFG       RW    0x0        [2:0] PREF_REF, preferred reference subcarrier
 0x014    FO_GAIN       RW    0xFCF7     [3:0] ACQ_KP, [7:4] ACQ_KI, [11:8] TRK_KP, [15:12] TRK_KI, shift amounts
 0x018    FO_LOCK_CFG   RW    0x1000800  [15:0] LOCK_BAND in 2^-18 turn per symbol, [31:16] LOCK_COUNT in words

@@ -67,7 +67,34 @@ t_fo_delay         probe of the frequency loop delay on the applied NCO phase
 t_reacquire        all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
 t_resets           each reset alone in mid-traffic, an access in the first clock after each
 t_apb              every register, reset values, strobes, error responses, held writes
+model_selftest     the model's own checks, run as one more result of ``make test``
 =================  ===============================================================================
+
+Planned tests
+-------------
+
+The following tests wait for the averaging, pilot and adaptation units. The
+rules they check are already in the specification.
+
+=====================  ==========================================================================
+Test                   Stimulus and checks
+=====================  ==========================================================================
+t_quadrant_start       start-up at 50 MHz residual offset, every word's quadrant checked against
+                       the pilots, so no interleaved word settles in another quadrant
+t_reference_late       the preferred reference leaves CMA after the others, and a coefficient
+                       load on a running reference, both restored before they anchor the phase
+t_restore_45           a subcarrier restored with a true deviation of 45 degrees plus or minus 2,
+                       offset re-initialized within one quarter turn of the truth
+t_sc_dies              a subcarrier loses valid, and turns to noise, in mid-traffic
+t_quadrant_disagree    all subcarriers but the reference start in other quadrants
+t_phase_wrap           the averaged phase wraps through plus or minus pi
+t_slip_one             a slip on one subcarrier, two slips in one direction, a slip and its reverse
+t_max_skew_tilt        skew 63 with a 6 dB power tilt
+t_reference_dies       the reference loses valid, and a handover to another pilot phase
+t_all_fail             every subcarrier fails and recovers
+t_cma, t_dd_offset     CMA from identity taps under polarization rotation, DD-LMS at 50 MHz
+t_degenerate           a forced degenerate solution is re-seeded, counted and recovered
+=====================  ==========================================================================
 
 Bound checkers
 --------------
@@ -86,4 +113,10 @@ named test against each. The faults are deliberate test bugs listed in
 must catch them. The lines were drawn with ``shuf`` by ``scripts/mutants.py``
 and each fault taken from its fixed operator list, half of them in control
 logic. A mutant is killed when its test fails, the testbench's cycle watchdog
-included. A build error or a wall-clock time-out is no kill.
+included. A build error or a wall-clock time-out is no kill. A mutant that
+survives its test and names a module in the table's equivalence column is
+proved equivalent to the original module by eqy in the same run, and counts
+as a survivor if the proof fails. The mutants run at NUM_SC = 2, where every
+unit is still a full per-subcarrier instance, so that the 16 builds fit the
+CI time, and every test named in the table must first pass on the unmutated
+copy.

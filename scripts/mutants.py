@@ -18,7 +18,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 UNITS = ["mh_eq", "mh_eq_adapt", "mh_fo", "mh_bps", "mh_align", "mh_wavg", "mh_slice", "mh_csr"]
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver", "equivalence"]
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -43,7 +43,7 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(r"\b(if|case|valid|marker|lock|locked|count|counter|state|enable|load|skew|restart|ready|write|pending|commit)\b|==|!=|&&|\|\|")
 # reset branches, reset values and loop headers make trivial or equivalent mutants
-NOT_LOGIC = re.compile(r"if \(!rst_n\)|<=\s*'\{default: '0\};|^\s*[\w\[\]\.]+\s*<=\s*'0;|\bfor \(|\$error|\$display")
+NOT_LOGIC = re.compile(r"if \(!rst_n\)|begin : g_\w*check|<=\s*'\{default: '0\};|^\s*[\w\[\]\.]+\s*<=\s*'0;|\bfor \(|\$error|\$display")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|logic|function|endfunction|assign\s+\w+\s*=\s*\w+\s*;|end|begin|else\s*$|\)|\.|[a-z_]+\s+u_)")
 
 
@@ -129,6 +129,7 @@ def draw(args):
             "new": text.replace(old, new, 1).strip(),
             "test": args.test,
             "waiver": "",
+            "equivalence": "",
         })
         next_id += 1
     save_table(rows)
@@ -137,14 +138,59 @@ def draw(args):
 
 def apply(row, tree):
     path = tree / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if not path.exists():
         return False
+    lines = path.read_text().splitlines(keepends=True)
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return False
+
+    # edits above the line move it, so the nearest identical line is taken
+    index = min(matches, key=lambda candidate: abs(candidate + 1 - int(row["line"])))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
+
+
+def copy_tree(tree):
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for folder in ("rtl", "dv", "sw", "scripts", "syn"):
+        if (ROOT / folder).exists():
+            shutil.copytree(ROOT / folder, tree / folder)
+    shutil.copy(ROOT / "Makefile", tree / "Makefile")
+
+
+def run_test(tree, test, args):
+    command = [
+        "make", "-C", str(tree), "mutant-test", f"TEST={test}", f"BUILD={tree / 'build'}",
+        f"NUM_SC={args.num_sc}", f"JOBS={args.jobs}",
+    ]
+    log = tree / f"{test}.log"
+    with log.open("w") as handle:
+        status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
+    if "MUTANT-BUILD-FAILED" in log.read_text():
+        return "no build"
+    return "pass" if status == 0 else "fail"
+
+
+def prove_equivalent(row, tree):
+    module = row["equivalence"]
+    packages = [ROOT / "rtl" / "mh_pkg.sv", ROOT / "rtl" / "mh_phasor_table_pkg.sv"]
+    sections = []
+    for name, source in (("gold", ROOT / row["file"]), ("gate", tree / row["file"])):
+        files = " ".join(str(path) for path in packages + [source])
+        sections.append(f"[{name}]\nread_slang {files} --top {module}\nprep -top {module}\n")
+    script = tree / "equivalence.eqy"
+    script.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
+    work = tree / "equivalence"
+    result = subprocess.run(
+        ["eqy", "-f", str(script), "-d", str(work)], capture_output=True, text=True, cwd=tree
+    )
+    (tree / "equivalence.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
 def run(args):
@@ -153,41 +199,44 @@ def run(args):
         print("mutants: table is empty", file=sys.stderr)
         return 1
     build = pathlib.Path(args.build).resolve()
+
+    # every test must pass on the unmutated design, or a failure would count as a kill
+    tree = build / "baseline"
+    copy_tree(tree)
+    for test in sorted({row["test"] for row in rows if not args.only or row["id"] in args.only}):
+        if run_test(tree, test, args) != "pass":
+            print(f"mutants: {test} does not pass on the unmutated design", file=sys.stderr)
+            return 1
+
     survivors = []
     results = []
     for row in rows:
         if args.only and row["id"] not in args.only:
             continue
         tree = build / f"m{row['id']}"
-        if tree.exists():
-            shutil.rmtree(tree)
-        tree.mkdir(parents=True)
-        for folder in ("rtl", "dv", "sw", "scripts", "syn"):
-            if (ROOT / folder).exists():
-                shutil.copytree(ROOT / folder, tree / folder)
-        shutil.copy(ROOT / "Makefile", tree / "Makefile")
+        copy_tree(tree)
         if not apply(row, tree):
             results.append((row, "line gone"))
             survivors.append(row)
             continue
-        command = ["make", "-C", str(tree), "mutant-test", f"TEST={row['test']}", f"BUILD={tree / 'build'}"]
-        log = tree / "run.log"
-        with log.open("w") as handle:
-            status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
-        text = log.read_text()
-        if "MUTANT-BUILD-FAILED" in text:
+        outcome = run_test(tree, row["test"], args)
+        if outcome == "no build":
             verdict = "no build"
-        elif status != 0:
+        elif outcome == "fail":
             verdict = "killed"
+        elif row.get("equivalence") and prove_equivalent(row, tree):
+            verdict = "equivalent"
         else:
             verdict = "waived" if row["waiver"] else "survived"
         results.append((row, verdict))
         if verdict in ("survived", "no build"):
             survivors.append(row)
+        else:
+            shutil.rmtree(tree)
     for row, verdict in results:
         print(f"mutant {row['id']:>3} {row['unit']:<12} {row['file']}:{row['line']:<5} {row['test']:<16} {verdict}")
-    killed = sum(1 for _, verdict in results if verdict == "killed")
-    print(f"{killed} passed, {len(results) - killed} failed")
+    passed = sum(1 for _, verdict in results if verdict in ("killed", "equivalent", "waived"))
+    print(f"{passed} passed, {len(results) - passed} failed")
     return 1 if survivors else 0
 
 
@@ -202,6 +251,8 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--build", required=True)
     run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("--num-sc", default="2")
+    run_parser.add_argument("--jobs", default="2")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

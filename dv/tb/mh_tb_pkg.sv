@@ -153,8 +153,8 @@ package mh_tb_pkg;
 
     function new(int num_sc);
       this.num_sc = num_sc;
-      global_reset[ADDR_SC_ENABLE] = 32'hFF;
-      global_mask[ADDR_SC_ENABLE] = 32'hFF;
+      global_reset[ADDR_SC_ENABLE] = (32'h1 << num_sc) - 1;
+      global_mask[ADDR_SC_ENABLE] = (32'h1 << num_sc) - 1;
       global_reset[ADDR_REF_CFG] = 32'h0;
       global_mask[ADDR_REF_CFG] = 32'h7;
       global_reset[ADDR_FO_GAIN] = 32'hFCF7;

@@ -12,7 +12,7 @@ TB_C_SRCS := dv/tb/mh_tb_dpi.c
 
 # Warnings stay visible but do not stop the build, because a mutant can add a width warning
 # and would then count as not built. The lint target checks the RTL with -Wall.
-TB_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal \
+TB_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
             --x-initial unique --x-assign unique \
             --top-module tb_top -GNUM_SC=$(NUM_SC) -j $(JOBS) \
             -LDFLAGS -lm
