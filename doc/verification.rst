@@ -115,8 +115,10 @@ and each fault taken from its fixed operator list, half of them in control
 logic. A mutant is killed when its test fails, the testbench's cycle watchdog
 included. A build error or a wall-clock time-out is no kill. A mutant that
 survives its test and names a module in the table's equivalence column is
-proved equivalent to the original module by eqy in the same run, and counts
-as a survivor if the proof fails. The mutants run at NUM_SC = 2, where every
+proved equivalent to the original module in the same run, either because
+both elaborate to the same netlist or by eqy, and counts as a survivor if the
+proof fails or takes longer than 20 minutes. At most two survivors are waived,
+each with its reason in the table. The mutants run at NUM_SC = 2, where every
 unit is still a full per-subcarrier instance, so that the 16 builds fit the
 CI time, and every test named in the table must first pass on the unmutated
 copy.

@@ -17,6 +17,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+EQUIVALENCE_SECONDS = 1200
 UNITS = ["mh_eq", "mh_eq_adapt", "mh_fo", "mh_bps", "mh_align", "mh_wavg", "mh_slice", "mh_csr"]
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver", "equivalence"]
 
@@ -176,19 +177,40 @@ def run_test(tree, test, args):
     return "pass" if status == 0 else "fail"
 
 
+def elaborate(files, module, output):
+    script = f"read_slang {' '.join(files)} --top {module}; prep -top {module}; opt_clean -purge; "
+    script += f"write_verilog -noattr {output}"
+    subprocess.run(["yosys", "-q", "-p", script], check=True, capture_output=True)
+    return output.read_text()
+
+
 def prove_equivalent(row, tree):
     module = row["equivalence"]
-    packages = [ROOT / "rtl" / "mh_pkg.sv", ROOT / "rtl" / "mh_phasor_table_pkg.sv"]
+    packages = [str(ROOT / "rtl" / "mh_pkg.sv"), str(ROOT / "rtl" / "mh_phasor_table_pkg.sv")]
+    gold = packages + [str(ROOT / row["file"])]
+    gate = packages + [str(tree / row["file"])]
+
+    # a fault inside an elaboration-time function can leave the netlist unchanged
+    if elaborate(gold, module, tree / "gold.v") == elaborate(gate, module, tree / "gate.v"):
+        (tree / "equivalence.log").write_text("identical netlists after elaboration\n")
+        return True
+
     sections = []
-    for name, source in (("gold", ROOT / row["file"]), ("gate", tree / row["file"])):
-        files = " ".join(str(path) for path in packages + [source])
-        sections.append(f"[{name}]\nread_slang {files} --top {module}\nprep -top {module}\n")
+    for name, files in (("gold", gold), ("gate", gate)):
+        sections.append(f"[{name}]\nread_slang {' '.join(files)} --top {module}\nprep -top {module}\n")
     script = tree / "equivalence.eqy"
     script.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
-    work = tree / "equivalence"
-    result = subprocess.run(
-        ["eqy", "-f", str(script), "-d", str(work)], capture_output=True, text=True, cwd=tree
-    )
+    try:
+        result = subprocess.run(
+            ["eqy", "-f", str(script), "-d", str(tree / "equivalence")],
+            capture_output=True,
+            text=True,
+            cwd=tree,
+            timeout=EQUIVALENCE_SECONDS,
+        )
+    except subprocess.TimeoutExpired:
+        (tree / "equivalence.log").write_text("eqy timed out\n")
+        return False
     (tree / "equivalence.log").write_text(result.stdout + result.stderr)
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 

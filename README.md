@@ -71,8 +71,20 @@ over 2^16 symbols per subcarrier.
 
 The BER comparison above is a short run of the model's self-test and is not
 the accuracy target, which needs 2^22 symbols per subcarrier with
-alignment, averaging and slip correction in place. Synthesis figures are in
-the known issues until a full-size run completes.
+alignment, averaging and slip correction in place.
+
+Synthesis runs outside CI. The figures are before placement, from the
+synthesized netlist timed at the slow corner at 450 MHz with data pins only.
+
+| Run | Cells | Area | Worst setup slack | Make target |
+|---|---|---|---|---|
+| Full size, NUM_SC = 8 | 7,523,615 | 921,216 um2 | not measured, static timing ran out of memory | `make synth` |
+| NUM_SC = 1 | 964,822 | | +478.5 ps (mh_fo detector sum), no failing path | `make synth NUM_SC=1` |
+| Phasor lookup alone, placed and routed, gate-level check from X passed | 4,673 instances | | setup +623.2 ps at WC, hold +46.9 ps at BC, no DRC, no unrouted net | `make -C syn pnr-unit DESIGN=mh_phasor` with a file list of the package, table and lookup |
+
+At NUM_SC = 8 the equalizer takes about 3.9 million cells and the phase
+search about 2.0 million, far above the 2 million planned for the whole
+block, because every 10 by 12 multiply maps to about 940 cells.
 
 ## Known issues
 
@@ -84,6 +96,8 @@ the known issues until a full-size run completes.
 | Accuracy and slip targets not measured | They need the averaging and slip correction above. |
 | Review findings 1 (converged part), 2, 4, 7, 8, 9 and second-review cases 12, 13, 16 are not covered | Their units are not built. The rules are in the specification. |
 | Coverage and formal targets are not in CI | They join once every unit runs at the top level. |
-| 16 of the 30 mutants are drawn | The shares of mh_eq_adapt, mh_align, mh_wavg and mh_slice are drawn when those units are complete. |
+| 16 of the 30 mutants are drawn | The shares of mh_eq_adapt, mh_align, mh_wavg and mh_slice are drawn when those units are complete. One drawn mh_eq row did not build and left the table. |
 | The testbench leaves some status reads unchecked | COMMIT_PENDING during `rst_n` and in a commit clock, SC_STATE outside reset, and adapted taps in the 8 words after a load, for which the documents give no timing. |
-| Layout has run only on the phasor lookup | `make pnr` has not run over the unit list, which takes hours. |
+| Layout has run only on the phasor lookup | The unit cut that `make pnr` uses fails for every unit: the front end rejects the escaped instance names that the cut writes, and identical modules are not merged after it. |
+| Full-size timing not measured | Static timing of the 7.5 million-cell netlist was killed for lack of memory. At NUM_SC = 1 no path fails. The sums over all subcarriers in mh_fo and the register read multiplexer grow with NUM_SC and are not timed at full size. |
+| Cell count far above plan | 7.5 million cells at full size against about 2 million planned. |
