@@ -14,6 +14,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -94,15 +95,16 @@ def candidates(unit, used):
 
 
 def shuf(lines, count, seed):
-    source = f"/tmp/mutants_seed_{seed}"
-    pathlib.Path(source).write_bytes((str(seed) * 4096).encode())
-    result = subprocess.run(
-        ["shuf", "-n", str(count), f"--random-source={source}"],
-        input="\n".join(lines) + "\n",
-        capture_output=True,
-        text=True,
-        check=True,
-    )
+    with tempfile.NamedTemporaryFile() as source:
+        source.write((str(seed) * 4096).encode())
+        source.flush()
+        result = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source.name}"],
+            input="\n".join(lines) + "\n",
+            capture_output=True,
+            text=True,
+            check=True,
+        )
     return [line for line in result.stdout.splitlines() if line]
 
 
