@@ -51,7 +51,7 @@ module mh_cpr
       sample_bus.valid[sc] = in_valid[sc];
       sample_bus.pilot[sc] = in_pilot[sc];
       for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int sample = 0; sample < SAMPLES_PER_WORD; sample++) begin
+        for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
           sample_bus.samples[sc][pol][sample].re = in_i[sc][pol][sample];
           sample_bus.samples[sc][pol][sample].im = in_q[sc][pol][sample];
         end

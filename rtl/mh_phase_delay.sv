@@ -4,8 +4,8 @@ module mh_phase_delay
     parameter int NUM_SC = NUM_SC_MAX,
     parameter int DEPTH  = LAT_WAVG
 ) (
-    input logic           clk,
-    input logic           rst_n,
+    input logic              clk,
+    input logic              rst_n,
           mh_phase_if.sink   in_if,
           mh_phase_if.source out_if
 );

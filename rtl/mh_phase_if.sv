@@ -11,7 +11,21 @@ interface mh_phase_if
   logic [NUM_SC-1:0] restart;
   logic marker;
 
-  modport source(output lane_valid, output phase, output quality, output tag, output restart, output marker);
-  modport sink(input lane_valid, input phase, input quality, input tag, input restart, input marker);
+  modport source(
+      output lane_valid,
+      output phase,
+      output quality,
+      output tag,
+      output restart,
+      output marker
+  );
+  modport sink(
+      input lane_valid,
+      input phase,
+      input quality,
+      input tag,
+      input restart,
+      input marker
+  );
 
 endinterface

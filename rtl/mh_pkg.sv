@@ -178,12 +178,12 @@ package mh_pkg;
 
   // active configuration of the adaptation
   typedef struct packed {
-    logic [3:0] mu_cma;
-    logic [3:0] mu_dd;
-    logic [3:0] leak_shift;
+    logic [3:0]  mu_cma;
+    logic [3:0]  mu_dd;
+    logic [3:0]  leak_shift;
     logic [15:0] cma_radius;
     logic [15:0] cma_threshold;
-    logic [7:0] cma_intervals;
+    logic [7:0]  cma_intervals;
     logic [11:0] degen_threshold;
   } adapt_cfg_t;
 

@@ -28,7 +28,7 @@ module mh_cpr_checker
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
       active_enable[sc] = sc_cfg[sc].enable;
-      active_skew[sc] = sc_cfg[sc].skew;
+      active_skew[sc]   = sc_cfg[sc].skew;
     end
   end
 
@@ -90,7 +90,10 @@ module mh_cpr_checker
 
   a_latency :
   assert property (p_latency)
-  else $error("mh_cpr_checker: out_valid %h, expected %h at word %0d", out_valid, expected_valid, word);
+  else
+    $error(
+        "mh_cpr_checker: out_valid %h, expected %h at word %0d", out_valid, expected_valid, word
+    );
 
   // nothing leaves the block during datapath reset
   property p_quiet_in_reset;
