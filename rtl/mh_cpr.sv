@@ -51,9 +51,9 @@ module mh_cpr
       sample_bus.valid[sc] = in_valid[sc];
       sample_bus.pilot[sc] = in_pilot[sc];
       for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-          sample_bus.samples[sc][pol][sample].re = in_i[sc][pol][sample];
-          sample_bus.samples[sc][pol][sample].im = in_q[sc][pol][sample];
+        for (int position = 0; position < SAMPLES_PER_WORD; position++) begin
+          sample_bus.samples[sc][pol][position].re = in_i[sc][pol][position];
+          sample_bus.samples[sc][pol][position].im = in_q[sc][pol][position];
         end
       end
     end
