@@ -68,7 +68,7 @@ over 2^16 symbols per subcarrier.
 | Frequency lock from -100, -50, 0, +50, +100 MHz | within 9,000 clocks | 822, 594, 258, 754, 646 clocks | `make test` (t_fo_lock) |
 | Relock after all subcarriers lost valid for 2,000 clocks and the offset moved by 30 MHz | within 9,000 clocks | 395 clocks | `make test` (t_reacquire) |
 | Mutants of mh_eq, mh_fo, mh_bps and mh_csr (16 rows) | each killed, proved equivalent, or one of at most two waivers | 9 killed, 5 proved equivalent, 2 waived with reasons | `make mutants` |
-| Fixed-point against double-precision BER, Es/N0 14 dB, 150 kHz per laser, 0 and 30 MHz, 2^15 words | within 10% over 2^22 symbols | ratio 1.014 and 1.010 over 2^15 words of one subcarrier set | `make test` (model_selftest) |
+| Fixed-point against double-precision BER, Es/N0 14 dB, 150 kHz per laser, 0 and 30 MHz | within 10% over 2^22 symbols per subcarrier | ratio 1.014 and 1.010 over 6,000 words after lock (384,000 symbols in all) | `make test` (model_selftest) |
 
 The BER comparison above is a short run of the model's self-test and is not
 the accuracy target, which needs 2^22 symbols per subcarrier with
