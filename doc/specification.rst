@@ -161,10 +161,12 @@ holds the coefficients. The adaptive modes use lane 0 of both polarizations.
 * CMA error for output P: ``e_P = y_P (R2 - |y_P|^2)``, with R2 the
   configured radius (``CMA_RADIUS`` times 64).
 * DD-LMS error: the FO-corrected lane-0 symbol z is derotated by the
-  subcarrier's own BPS phase theta (chosen among the 16 rotations that mh_bps
-  already formed), the error is the rotated symbol minus its 16QAM decision,
-  and it is rotated back by theta + p, where p is the NCO phase that mh_fo
-  applied to that symbol.
+  subcarrier's own BPS phase theta, the error is the rotated symbol minus its
+  16QAM decision, and it is rotated back by theta + p, where p is the NCO
+  phase that mh_fo applied to that symbol. mh_bps already forms the rotation
+  and decision of every test phase, so it delays the lane-0 errors of all 16
+  rotations to its block output, and mh_eq_adapt selects the one of the
+  chosen index in the clock after.
 * Gradient and update for tap n of row PQ:
   ``h_PQ[n] <- h_PQ[n] + (e_P conj(x_Q[j + 3 - n]) >>> mu) - (h_PQ[n] >>> leak)``,
   with mu the CMA or DD step shift and leak the leakage shift (0 turns leakage
