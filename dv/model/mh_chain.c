@@ -376,11 +376,7 @@ void mh_model_step(const int *valid, const int *pilot, const int *in_i, const in
     phase_search(n - 1);
   }
 
-  memset(out_valid, 0, MH_NUM_SC * sizeof(int));
-  memset(out_pilot, 0, MH_NUM_SC * sizeof(int));
-  memset(out_i, 0, 64 * sizeof(int));
-  memset(out_q, 0, 64 * sizeof(int));
-  memset(out_hard, 0, 64 * sizeof(int));
+  mh_clear_outputs(out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = 0;
   *fo_freq = 0;
   if (w < 0)

@@ -190,11 +190,7 @@ void mh_double_step(const int *valid, const int *pilot, const int *in_i, const i
   if (n >= 1)
     process(n - 1);
 
-  memset(out_valid, 0, MH_NUM_SC * sizeof(int));
-  memset(out_pilot, 0, MH_NUM_SC * sizeof(int));
-  memset(out_i, 0, 64 * sizeof(int));
-  memset(out_q, 0, 64 * sizeof(int));
-  memset(out_hard, 0, 64 * sizeof(int));
+  mh_clear_outputs(out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = 0;
   *fo_freq = 0.0;
   if (word < 0)

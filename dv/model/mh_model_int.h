@@ -2,6 +2,7 @@
 #define MH_MODEL_INT_H
 
 #include <stdint.h>
+#include <string.h>
 
 #define MH_NUM_SC 8
 #define MH_NUM_POL 2
@@ -37,5 +38,15 @@ static inline int64_t mh_sat(int64_t v, int bits)
 }
 static inline int64_t mh_mod(int64_t v, int64_t m) { int64_t r = v % m; return r < 0 ? r + m : r; }
 static inline int mh_sext(uint32_t v, int bits) { return (int)((int32_t)(v << (32 - bits)) >> (32 - bits)); }
+
+/* output word of a slot that carries no symbol yet */
+static inline void mh_clear_outputs(int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
+{
+  memset(out_valid, 0, MH_NUM_SC * sizeof(int));
+  memset(out_pilot, 0, MH_NUM_SC * sizeof(int));
+  memset(out_i, 0, 64 * sizeof(int));
+  memset(out_q, 0, 64 * sizeof(int));
+  memset(out_hard, 0, 64 * sizeof(int));
+}
 
 #endif

@@ -21,16 +21,6 @@ module mh_cpr_checker
   logic [NUM_SC-1:0] valid_history[HISTORY];
   logic [NUM_SC-1:0] enable_history[HISTORY];
   logic [SKEW_W-1:0] skew_history[HISTORY][NUM_SC];
-  logic [NUM_SC-1:0] active_enable;
-  logic [SKEW_W-1:0] active_skew[NUM_SC];
-
-  // active configuration as the commit marker applies it
-  always_comb begin
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      active_enable[sc] = sc_cfg[sc].enable;
-      active_skew[sc]   = sc_cfg[sc].skew;
-    end
-  end
 
   // input history by word index
   always_ff @(posedge clk) begin
@@ -55,8 +45,10 @@ module mh_cpr_checker
       word_delayed <= '0;
     end else begin
       word_delayed <= word;
-      enable_history[word_delayed%HISTORY] <= active_enable;
-      for (int sc = 0; sc < NUM_SC; sc++) skew_history[word_delayed%HISTORY][sc] <= active_skew[sc];
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        enable_history[word_delayed%HISTORY][sc] <= sc_cfg[sc].enable;
+        skew_history[word_delayed%HISTORY][sc]   <= sc_cfg[sc].skew;
+      end
     end
   end
 
