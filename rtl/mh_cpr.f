@@ -9,6 +9,7 @@ rtl/mh_phase_if.sv
 rtl/mh_health_if.sv
 rtl/mh_cfg_if.sv
 rtl/mh_status_if.sv
+rtl/mh_adapt_if.sv
 rtl/mh_ram_1r1w.sv
 rtl/mh_phasor.sv
 rtl/mh_eq_mult.sv

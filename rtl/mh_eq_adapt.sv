@@ -33,6 +33,7 @@ module mh_eq_adapt
         .load_coef(cfg_if.coef[sc]),
         .cfg_mode (cfg_if.sc[sc].adapt_mode),
         .coef     (coef_if.coef[sc]),
+        .pair     (coef_if.pair[sc]),
         .mode     (status_if.mode[sc])
     );
   end

@@ -10,6 +10,7 @@ module mh_eq_adapt_sc
     input logic      [MODE_W-1:0] cfg_mode,
 
     output coef_set_t              coef,
+    output coef_pair_set_t         pair,
     output logic      [MODE_W-1:0] mode
 );
 
@@ -40,9 +41,10 @@ module mh_eq_adapt_sc
     return shifted[COEF_W-1:0];
   endfunction
 
-  state_set_t state;
-  state_set_t state_next;
-  coef_set_t  coef_next;
+  state_set_t     state;
+  state_set_t     state_next;
+  coef_set_t      coef_next;
+  coef_pair_set_t pair_next;
 
   // next coefficient state
   always_comb begin
@@ -63,6 +65,8 @@ module mh_eq_adapt_sc
       for (int tap = 0; tap < NUM_TAPS; tap++) begin
         coef_next[row][tap].re = round_state(state_next[row][tap].re);
         coef_next[row][tap].im = round_state(state_next[row][tap].im);
+        pair_next[row][tap].sum = (COEF_W + 1)'(coef_next[row][tap].re) + (COEF_W + 1)'(coef_next[row][tap].im);
+        pair_next[row][tap].diff = (COEF_W + 1)'(coef_next[row][tap].im) - (COEF_W + 1)'(coef_next[row][tap].re);
       end
     end
   end
@@ -73,9 +77,15 @@ module mh_eq_adapt_sc
       coef <= '0;
       coef[ROW_XX][CENTER_TAP].re <= COEF_W'(COEF_ONE);
       coef[ROW_YY][CENTER_TAP].re <= COEF_W'(COEF_ONE);
+      pair <= '0;
+      pair[ROW_XX][CENTER_TAP].sum <= (COEF_W + 1)'(COEF_ONE);
+      pair[ROW_XX][CENTER_TAP].diff <= -(COEF_W + 1)'(COEF_ONE);
+      pair[ROW_YY][CENTER_TAP].sum <= (COEF_W + 1)'(COEF_ONE);
+      pair[ROW_YY][CENTER_TAP].diff <= -(COEF_W + 1)'(COEF_ONE);
     end else begin
       state <= state_next;
       coef  <= coef_next;
+      pair  <= pair_next;
     end
   end
 

@@ -142,6 +142,15 @@ package mh_pkg;
   typedef sym_word_t [NUM_POL-1:0] sym_pair_t;
   typedef coef_t [NUM_TAPS-1:0] coef_row_t;
   typedef coef_row_t [NUM_ROWS-1:0] coef_set_t;
+
+  // coefficient c + jd with its sums c + d and d - c for the three-multiply product
+  typedef struct packed {
+    logic signed [COEF_W:0] sum;
+    logic signed [COEF_W:0] diff;
+  } coef_pair_t;
+
+  typedef coef_pair_t [NUM_TAPS-1:0] coef_pair_row_t;
+  typedef coef_pair_row_t [NUM_ROWS-1:0] coef_pair_set_t;
   typedef phase_t [NUM_LANES-1:0] lane_phase_t;
 
   // active configuration of one subcarrier
