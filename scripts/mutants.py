@@ -8,7 +8,9 @@ and runs the row's test, which must fail for the mutant to count as killed.
 """
 
 import argparse
+import concurrent.futures
 import csv
+import os
 import pathlib
 import re
 import shutil
@@ -20,7 +22,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 EQUIVALENCE_SECONDS = 1200
 UNITS = ["mh_eq", "mh_eq_adapt", "mh_fo", "mh_bps", "mh_align", "mh_wavg", "mh_slice", "mh_csr"]
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver", "equivalence"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "num_sc", "waiver", "equivalence"]
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -131,6 +133,7 @@ def draw(args):
             "old": text.strip(),
             "new": text.replace(old, new, 1).strip(),
             "test": args.test,
+            "num_sc": str(args.num_sc),
             "waiver": "",
             "equivalence": "",
         })
@@ -166,14 +169,19 @@ def copy_tree(tree):
     shutil.copy(ROOT / "Makefile", tree / "Makefile")
 
 
-def run_test(tree, test, args):
+def run_test(tree, test, num_sc, cache):
+    # one compile job per mutant, unoptimized C++ and a shared compiler cache: the mutants differ
+    # in one module, so most of the generated C++ is a cache hit
+    environment = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(tree),
+                       CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
     command = [
         "make", "-C", str(tree), "mutant-test", f"TEST={test}", f"BUILD={tree / 'build'}",
-        f"NUM_SC={args.num_sc}", f"JOBS={args.jobs}",
+        f"NUM_SC={num_sc}", "JOBS=1", "OPT_FAST=-O0", "OPT_SLOW=-O0",
+        "TB_RUN_FLAGS=+verilator+rand+reset+2 +STOP_ON_ERROR",
     ]
     log = tree / f"{test}.log"
     with log.open("w") as handle:
-        status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
+        status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, env=environment).returncode
     if "MUTANT-BUILD-FAILED" in log.read_text():
         return "no build"
     return "pass" if status == 0 else "fail"
@@ -217,51 +225,55 @@ def prove_equivalent(row, tree):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def run(args):
-    rows = load_table()
-    if not rows:
-        print("mutants: table is empty", file=sys.stderr)
-        return 1
-    build = pathlib.Path(args.build).resolve()
-
-    # every test must pass on the unmutated design, or a failure would count as a kill
-    tree = build / "baseline"
+def judge(row, build, cache):
+    tree = build / f"m{row['id']}"
     copy_tree(tree)
-    for test in sorted({row["test"] for row in rows if not args.only or row["id"] in args.only}):
-        if run_test(tree, test, args) != "pass":
-            print(f"mutants: {test} does not pass on the unmutated design", file=sys.stderr)
-            return 1
+    if not apply(row, tree):
+        return "line gone"
 
-    survivors = []
-    results = []
-    for row in rows:
-        if args.only and row["id"] not in args.only:
-            continue
-        tree = build / f"m{row['id']}"
-        copy_tree(tree)
-        if not apply(row, tree):
-            results.append((row, "line gone"))
-            survivors.append(row)
-            continue
-        outcome = run_test(tree, row["test"], args)
+    # a row settled by an equivalence proof reruns the proof, not the simulation
+    if row.get("equivalence") and prove_equivalent(row, tree):
+        verdict = "equivalent"
+    else:
+        outcome = run_test(tree, row["test"], row["num_sc"], cache)
         if outcome == "no build":
             verdict = "no build"
         elif outcome == "fail":
             verdict = "killed"
-        elif row.get("equivalence") and prove_equivalent(row, tree):
-            verdict = "equivalent"
         else:
             verdict = "waived" if row["waiver"] else "survived"
-        results.append((row, verdict))
-        if verdict in ("survived", "no build"):
-            survivors.append(row)
-        else:
-            shutil.rmtree(tree)
-    for row, verdict in results:
+    if verdict not in ("survived", "no build"):
+        shutil.rmtree(tree)
+    return verdict
+
+
+def run(args):
+    rows = [row for row in load_table() if not args.only or row["id"] in args.only]
+    if not rows:
+        print("mutants: no rows to run", file=sys.stderr)
+        return 1
+    if shutil.which("ccache") is None:
+        print("mutants: ccache is not installed", file=sys.stderr)
+        return 1
+    build = pathlib.Path(args.build).resolve()
+    cache = build / "ccache"
+
+    # every test must pass on the unmutated design at its row's size, or a failure would count as a kill
+    for num_sc in sorted({row["num_sc"] for row in rows}):
+        copy_tree(build / f"baseline{num_sc}")
+    for test, num_sc in sorted({(row["test"], row["num_sc"]) for row in rows}):
+        tree = build / f"baseline{num_sc}"
+        if run_test(tree, test, num_sc, cache) != "pass":
+            print(f"mutants: {test} does not pass on the unmutated design at NUM_SC={num_sc}", file=sys.stderr)
+            return 1
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=int(args.jobs)) as pool:
+        verdicts = list(pool.map(lambda row: judge(row, build, cache), rows))
+    for row, verdict in zip(rows, verdicts):
         print(f"mutant {row['id']:>3} {row['unit']:<12} {row['file']}:{row['line']:<5} {row['test']:<16} {verdict}")
-    passed = sum(1 for _, verdict in results if verdict in ("killed", "equivalent", "waived"))
-    print(f"{passed} passed, {len(results) - passed} failed")
-    return 1 if survivors else 0
+    passed = sum(1 for verdict in verdicts if verdict in ("killed", "equivalent", "waived"))
+    print(f"{passed} passed, {len(verdicts) - passed} failed")
+    return 0 if passed == len(verdicts) else 1
 
 
 def main():
@@ -272,10 +284,10 @@ def main():
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--seed", default="moorhen")
+    draw_parser.add_argument("--num-sc", type=int, default=1)
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--build", required=True)
     run_parser.add_argument("--only", nargs="*")
-    run_parser.add_argument("--num-sc", default="2")
     run_parser.add_argument("--jobs", default="2")
     args = parser.parse_args()
     if args.command == "draw":
