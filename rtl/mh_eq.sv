@@ -41,6 +41,7 @@ module mh_eq
         .in_pilot  (in_if.pilot[sc]),
         .in_samples(in_if.samples[sc]),
         .coef      (coef_if.coef[sc]),
+        .pair      (coef_if.pair[sc]),
         .out_valid (valid),
         .out_pilot (out_if.pilot[sc]),
         .out_data  (out_if.data[sc])

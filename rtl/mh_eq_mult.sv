@@ -2,30 +2,23 @@ module mh_eq_mult
   import mh_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
 
-    input sample_t sample,
-    input coef_t   coef,
+    input sample_t                  sample,
+    input logic signed [SAMPLE_W:0] sample_sum,
+    input logic signed [COEF_W-1:0] coef_re,
+    input coef_pair_t               pair,
 
-    // coefficient part first: product_ri is coef.re times sample.im
-    output logic signed [EQ_PROD_W-1:0] product_rr,
-    output logic signed [EQ_PROD_W-1:0] product_ii,
-    output logic signed [EQ_PROD_W-1:0] product_ri,
-    output logic signed [EQ_PROD_W-1:0] product_ir
+    // For sample a + jb and coefficient c + jd, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d).
+    // The product is (k1 - k3) + j(k1 + k2), so three multipliers replace four.
+    output logic signed [EQ_PROD_W:0] product_k1,
+    output logic signed [EQ_PROD_W:0] product_k2,
+    output logic signed [EQ_PROD_W:0] product_k3
 );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      product_rr <= '0;
-      product_ii <= '0;
-      product_ri <= '0;
-      product_ir <= '0;
-    end else begin
-      product_rr <= EQ_PROD_W'(coef.re) * EQ_PROD_W'(sample.re);
-      product_ii <= EQ_PROD_W'(coef.im) * EQ_PROD_W'(sample.im);
-      product_ri <= EQ_PROD_W'(coef.re) * EQ_PROD_W'(sample.im);
-      product_ir <= EQ_PROD_W'(coef.im) * EQ_PROD_W'(sample.re);
-    end
+    product_k1 <= (EQ_PROD_W + 1)'(coef_re) * (EQ_PROD_W + 1)'(sample_sum);
+    product_k2 <= (EQ_PROD_W + 1)'(sample.re) * (EQ_PROD_W + 1)'(pair.diff);
+    product_k3 <= (EQ_PROD_W + 1)'(sample.im) * (EQ_PROD_W + 1)'(pair.sum);
   end
 
 endmodule

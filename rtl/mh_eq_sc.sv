@@ -4,10 +4,11 @@ module mh_eq_sc
     input logic clk,
     input logic rst_n,
 
-    input logic                         in_valid,
-    input logic         [NUM_LANES-1:0] in_pilot,
-    input sample_pair_t                 in_samples,
-    input coef_set_t                    coef,
+    input logic                           in_valid,
+    input logic           [NUM_LANES-1:0] in_pilot,
+    input sample_pair_t                   in_samples,
+    input coef_set_t                      coef,
+    input coef_pair_set_t                 pair,
 
     output logic                      out_valid,
     output logic      [NUM_LANES-1:0] out_pilot,
@@ -23,6 +24,7 @@ module mh_eq_sc
   sample_pair_t current_word;
   sample_t [NUM_POL-1:0][LOOK_BACK-1:0] previous_tail;
   sample_t window[NUM_POL][WINDOW_LEN];
+  logic signed [SAMPLE_W:0] window_sum[NUM_POL][WINDOW_LEN];
 
   logic [LAT_EQ-1:0] valid_pipe;
   logic [LAT_EQ-1:0][NUM_LANES-1:0] pilot_pipe;
@@ -59,36 +61,45 @@ module mh_eq_sc
     end
   end
 
+  // re + im of every window sample, shared by all taps and rows
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int index = 0; index < WINDOW_LEN; index++) begin
+        window_sum[pol][index] = (SAMPLE_W + 1)'(window[pol][index].re) +
+            (SAMPLE_W + 1)'(window[pol][index].im);
+      end
+    end
+  end
+
   // butterfly per lane and output polarization
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     for (genvar out_pol = 0; out_pol < NUM_POL; out_pol++) begin : g_out
-      logic signed [EQ_PROD_W-1:0] product_rr[NUM_POL][NUM_TAPS];
-      logic signed [EQ_PROD_W-1:0] product_ii[NUM_POL][NUM_TAPS];
-      logic signed [EQ_PROD_W-1:0] product_ri[NUM_POL][NUM_TAPS];
-      logic signed [EQ_PROD_W-1:0] product_ir[NUM_POL][NUM_TAPS];
+      logic signed [EQ_PROD_W:0] product_k1[NUM_POL][NUM_TAPS];
+      logic signed [EQ_PROD_W:0] product_k2[NUM_POL][NUM_TAPS];
+      logic signed [EQ_PROD_W:0] product_k3[NUM_POL][NUM_TAPS];
 
       for (genvar in_pol = 0; in_pol < NUM_POL; in_pol++) begin : g_in
         for (genvar tap = 0; tap < NUM_TAPS; tap++) begin : g_tap
+          localparam int POSITION = LOOK_BACK + 2 * lane + CENTER_TAP - tap;
+
           mh_eq_mult u_mult (
               .clk       (clk),
-              .rst_n     (rst_n),
-              .sample    (window[in_pol][LOOK_BACK+2*lane+CENTER_TAP-tap]),
-              .coef      (coef[ROW[out_pol][in_pol]][tap]),
-              .product_rr(product_rr[in_pol][tap]),
-              .product_ii(product_ii[in_pol][tap]),
-              .product_ri(product_ri[in_pol][tap]),
-              .product_ir(product_ir[in_pol][tap])
+              .sample    (window[in_pol][POSITION]),
+              .sample_sum(window_sum[in_pol][POSITION]),
+              .coef_re   (coef[ROW[out_pol][in_pol]][tap].re),
+              .pair      (pair[ROW[out_pol][in_pol]][tap]),
+              .product_k1(product_k1[in_pol][tap]),
+              .product_k2(product_k2[in_pol][tap]),
+              .product_k3(product_k3[in_pol][tap])
           );
         end
       end
 
       mh_eq_sum u_sum (
           .clk       (clk),
-          .rst_n     (rst_n),
-          .product_rr(product_rr),
-          .product_ii(product_ii),
-          .product_ri(product_ri),
-          .product_ir(product_ir),
+          .product_k1(product_k1),
+          .product_k2(product_k2),
+          .product_k3(product_k3),
           .symbol    (out_data[out_pol][lane])
       );
     end

@@ -2,12 +2,10 @@ module mh_eq_sum
   import mh_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
 
-    input logic signed [EQ_PROD_W-1:0] product_rr[NUM_POL][NUM_TAPS],
-    input logic signed [EQ_PROD_W-1:0] product_ii[NUM_POL][NUM_TAPS],
-    input logic signed [EQ_PROD_W-1:0] product_ri[NUM_POL][NUM_TAPS],
-    input logic signed [EQ_PROD_W-1:0] product_ir[NUM_POL][NUM_TAPS],
+    input logic signed [EQ_PROD_W:0] product_k1[NUM_POL][NUM_TAPS],
+    input logic signed [EQ_PROD_W:0] product_k2[NUM_POL][NUM_TAPS],
+    input logic signed [EQ_PROD_W:0] product_k3[NUM_POL][NUM_TAPS],
 
     output sym_t symbol
 );
@@ -41,21 +39,16 @@ module mh_eq_sum
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int tap = 0; tap < NUM_TAPS; tap++) begin
-        term_re[pol*NUM_TAPS+tap] = TERM_W'(product_rr[pol][tap]) - TERM_W'(product_ii[pol][tap]);
-        term_im[pol*NUM_TAPS+tap] = TERM_W'(product_ri[pol][tap]) + TERM_W'(product_ir[pol][tap]);
+        term_re[pol*NUM_TAPS+tap] = TERM_W'(product_k1[pol][tap]) - TERM_W'(product_k3[pol][tap]);
+        term_im[pol*NUM_TAPS+tap] = TERM_W'(product_k1[pol][tap]) + TERM_W'(product_k2[pol][tap]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pair_re <= '{default: '0};
-      pair_im <= '{default: '0};
-    end else begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        pair_re[pair] <= PAIR_W'(term_re[2*pair]) + PAIR_W'(term_re[2*pair+1]);
-        pair_im[pair] <= PAIR_W'(term_im[2*pair]) + PAIR_W'(term_im[2*pair+1]);
-      end
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      pair_re[pair] <= PAIR_W'(term_re[2*pair]) + PAIR_W'(term_re[2*pair+1]);
+      pair_im[pair] <= PAIR_W'(term_im[2*pair]) + PAIR_W'(term_im[2*pair+1]);
     end
   end
 
@@ -70,14 +63,9 @@ module mh_eq_sum
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      half_re <= '{default: '0};
-      half_im <= '{default: '0};
-    end else begin
-      for (int half = 0; half < NUM_HALVES; half++) begin
-        half_re[half] <= (slot_re[4*half] + slot_re[4*half+1]) + (slot_re[4*half+2] + slot_re[4*half+3]);
-        half_im[half] <= (slot_im[4*half] + slot_im[4*half+1]) + (slot_im[4*half+2] + slot_im[4*half+3]);
-      end
+    for (int half = 0; half < NUM_HALVES; half++) begin
+      half_re[half] <= (slot_re[4*half] + slot_re[4*half+1]) + (slot_re[4*half+2] + slot_re[4*half+3]);
+      half_im[half] <= (slot_im[4*half] + slot_im[4*half+1]) + (slot_im[4*half+2] + slot_im[4*half+3]);
     end
   end
 
@@ -90,12 +78,8 @@ module mh_eq_sum
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      symbol <= '0;
-    end else begin
-      symbol.re <= sat_sym(32'(rounded_re));
-      symbol.im <= sat_sym(32'(rounded_im));
-    end
+    symbol.re <= sat_sym(32'(rounded_re));
+    symbol.im <= sat_sym(32'(rounded_im));
   end
 
 endmodule

@@ -18,6 +18,7 @@ module mh_eq_checker
   logic [LAT_EQ-1:0][NUM_SC-1:0] valid_delay;
   logic [LAT_EQ-1:0][NUM_SC-1:0][NUM_LANES-1:0] pilot_delay;
   logic [NUM_SC-1:0][NUM_LANES-1:0] pilot_of_valid;
+  logic [NUM_SC-1:0] pair_matches;
 
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -42,6 +43,25 @@ module mh_eq_checker
     end
   end
 
+  // the multipliers read c + d and d - c from the pair fields instead of forming them
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      pair_matches[sc] = 1'b1;
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          if (coef_if.pair[sc][row][tap].sum != (COEF_W + 1)'(coef_if.coef[sc][row][tap].re) +
+              (COEF_W + 1)'(coef_if.coef[sc][row][tap].im)) begin
+            pair_matches[sc] = 1'b0;
+          end
+          if (coef_if.pair[sc][row][tap].diff != (COEF_W + 1)'(coef_if.coef[sc][row][tap].im) -
+              (COEF_W + 1)'(coef_if.coef[sc][row][tap].re)) begin
+            pair_matches[sc] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   a_marker_latency :
   assert property (@(posedge clk) disable iff (!rst_n) out_if.marker == marker_delay[LAT_EQ-1]);
 
@@ -53,6 +73,9 @@ module mh_eq_checker
     a_pilot_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
         out_if.pilot[sc] == pilot_delay[LAT_EQ-1][sc]);
+
+    a_coef_pair :
+    assert property (@(posedge clk) disable iff (!rst_n) pair_matches[sc]);
 
     a_tag :
     assert property (@(posedge clk) disable iff (!rst_n)
