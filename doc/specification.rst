@@ -68,10 +68,14 @@ word 0). Its tag is n mod 16, which travels with every symbol of the word
 through the data and the phase paths so that bound checkers can match a phase
 with its data.
 
-Registers that hold samples, symbols or per-word state are cleared by the
-datapath reset, so samples before word 0 are zero. RAM contents are not
-cleared, and every RAM read is qualified by a valid bit that is. Output data on
-an invalid lane carries no symbol and its value is not specified.
+The datapath reset clears the valid, pilot, tag and marker pipes, the
+counters, state machines and loop integrators, every running sum together with
+the terms it will later subtract, and the input sample registers of mh_eq, so
+samples before word 0 are zero. A register that only carries data beside a
+valid bit is not necessarily cleared, and data on an invalid lane, including
+the lanes of the first clocks after a reset, can hold any value. RAM contents
+are not cleared either, and every RAM read is qualified by a valid bit. Output
+data on an invalid lane carries no symbol and its value is not specified.
 
 Lane validity is carried per symbol. Before mh_align all lanes of a word share
 the word's valid. After the skew delay a word can hold symbols of two input

@@ -56,7 +56,6 @@ module mh_bps_lane
           .PHASE_INDEX(PHASE_INDEX)
       ) u_rotate (
           .clk       (clk),
-          .rst_n     (rst_n),
           .symbol    (word[pol][lane]),
           .rotated_re(rotated[pol][lane][0]),
           .rotated_im(rotated[pol][lane][1])
@@ -66,17 +65,12 @@ module mh_bps_lane
 
   // slicer error and its square
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      error  <= '{default: '0};
-      square <= '{default: '0};
-    end else begin
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          for (int comp = 0; comp < NUM_COMP; comp++) begin
-            error[pol][lane][comp] <= error_magnitude(rotated[pol][lane][comp]);
-            square[pol][lane][comp] <= SQUARE_W'(error[pol][lane][comp]) *
-                SQUARE_W'(error[pol][lane][comp]);
-          end
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int comp = 0; comp < NUM_COMP; comp++) begin
+          error[pol][lane][comp] <= error_magnitude(rotated[pol][lane][comp]);
+          square[pol][lane][comp] <= SQUARE_W'(error[pol][lane][comp]) *
+              SQUARE_W'(error[pol][lane][comp]);
         end
       end
     end

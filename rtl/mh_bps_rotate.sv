@@ -4,7 +4,6 @@ module mh_bps_rotate
     parameter int PHASE_INDEX = 0
 ) (
     input logic clk,
-    input logic rst_n,
 
     input sym_t symbol,
 
@@ -97,13 +96,8 @@ module mh_bps_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rotated_re <= '0;
-      rotated_im <= '0;
-    end else begin
-      rotated_re <= sum_re[PHASOR_FRAC+:ROT_W];
-      rotated_im <= sum_im[PHASOR_FRAC+:ROT_W];
-    end
+    rotated_re <= sum_re[PHASOR_FRAC+:ROT_W];
+    rotated_im <= sum_im[PHASOR_FRAC+:ROT_W];
   end
 
 endmodule

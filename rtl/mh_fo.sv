@@ -122,7 +122,6 @@ module mh_fo
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
     mh_fo_derotator u_derotator (
         .clk     (clk),
-        .rst_n   (rst_n),
         .in_data (in_if.data[sc]),
         .phasor  (phasor),
         .out_data(out_if.data[sc])
@@ -145,28 +144,31 @@ module mh_fo
   logic signed [FD_SUM_W-1:0] sum_re;
   logic signed [FD_SUM_W-1:0] sum_im;
 
+  logic [NUM_SC-1:0] included;
+
+  assign included = part_valid & enable & ~(health_if.failed &{NUM_SC{locked}});
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sum_valid <= 1'b0;
-      sum_re <= '0;
-      sum_im <= '0;
     end else begin
-      logic [NUM_SC-1:0] included;
-      logic signed [FD_SUM_W-1:0] total_re;
-      logic signed [FD_SUM_W-1:0] total_im;
-      included = part_valid & enable & ~(health_if.failed &{NUM_SC{locked}});
-      total_re = '0;
-      total_im = '0;
-      for (int sc = 0; sc < NUM_SC; sc++) begin
-        if (included[sc]) begin
-          total_re = total_re + FD_SUM_W'(part_re[sc]);
-          total_im = total_im + FD_SUM_W'(part_im[sc]);
-        end
-      end
       sum_valid <= |included;
-      sum_re <= total_re;
-      sum_im <= total_im;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [FD_SUM_W-1:0] total_re;
+    logic signed [FD_SUM_W-1:0] total_im;
+    total_re = '0;
+    total_im = '0;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (included[sc]) begin
+        total_re = total_re + FD_SUM_W'(part_re[sc]);
+        total_im = total_im + FD_SUM_W'(part_im[sc]);
+      end
+    end
+    sum_re <= total_re;
+    sum_im <= total_im;
   end
 
   // angle, loop filter, lock and NCO

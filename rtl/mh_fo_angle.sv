@@ -78,14 +78,16 @@ module mh_fo_angle
   // two iterations per clock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage <= '0;
       stage_valid <= '0;
     end else begin
-      stage[0] <= iterate(folded, 1);
-      for (int index = 1; index < STAGES; index++) begin
-        stage[index] <= iterate(iterate(stage[index-1], 2 * index), 2 * index + 1);
-      end
       stage_valid <= {stage_valid[STAGES-2:0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage[0] <= iterate(folded, 1);
+    for (int index = 1; index < STAGES; index++) begin
+      stage[index] <= iterate(iterate(stage[index-1], 2 * index), 2 * index + 1);
     end
   end
 

@@ -2,7 +2,6 @@ module mh_fo_derotator
   import mh_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
 
     input sym_pair_t in_data,
     input phasor_t [NUM_LANES-1:0] phasor,
@@ -20,19 +19,12 @@ module mh_fo_derotator
 
   // products
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      re_cos <= '{default: '0};
-      im_sin <= '{default: '0};
-      im_cos <= '{default: '0};
-      re_sin <= '{default: '0};
-    end else begin
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          re_cos[pol][lane] <= PROD_W'(in_data[pol][lane].re * phasor[lane].re);
-          im_sin[pol][lane] <= PROD_W'(in_data[pol][lane].im * phasor[lane].im);
-          im_cos[pol][lane] <= PROD_W'(in_data[pol][lane].im * phasor[lane].re);
-          re_sin[pol][lane] <= PROD_W'(in_data[pol][lane].re * phasor[lane].im);
-        end
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        re_cos[pol][lane] <= PROD_W'(in_data[pol][lane].re * phasor[lane].re);
+        im_sin[pol][lane] <= PROD_W'(in_data[pol][lane].im * phasor[lane].im);
+        im_cos[pol][lane] <= PROD_W'(in_data[pol][lane].im * phasor[lane].re);
+        re_sin[pol][lane] <= PROD_W'(in_data[pol][lane].re * phasor[lane].im);
       end
     end
   end
@@ -53,14 +45,10 @@ module mh_fo_derotator
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_data <= '0;
-    end else begin
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          out_data[pol][lane].re <= sat_sym(32'(sum_re[pol][lane] >>> PHASOR_FRAC));
-          out_data[pol][lane].im <= sat_sym(32'(sum_im[pol][lane] >>> PHASOR_FRAC));
-        end
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        out_data[pol][lane].re <= sat_sym(32'(sum_re[pol][lane] >>> PHASOR_FRAC));
+        out_data[pol][lane].im <= sat_sym(32'(sum_im[pol][lane] >>> PHASOR_FRAC));
       end
     end
   end

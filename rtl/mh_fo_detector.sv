@@ -61,103 +61,90 @@ module mh_fo_detector
     pair_valid = in_valid & {in_valid[NUM_LANES-2:0], prev_valid};
   end
 
-  // differential product with the previous symbol
+  // Term valids follow the data through every stage. prev_quant is not cleared, because lane 0 of
+  // the first word after reset pairs with it only when prev_valid, which is.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prev_quant <= '0;
       prev_valid <= 1'b0;
-      diff_re <= '{default: '0};
-      diff_im <= '{default: '0};
       diff_valid <= '0;
+      square_valid <= '0;
+      term_valid <= '0;
+      out_valid <= 1'b0;
     end else begin
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        prev_quant[pol] <= quant[pol][NUM_LANES-1];
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          qsym_t cur;
-          qsym_t prev;
-          logic signed [DIFF_W-1:0] prod_re;
-          logic signed [DIFF_W-1:0] prod_im;
-          cur = quant[pol][lane];
-          prev = (lane == 0) ? prev_quant[pol] : quant[pol][lane-1];
-          prod_re = DIFF_W'(cur.re * prev.re + cur.im * prev.im + (1 << (FD_DIFF_SHIFT - 1)));
-          prod_im = DIFF_W'(cur.im * prev.re - cur.re * prev.im + (1 << (FD_DIFF_SHIFT - 1)));
-          diff_re[pol][lane] <= DIFF1_W'(prod_re >>> FD_DIFF_SHIFT);
-          diff_im[pol][lane] <= DIFF1_W'(prod_im >>> FD_DIFF_SHIFT);
-        end
-      end
       prev_valid <= in_valid[NUM_LANES-1];
       diff_valid <= pair_valid;
+      square_valid <= diff_valid;
+      term_valid <= square_valid;
+      out_valid <= |term_valid;
+    end
+  end
+
+  // differential product with the previous symbol
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      prev_quant[pol] <= quant[pol][NUM_LANES-1];
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        qsym_t cur;
+        qsym_t prev;
+        logic signed [DIFF_W-1:0] prod_re;
+        logic signed [DIFF_W-1:0] prod_im;
+        cur = quant[pol][lane];
+        prev = (lane == 0) ? prev_quant[pol] : quant[pol][lane-1];
+        prod_re = DIFF_W'(cur.re * prev.re + cur.im * prev.im + (1 << (FD_DIFF_SHIFT - 1)));
+        prod_im = DIFF_W'(cur.im * prev.re - cur.re * prev.im + (1 << (FD_DIFF_SHIFT - 1)));
+        diff_re[pol][lane] <= DIFF1_W'(prod_re >>> FD_DIFF_SHIFT);
+        diff_im[pol][lane] <= DIFF1_W'(prod_im >>> FD_DIFF_SHIFT);
+      end
     end
   end
 
   // first squaring
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      square_re <= '{default: '0};
-      square_im <= '{default: '0};
-      square_valid <= '0;
-    end else begin
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          logic signed [SQ_W-1:0] sq_re;
-          logic signed [SQ_W-1:0] sq_im;
-          sq_re = SQ_W'(diff_re[pol][lane] * diff_re[pol][lane] - diff_im[pol][lane] * diff_im[pol][lane] +
-                        (1 << (FD_SQ_SHIFT - 1)));
-          sq_im = (SQ_W'(diff_re[pol][lane] * diff_im[pol][lane]) <<< 1) + SQ_W'(1 << (FD_SQ_SHIFT - 1));
-          square_re[pol][lane] <= SQ1_W'(sq_re >>> FD_SQ_SHIFT);
-          square_im[pol][lane] <= SQ1_W'(sq_im >>> FD_SQ_SHIFT);
-        end
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        logic signed [SQ_W-1:0] sq_re;
+        logic signed [SQ_W-1:0] sq_im;
+        sq_re = SQ_W'(diff_re[pol][lane] * diff_re[pol][lane] - diff_im[pol][lane] * diff_im[pol][lane] +
+                      (1 << (FD_SQ_SHIFT - 1)));
+        sq_im = (SQ_W'(diff_re[pol][lane] * diff_im[pol][lane]) <<< 1) + SQ_W'(1 << (FD_SQ_SHIFT - 1));
+        square_re[pol][lane] <= SQ1_W'(sq_re >>> FD_SQ_SHIFT);
+        square_im[pol][lane] <= SQ1_W'(sq_im >>> FD_SQ_SHIFT);
       end
-      square_valid <= diff_valid;
     end
   end
 
   // second squaring
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      term_re <= '{default: '0};
-      term_im <= '{default: '0};
-      term_valid <= '0;
-    end else begin
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          logic signed [QUAD_W-1:0] quad_re;
-          logic signed [QUAD_W-1:0] quad_im;
-          quad_re = QUAD_W'(square_re[pol][lane] * square_re[pol][lane] -
-                            square_im[pol][lane] * square_im[pol][lane] + (1 << (FD_QUAD_SHIFT - 1)));
-          quad_im = (QUAD_W'(square_re[pol][lane] * square_im[pol][lane]) <<< 1) +
-              QUAD_W'(1 << (FD_QUAD_SHIFT - 1));
-          term_re[pol][lane] <= FD_TERM_W'(quad_re >>> FD_QUAD_SHIFT);
-          term_im[pol][lane] <= FD_TERM_W'(quad_im >>> FD_QUAD_SHIFT);
-        end
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        logic signed [QUAD_W-1:0] quad_re;
+        logic signed [QUAD_W-1:0] quad_im;
+        quad_re = QUAD_W'(square_re[pol][lane] * square_re[pol][lane] -
+                          square_im[pol][lane] * square_im[pol][lane] + (1 << (FD_QUAD_SHIFT - 1)));
+        quad_im = (QUAD_W'(square_re[pol][lane] * square_im[pol][lane]) <<< 1) +
+            QUAD_W'(1 << (FD_QUAD_SHIFT - 1));
+        term_re[pol][lane] <= FD_TERM_W'(quad_re >>> FD_QUAD_SHIFT);
+        term_im[pol][lane] <= FD_TERM_W'(quad_im >>> FD_QUAD_SHIFT);
       end
-      term_valid <= square_valid;
     end
   end
 
   // subcarrier sum of valid terms
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_re <= '0;
-      out_im <= '0;
-      out_valid <= 1'b0;
-    end else begin
-      logic signed [PART_W-1:0] sum_re;
-      logic signed [PART_W-1:0] sum_im;
-      sum_re = '0;
-      sum_im = '0;
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          if (term_valid[lane]) begin
-            sum_re = sum_re + PART_W'(term_re[pol][lane]);
-            sum_im = sum_im + PART_W'(term_im[pol][lane]);
-          end
+    logic signed [PART_W-1:0] sum_re;
+    logic signed [PART_W-1:0] sum_im;
+    sum_re = '0;
+    sum_im = '0;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (term_valid[lane]) begin
+          sum_re = sum_re + PART_W'(term_re[pol][lane]);
+          sum_im = sum_im + PART_W'(term_im[pol][lane]);
         end
       end
-      out_re <= sum_re;
-      out_im <= sum_im;
-      out_valid <= |term_valid;
     end
+    out_re <= sum_re;
+    out_im <= sum_im;
   end
 
 endmodule

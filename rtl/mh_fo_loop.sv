@@ -49,20 +49,18 @@ module mh_fo_loop
   // gain shifts for both lock states ahead of the update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      angle <= '0;
       contribute <= 1'b0;
-      r_step_acq <= '0;
-      r_step_trk <= '0;
-      f_step_acq <= '0;
-      f_step_trk <= '0;
     end else begin
-      angle <= in_angle;
       contribute <= in_valid;
-      r_step_acq <= (R_STEP_W'(in_angle) <<< 10) >>> acq_ki;
-      r_step_trk <= (R_STEP_W'(in_angle) <<< 10) >>> trk_ki;
-      f_step_acq <= (F_STEP_W'(in_angle) <<< 14) >>> acq_kp;
-      f_step_trk <= (F_STEP_W'(in_angle) <<< 14) >>> trk_kp;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    angle <= in_angle;
+    r_step_acq <= (R_STEP_W'(in_angle) <<< 10) >>> acq_ki;
+    r_step_trk <= (R_STEP_W'(in_angle) <<< 10) >>> trk_ki;
+    f_step_acq <= (F_STEP_W'(in_angle) <<< 14) >>> acq_kp;
+    f_step_trk <= (F_STEP_W'(in_angle) <<< 14) >>> trk_kp;
   end
 
   // loop filter
