@@ -299,6 +299,15 @@ and the symbol distance sums both polarizations:
 
     D_b(symbol) = (a_Xre^2 + a_Xim^2 + a_Yre^2 + a_Yim^2) >>> 4       12 bits, 0 for invalid words
 
+The phases t and -t (indices b and 16 - b for b = 9 to 15) are rotated
+together. The phasor table is sampled half a step off zero, so P(-t) is not
+the conjugate of P(t). With P(t) = (C, S) and P(-t) = (C', -S'), C' - C is 0
+or 1 and S' - S is -1 or -2 (for b = 9, (C, S) = (1018, 101) and
+(C', S') = (1018, 99)). The products of each symbol component with C and S are
+formed once in carry-save form for both phases, and the small differences are
+added as shifted copies of the component, so every r_b is exact. Indices 0
+and 8 have no partner and are rotated alone.
+
 Half block h of block n is lanes 2h and 2h + 1. The window of block n is the
 32 symbols from the last two of block n - 4 to the first two of block n + 4,
 that is half blocks 2n - 7 to 2n + 8 counted in units of two symbols. Its sum

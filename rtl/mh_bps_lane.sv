@@ -1,18 +1,17 @@
 module mh_bps_lane
   import mh_pkg::*;
 #(
-    parameter int PHASE_INDEX = 0
+    localparam int NUM_COMP = 2
 ) (
     input logic clk,
     input logic rst_n,
 
-    input sym_pair_t word,
-    input logic      square_valid,
+    input logic signed [ROT_W-1:0] rotated     [NUM_POL][NUM_LANES][NUM_COMP],
+    input logic                    square_valid,
 
     output logic [QUAL_W-1:0] window_sum
 );
 
-  localparam int NUM_COMP = 2;
   localparam int ERR_W = $clog2(BPS_ERR_MAX + 1);
   localparam int SQUARE_W = 2 * ERR_W;
   localparam int SYMBOL_SUM_W = SQUARE_W + 2;
@@ -39,7 +38,6 @@ module mh_bps_lane
     return magnitude[ERR_W-1:0];
   endfunction
 
-  logic signed [ROT_W-1:0] rotated[NUM_POL][NUM_LANES][NUM_COMP];
   logic [ERR_W-1:0] error[NUM_POL][NUM_LANES][NUM_COMP];
   logic [SQUARE_W-1:0] square[NUM_POL][NUM_LANES][NUM_COMP];
   logic [SYMBOL_SUM_W-1:0] symbol_sum[NUM_LANES];
@@ -48,20 +46,6 @@ module mh_bps_lane
   logic [HALF_W-1:0] late_half;
   logic [OFFSET_W-1:0] offset_sum[OFFSET_DEPTH];
   logic signed [STEP_W-1:0] step;
-
-  // rotation by the test phasor
-  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
-    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-      mh_bps_rotate #(
-          .PHASE_INDEX(PHASE_INDEX)
-      ) u_rotate (
-          .clk       (clk),
-          .symbol    (word[pol][lane]),
-          .rotated_re(rotated[pol][lane][0]),
-          .rotated_im(rotated[pol][lane][1])
-      );
-    end
-  end
 
   // slicer error and its square
   always_ff @(posedge clk) begin
