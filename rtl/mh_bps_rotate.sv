@@ -127,7 +127,7 @@ module mh_bps_rotate
     localparam logic signed [ACC_W-1:0] COS_SHORT = ACC_W'($countones(COS_MINUS));
     localparam logic signed [ACC_W-1:0] SIN_SHORT = ACC_W'($countones(SIN_MINUS));
 
-    // Carry-save sum of the digit terms of one constant. The first two terms are the pair itself
+    // Carry-save sum of the digit terms of one constant. The first two terms are taken as they are
     // and every further term costs one row of full adders, with no carry propagation.
     function automatic redundant_t redundant_product(input logic [ACC_W-1:0] value,
                                                      input logic [DIGITS-1:0] plus,
@@ -160,6 +160,7 @@ module mh_bps_rotate
     redundant_t im_cos;
     redundant_t re_sin;
     redundant_t im_sin;
+
     // only the rounded bits are kept, the rest just carry into them
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [ACC_W-1:0] plus_re;
