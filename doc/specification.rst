@@ -137,11 +137,11 @@ so tap 3 is the center tap. The taps of lane 3 reach samples 8 and 9 of the
 next word, which costs one clock of look-ahead. Samples before word 0 are zero.
 Each complex product of a sample a + jb and a coefficient c + jd is formed
 from three real products, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d), as
-(k1 - k3) + j(k1 + k2). The sample sum a + b is formed once per sample, and
-mh_eq_adapt registers c + d and d - c beside each coefficient. The three
-products (23-bit results) are registered before any addition. Each output sums
-28 complex products per component in a 27-bit accumulator, which cannot
-overflow.
+(k1 - k3) + j(k1 + k2). The sample sum a + b is registered beside each sample
+at the input, and mh_eq_adapt registers c + d and d - c beside each
+coefficient. The three products (23-bit results) are registered before any
+addition. Each output sums 28 complex products per component in a 27-bit
+accumulator, which cannot overflow.
 
 The coefficients come from mh_eq_adapt. A coefficient set that changes at a
 clock edge is used for the first time by the word whose products are computed

@@ -20,27 +20,42 @@ module mh_eq_sc
   localparam int WINDOW_LEN = LOOK_BACK + SAMPLES_PER_WORD + LOOK_AHEAD;
   localparam int ROW[NUM_POL][NUM_POL] = '{'{ROW_XX, ROW_XY}, '{ROW_YX, ROW_YY}};
 
+  typedef logic signed [SAMPLE_W:0] sample_sum_t;
+
   sample_pair_t input_word;
   sample_pair_t current_word;
   sample_t [NUM_POL-1:0][LOOK_BACK-1:0] previous_tail;
+  sample_sum_t [NUM_POL-1:0][SAMPLES_PER_WORD-1:0] input_sum;
+  sample_sum_t [NUM_POL-1:0][SAMPLES_PER_WORD-1:0] current_sum;
+  sample_sum_t [NUM_POL-1:0][LOOK_BACK-1:0] previous_tail_sum;
   sample_t window[NUM_POL][WINDOW_LEN];
-  logic signed [SAMPLE_W:0] window_sum[NUM_POL][WINDOW_LEN];
+  sample_sum_t window_sum[NUM_POL][WINDOW_LEN];
 
   logic [LAT_EQ-1:0] valid_pipe;
   logic [LAT_EQ-1:0][NUM_LANES-1:0] pilot_pipe;
 
-  // input register, look-ahead and tail of the previous word
+  // Input register, look-ahead and tail of the previous word. Each sample's re + im is formed
+  // once at the input and travels beside it, so the multiply stage has no adder in front.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       input_word <= '0;
       current_word <= '0;
       previous_tail <= '0;
+      input_sum <= '0;
+      current_sum <= '0;
+      previous_tail_sum <= '0;
     end else begin
       input_word   <= in_valid ? in_samples : '0;
       current_word <= input_word;
+      current_sum  <= input_sum;
       for (int pol = 0; pol < NUM_POL; pol++) begin
+        for (int index = 0; index < SAMPLES_PER_WORD; index++) begin
+          input_sum[pol][index] <= in_valid ? (SAMPLE_W + 1)'(in_samples[pol][index].re) +
+              (SAMPLE_W + 1)'(in_samples[pol][index].im) : '0;
+        end
         for (int index = 0; index < LOOK_BACK; index++) begin
           previous_tail[pol][index] <= current_word[pol][SAMPLES_PER_WORD-LOOK_BACK+index];
+          previous_tail_sum[pol][index] <= current_sum[pol][SAMPLES_PER_WORD-LOOK_BACK+index];
         end
       end
     end
@@ -51,22 +66,15 @@ module mh_eq_sc
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int index = 0; index < LOOK_BACK; index++) begin
         window[pol][index] = previous_tail[pol][index];
+        window_sum[pol][index] = previous_tail_sum[pol][index];
       end
       for (int index = 0; index < SAMPLES_PER_WORD; index++) begin
         window[pol][LOOK_BACK+index] = current_word[pol][index];
+        window_sum[pol][LOOK_BACK+index] = current_sum[pol][index];
       end
       for (int index = 0; index < LOOK_AHEAD; index++) begin
         window[pol][LOOK_BACK+SAMPLES_PER_WORD+index] = input_word[pol][index];
-      end
-    end
-  end
-
-  // re + im of every window sample, shared by all taps and rows
-  always_comb begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int index = 0; index < WINDOW_LEN; index++) begin
-        window_sum[pol][index] = (SAMPLE_W + 1)'(window[pol][index].re) +
-            (SAMPLE_W + 1)'(window[pol][index].im);
+        window_sum[pol][LOOK_BACK+SAMPLES_PER_WORD+index] = input_sum[pol][index];
       end
     end
   end
