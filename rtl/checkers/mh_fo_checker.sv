@@ -26,6 +26,17 @@ module mh_fo_checker
 
   default disable iff (!rst_n);
 
+  // clocks since the end of the last rst_n, up to the pipe depth
+  int unsigned run_length;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_length <= 0;
+    end else if (run_length != LAT_FO) begin
+      run_length <= run_length + 1;
+    end
+  end
+
   // lanes of a word share its valid before mh_align
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
     a_word_valid :
@@ -34,13 +45,13 @@ module mh_fo_checker
 
   // side information travels with the word
   a_marker :
-  assert property (rst_n && $past(rst_n, LAT_FO) |-> out_marker == $past(in_marker, LAT_FO));
+  assert property (run_length == LAT_FO |-> out_marker == $past(in_marker, LAT_FO));
   a_valid :
-  assert property (rst_n && $past(rst_n, LAT_FO) |-> out_valid == $past(in_valid, LAT_FO));
+  assert property (run_length == LAT_FO |-> out_valid == $past(in_valid, LAT_FO));
   a_pilot :
-  assert property (rst_n && $past(rst_n, LAT_FO) |-> out_pilot == $past(in_pilot, LAT_FO));
+  assert property (run_length == LAT_FO |-> out_pilot == $past(in_pilot, LAT_FO));
   a_tag :
-  assert property (rst_n && $past(rst_n, LAT_FO) |-> out_tag == $past(in_tag, LAT_FO));
+  assert property (run_length == LAT_FO |-> out_tag == $past(in_tag, LAT_FO));
 
   // status and the NCO view report the same loop registers
   a_mirror_lock :
@@ -54,7 +65,7 @@ module mh_fo_checker
   a_lock_rise :
   assert property ($rose(status_locked) |-> $past(loop_in_band));
   a_lock_fall :
-  assert property ($fell(status_locked) |-> !$past(loop_in_band));
+  assert property ($fell(status_locked) && $past(rst_n) |-> !$past(loop_in_band));
 
 endmodule
 
