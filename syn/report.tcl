@@ -1,4 +1,4 @@
-lassign $argv timing_report summary_file title
+lassign $argv report_dir design modules summary_file title
 
 proc read_sections { file_name } {
   if { ![file readable $file_name] } {
@@ -31,32 +31,112 @@ proc require { sections title pattern } {
   return $lines
 }
 
-set sections [read_sections $timing_report]
-set units [require $sections "cells per unit" {^total\s+\S+\s+\d+}]
-set slack [require $sections "worst slack" {^wns }]
-set endpoints [require $sections "worst endpoints" {\((MET|VIOLATED)\)$}]
-set path [require $sections "worst path" {slack \((MET|VIOLATED)\)}]
+# own cells, models, worst path and unit lines of one timing run
+proc read_run { file_name } {
+  set sections [read_sections $file_name]
+  set units [require $sections "cells per unit" {^total\s+\S+\s+\d+}]
+  set models [require $sections "models per unit" {^end$}]
+  set paths [require $sections "paths per unit" {^\S+\s+(to|from)\s}]
+  require $sections "worst slack" {^wns }
+  require $sections "worst endpoints" {\((MET|VIOLATED)\)$}
+  set path [join [require $sections "worst path" {slack \((MET|VIOLATED)\)}] "\n"]
 
-# worst path in one line
-regexp {Startpoint: (\S+)} [join $path "\n"] -> startpoint
-regexp {Endpoint: (\S+)} [join $path "\n"] -> endpoint
-regexp {(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} [join $path "\n"] -> path_slack status
-if { ![info exists startpoint] || ![info exists endpoint] || ![info exists path_slack] } {
-  error "worst path has no startpoint, endpoint or slack"
+  if { ![regexp {Startpoint: (\S+)} $path -> startpoint]
+    || ![regexp {Endpoint: (\S+)} $path -> endpoint]
+    || ![regexp {(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} $path -> slack] } {
+    error "worst path in $file_name has no startpoint, endpoint or slack"
+  }
+
+  set run [dict create slack $slack path "$startpoint -> $endpoint" paths $paths]
+  set unit_cells {}
+  foreach line $units {
+    lassign $line unit module cells area
+    if { $unit eq "total" } {
+      dict set run cells $cells
+      dict set run area $area
+    } else {
+      lappend unit_cells [list $unit $module $cells $area]
+    }
+  }
+  dict set run units $unit_cells
+  set unit_models {}
+  foreach line $models {
+    if { $line eq "end" } { continue }
+    lassign $line unit model count
+    lappend unit_models [list $unit $model $count]
+  }
+  dict set run models $unit_models
+  return $run
+}
+
+# cells and area of one instance, models expanded
+proc expand { runs name } {
+  set run [dict get $runs $name]
+  set cells [dict get $run cells]
+  set area [dict get $run area]
+  foreach entry [dict get $run models] {
+    lassign $entry unit model count
+    lassign [expand $runs $model] model_cells model_area
+    incr cells [expr { $count * $model_cells }]
+    set area [expr { $area + $count * $model_area }]
+  }
+  return [list $cells $area]
+}
+
+proc instances { runs name parent } {
+  if { $name eq $parent } { return 1 }
+  set total 0
+  foreach entry [dict get $runs $parent models] {
+    lassign $entry unit model count
+    incr total [expr { $count * [instances $runs $name $model] }]
+  }
+  return $total
+}
+
+set runs [dict create]
+foreach module [concat $modules [list $design]] {
+  dict set runs $module [read_run [file join $report_dir $module.rpt]]
 }
 
 set out [open $summary_file w]
 puts $out $title
 puts $out ""
-puts $out "cells per unit (instance, module, cells, area in um2):"
-foreach line $units { puts $out "  $line" }
-puts $out ""
-foreach line $slack { puts $out $line }
-puts $out ""
-puts $out "worst path: $startpoint -> $endpoint, slack $path_slack ps ($status)"
-puts $out ""
-puts $out "worst endpoints (required, arrival, slack in ps):"
-foreach line $endpoints {
-  if { [regexp {\((MET|VIOLATED)\)$} $line] } { puts $out "  $line" }
+set row "%-18s %9s %10s %13s %10s  %s"
+puts $out [format $row module instances cells "area um2" "slack ps" "worst path"]
+set worst_slack ""
+foreach module [concat $modules [list $design]] {
+  set run [dict get $runs $module]
+  lassign [expand $runs $module] cells area
+  set count [instances $runs $module $design]
+  if { $count == 0 } { error "module $module is not instantiated in $design" }
+  puts $out [format $row $module $count $cells [format "%.1f" $area] [dict get $run slack] [dict get $run path]]
+  if { $worst_slack eq "" || [dict get $run slack] < $worst_slack } {
+    set worst_slack [dict get $run slack]
+    set worst_module $module
+  }
 }
+puts $out ""
+
+set top [dict get $runs $design]
+lassign [expand $runs $design] total_cells total_area
+puts $out "$design: [format %d $total_cells] cells, [format %.1f $total_area] um2,\
+  worst setup slack $worst_slack ps in $worst_module"
+puts $out ""
+
+puts $out "cells per unit (instance, module, cells, area in um2):"
+foreach entry [dict get $top units] {
+  lassign $entry unit module cells area
+  foreach model_entry [dict get $top models] {
+    lassign $model_entry model_unit model count
+    if { $model_unit ne $unit } { continue }
+    lassign [expand $runs $model] model_cells model_area
+    incr cells [expr { $count * $model_cells }]
+    set area [expr { $area + $count * $model_area }]
+  }
+  puts $out [format "  %-18s %-18s %10d %13.1f" $unit $module $cells $area]
+}
+puts $out ""
+
+puts $out "worst setup path of $design per unit (slack in ps, start -> end):"
+foreach line [dict get $top paths] { puts $out "  $line" }
 close $out
