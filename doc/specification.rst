@@ -68,10 +68,14 @@ word 0). Its tag is n mod 16, which travels with every symbol of the word
 through the data and the phase paths so that bound checkers can match a phase
 with its data.
 
-Registers that hold samples, symbols or per-word state are cleared by the
-datapath reset, so samples before word 0 are zero. RAM contents are not
-cleared, and every RAM read is qualified by a valid bit that is. Output data on
-an invalid lane carries no symbol and its value is not specified.
+The datapath reset clears the valid, pilot, tag and marker pipes, the
+counters, state machines and loop integrators, every running sum together with
+the terms it will later subtract, and the input sample registers of mh_eq, so
+samples before word 0 are zero. A register that only carries data beside a
+valid bit is not necessarily cleared, and data on an invalid lane, including
+the lanes of the first clocks after a reset, can hold any value. RAM contents
+are not cleared either, and every RAM read is qualified by a valid bit. Output
+data on an invalid lane carries no symbol and its value is not specified.
 
 Lane validity is carried per symbol. Before mh_align all lanes of a word share
 the word's valid. After the skew delay a word can hold symbols of two input
@@ -131,9 +135,13 @@ outputs for symbol 4n + l, centered on sample j = 8n + 2l, are
 
 so tap 3 is the center tap. The taps of lane 3 reach samples 8 and 9 of the
 next word, which costs one clock of look-ahead. Samples before word 0 are zero.
-The four real products of every complex multiply (10 by 12 bits, 22-bit
-results) are registered before any addition. Each output sums 28 products per
-component in a 27-bit accumulator, which cannot overflow.
+Each complex product of a sample a + jb and a coefficient c + jd is formed
+from three real products, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d), as
+(k1 - k3) + j(k1 + k2). The sample sum a + b is registered beside each sample
+at the input, and mh_eq_adapt registers c + d and d - c beside each
+coefficient. The three products (23-bit results) are registered before any
+addition. Each output sums 28 complex products per component in a 27-bit
+accumulator, which cannot overflow.
 
 The coefficients come from mh_eq_adapt. A coefficient set that changes at a
 clock edge is used for the first time by the word whose products are computed
@@ -290,6 +298,15 @@ and the symbol distance sums both polarizations:
 .. code-block:: text
 
     D_b(symbol) = (a_Xre^2 + a_Xim^2 + a_Yre^2 + a_Yim^2) >>> 4       12 bits, 0 for invalid words
+
+The phases t and -t (indices b and 16 - b for b = 9 to 15) are rotated
+together. The phasor table is sampled half a step off zero, so P(-t) is not
+the conjugate of P(t). With P(t) = (C, S) and P(-t) = (C', -S'), C' - C is 0
+or 1 and S' - S is -1 or -2 (for b = 9, (C, S) = (1018, 101) and
+(C', S') = (1018, 99)). The products of each symbol component with C and S are
+formed once in carry-save form for both phases, and the small differences are
+added as shifted copies of the component, so every r_b is exact. Indices 0
+and 8 have no partner and are rotated alone.
 
 Half block h of block n is lanes 2h and 2h + 1. The window of block n is the
 32 symbols from the last two of block n - 4 to the first two of block n + 4,
