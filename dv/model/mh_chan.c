@@ -8,6 +8,15 @@
 #define PULSE_HALF 15
 #define LOOK_AHEAD (PULSE_HALF + 2)
 #define NUM_SCORES 4
+#define MAX_EVENTS 32
+
+typedef enum { EVENT_PHASE, EVENT_VALID, EVENT_NOISE, EVENT_RAMP, EVENT_FREQ } event_kind_t;
+
+typedef struct {
+  event_kind_t kind;
+  int at;
+  double value;
+} event_t;
 
 typedef struct {
   uint64_t s[4];
@@ -25,8 +34,11 @@ typedef struct {
   int valid;
   int noise_only;
   double gap_prob;
-  int slip;
+  double phase_offset;
   double last_phase;
+  double true_phase[TX_RING];
+  event_t events[MAX_EVENTS];
+  int num_events;
 } chan_sc_t;
 
 typedef struct {
@@ -36,6 +48,9 @@ typedef struct {
   int words_made;
   rng_t rng;
   double tx_acc, lo_acc, fo_acc;
+  double common_offset, ramp_rate;
+  event_t events[MAX_EVENTS];
+  int num_events;
 } chan_global_t;
 
 static int chan_num_sc = MH_NUM_SC;
@@ -135,14 +150,28 @@ static void make_global_word(void)
 
   for (int k = 0; k < MH_SAMPLES; k++) {
     double symbol = 4.0 * word + k / 2.0;
-    double freq = freq_offset_hz + drift_hz * symbol;
+    double freq;
+
+    if (k % 2 == 0)
+      for (int e = 0; e < global.num_events; e++) {
+        event_t *ev = &global.events[e];
+        if (ev->at != 4 * word + k / 2)
+          continue;
+        if (ev->kind == EVENT_PHASE)
+          global.common_offset = wrap(global.common_offset + ev->value);
+        else if (ev->kind == EVENT_RAMP)
+          global.ramp_rate = ev->value;
+        else if (ev->kind == EVENT_FREQ)
+          freq_offset_hz = ev->value;
+      }
+    freq = freq_offset_hz + drift_hz * symbol;
     global.tx_phase[slot][k] = global.tx_acc;
-    global.rx_phase[slot][k] = wrap(global.lo_acc + global.fo_acc);
+    global.rx_phase[slot][k] = wrap(global.lo_acc + global.fo_acc + global.common_offset);
     if (tx_linewidth > 0.0)
       global.tx_acc += sqrt(2.0 * M_PI * tx_linewidth * ts) * rng_gauss(&global.rng);
     if (lo_linewidth > 0.0)
       global.lo_acc += sqrt(2.0 * M_PI * lo_linewidth * ts) * rng_gauss(&global.rng);
-    global.fo_acc = wrap(global.fo_acc + 2.0 * M_PI * freq * ts);
+    global.fo_acc = wrap(global.fo_acc + 2.0 * M_PI * freq * ts + global.ramp_rate / 2.0);
   }
   global.tx_acc = wrap(global.tx_acc);
   global.lo_acc = wrap(global.lo_acc);
@@ -195,6 +224,8 @@ void mh_chan_set(const char *name, double value)
   else if (!strcmp(name, "pol_rate")) pol_rate = value;
   else if (!strcmp(name, "tilt_db")) tilt_db = value;
   else if (!strcmp(name, "symbol_rate")) symbol_rate = value;
+  else if (!strcmp(name, "phase_offset_rad")) global.common_offset = wrap(value);
+  else if (!strcmp(name, "phase_ramp_rad")) global.ramp_rate = value;
 }
 
 void mh_chan_set_sc(int sc, const char *name, double value)
@@ -208,7 +239,48 @@ void mh_chan_set_sc(int sc, const char *name, double value)
   else if (!strcmp(name, "valid")) c->valid = value != 0.0;
   else if (!strcmp(name, "noise_only")) c->noise_only = value != 0.0;
   else if (!strcmp(name, "valid_gap_prob")) c->gap_prob = value;
-  else if (!strcmp(name, "slip")) c->slip += (int)lround(value);
+  else if (!strcmp(name, "slip")) c->phase_offset = wrap(c->phase_offset + lround(value) * M_PI / 2.0);
+  else if (!strcmp(name, "quadrant")) c->phase_offset = wrap(lround(value) * M_PI / 2.0);
+  else if (!strcmp(name, "phase_offset_rad")) c->phase_offset = wrap(value);
+  else if (!strcmp(name, "pilot_phase")) c->pilot_phase = (int)mh_mod(lround(value), 64);
+  else if (!strcmp(name, "lfsr_x") && ((int)value & 0x7FFF)) c->lfsr[0] = (uint32_t)value & 0x7FFF;
+  else if (!strcmp(name, "lfsr_y") && ((int)value & 0x7FFF)) c->lfsr[1] = (uint32_t)value & 0x7FFF;
+}
+
+void mh_chan_schedule(int sc, const char *name, int at, double value)
+{
+  event_t *list;
+  int *count;
+  event_t ev;
+
+  if (sc >= MH_NUM_SC)
+    return;
+  list = sc < 0 ? global.events : chan[sc].events;
+  count = sc < 0 ? &global.num_events : &chan[sc].num_events;
+  ev.at = at;
+  ev.value = value;
+  if (!strcmp(name, "slip")) {
+    ev.kind = EVENT_PHASE;
+    ev.value = lround(value) * M_PI / 2.0;
+  } else if (!strcmp(name, "phase_step_rad")) ev.kind = EVENT_PHASE;
+  else if (sc >= 0 && !strcmp(name, "valid")) ev.kind = EVENT_VALID;
+  else if (sc >= 0 && !strcmp(name, "noise_only")) ev.kind = EVENT_NOISE;
+  else if (sc < 0 && !strcmp(name, "phase_ramp_rad")) ev.kind = EVENT_RAMP;
+  else if (sc < 0 && !strcmp(name, "freq_offset_hz")) ev.kind = EVENT_FREQ;
+  else
+    return;
+  if (*count < MAX_EVENTS)
+    list[(*count)++] = ev;
+}
+
+/* phase steps of one subcarrier up to and including a symbol */
+static double event_phase(const chan_sc_t *c, int symbol)
+{
+  double phase = c->phase_offset;
+  for (int e = 0; e < c->num_events; e++)
+    if (c->events[e].kind == EVENT_PHASE && c->events[e].at <= symbol)
+      phase += c->events[e].value;
+  return phase;
 }
 
 static double tilt_gain(int sc)
@@ -232,6 +304,15 @@ void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q)
   }
   c = &chan[sc];
   word = c->word++;
+  for (int e = 0; e < c->num_events; e++) {
+    event_t *ev = &c->events[e];
+    if (ev->at != word)
+      continue;
+    if (ev->kind == EVENT_VALID)
+      c->valid = ev->value != 0.0;
+    else if (ev->kind == EVENT_NOISE)
+      c->noise_only = ev->value != 0.0;
+  }
   while (global.words_made <= word)
     make_global_word();
   while (c->symbols_made < 4 * word + 4 + LOOK_AHEAD)
@@ -250,7 +331,7 @@ void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q)
   for (int k = 0; k < MH_SAMPLES; k++) {
     int sample = MH_SAMPLES * word + k;
     double sig_re[MH_NUM_POL], sig_im[MH_NUM_POL];
-    double phase = tx_phase_at(sample - 2 * c->skew) + global.rx_phase[slot][k] + c->slip * M_PI / 2.0;
+    double phase = tx_phase_at(sample - 2 * c->skew) + global.rx_phase[slot][k] + event_phase(c, sample / 2);
     double cp = cos(phase), sp = sin(phase);
     double out_re[MH_NUM_POL], out_im[MH_NUM_POL];
 
@@ -295,6 +376,8 @@ void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q)
       in_i[pol * 8 + k] = (int)mh_sat(llround(64.0 * re), 10);
       in_q[pol * 8 + k] = (int)mh_sat(llround(64.0 * im), 10);
     }
+    if (k % 2 == 0)
+      c->true_phase[(sample / 2) % TX_RING] = wrap(phase);
     if (k == 0)
       c->last_phase = wrap(phase);
   }
@@ -327,6 +410,18 @@ double mh_chan_true_phase(int sc, int pol)
   if (sc < 0 || sc >= MH_NUM_SC)
     return 0.0;
   return chan[sc].last_phase;
+}
+
+double mh_chan_true_phase_at(int sc, int symbol)
+{
+  chan_sc_t *c;
+
+  if (sc < 0 || sc >= MH_NUM_SC || symbol < 0)
+    return 0.0;
+  c = &chan[sc];
+  if (symbol >= 4 * c->word || symbol < 4 * c->word - TX_RING + 64)
+    return 0.0;
+  return c->true_phase[symbol % TX_RING];
 }
 
 int mh_chan_tx_symbol(int sc, int pol, int symbol, int *level_i, int *level_q)

@@ -22,6 +22,18 @@ void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q);
 void mh_chan_taps(int sc, int *coef_re, int *coef_im);
 double mh_chan_true_phase(int sc, int pol);
 
+/*
+ * Events at a symbol of the subcarrier's own input numbering (sc 0 to 7) or of the
+ * common timeline (sc -1): "slip" in quarter turns and "phase_step_rad" for either,
+ * "valid" and "noise_only" (0 or 1, at a word) per subcarrier, "phase_ramp_rad" (per
+ * symbol) and "freq_offset_hz" for the common timeline. An event takes effect only
+ * if it is scheduled before the channel generates the word that holds it.
+ */
+void mh_chan_schedule(int sc, const char *name, int at, double value);
+
+/* channel phase in radians at the center sample of a symbol of the subcarrier, held for 16,000 symbols */
+double mh_chan_true_phase_at(int sc, int symbol);
+
 /* transmitted symbol of a subcarrier, polarization and symbol index as levels -3, -1, 1, 3;
    returns 0 when the symbol is no longer (or not yet) held */
 int mh_chan_tx_symbol(int sc, int pol, int symbol, int *level_i, int *level_q);
