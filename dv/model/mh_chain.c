@@ -30,6 +30,13 @@ typedef struct {
   int bps_index[MH_NUM_SC];
   int bps_quality[MH_NUM_SC];
   int u[MH_NUM_SC];
+
+  int out_phase[MH_NUM_SC][MH_NUM_LANES];
+  int out_restart[MH_NUM_SC];
+  int out_kc[MH_NUM_SC][MH_NUM_POL];
+  int out_sync[MH_NUM_SC][MH_NUM_POL];
+  int out_slip[MH_NUM_SC];
+  int out_slips[MH_NUM_SC];
 } word_state_t;
 
 typedef struct {
@@ -61,6 +68,8 @@ static int prev_q_re[MH_NUM_SC][MH_NUM_POL], prev_q_im[MH_NUM_SC][MH_NUM_POL];
 static int unwrap_u[MH_NUM_SC];
 static int skew_cur[MH_NUM_SC], skew_first_symbol[MH_NUM_SC];
 static skew_switch_t skew_switch[MH_NUM_SC];
+static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
+static int slip_count[MH_NUM_SC];
 
 static word_state_t *at(int word) { return &ring[mh_mod(word, RING)]; }
 
@@ -90,6 +99,8 @@ void mh_model_datapath_reset(void)
   memset(skew_cur, 0, sizeof skew_cur);
   memset(skew_first_symbol, 0, sizeof skew_first_symbol);
   memset(skew_switch, 0, sizeof skew_switch);
+  memset(pilots, 0, sizeof pilots);
+  memset(slip_count, 0, sizeof slip_count);
   num_pending = 0;
   next_word = 0;
 }
@@ -317,12 +328,73 @@ static void phase_search(int m)
   }
 }
 
-/* mh_align skew and mh_slice of output word w */
-static void output_word(int w, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
+/* mh_slice derotation, pilot check, quadrant correction and decisions of output word w */
+static void slice_word(int w, const int lane_symbol[MH_NUM_SC][MH_NUM_LANES], int *out_valid, int *out_pilot,
+                       int *out_i, int *out_q, int *out_hard)
 {
   word_state_t *ow = at(w);
 
   for (int sc = 0; sc < num_sc; sc++) {
+    int rot_re[MH_NUM_POL][MH_NUM_LANES], rot_im[MH_NUM_POL][MH_NUM_LANES];
+    int kc_before[MH_NUM_POL], pilot_lane = -1, slip = 0;
+
+    if (ow->out_restart[sc])
+      for (int pol = 0; pol < MH_NUM_POL; pol++)
+        mh_pilot_restart(&pilots[sc][pol]);
+
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int symbol = lane_symbol[sc][lane];
+      word_state_t *src = at(symbol >> 2);
+      for (int pol = 0; pol < MH_NUM_POL; pol++)
+        if (symbol >= 0)
+          mh_model_derotate(src->z_re[sc][pol][symbol & 3], src->z_im[sc][pol][symbol & 3], ow->out_phase[sc][lane],
+                            &rot_re[pol][lane], &rot_im[pol][lane]);
+        else
+          rot_re[pol][lane] = rot_im[pol][lane] = 0;
+      if (pilot_lane < 0 && ((out_valid[sc] & out_pilot[sc]) >> lane & 1))
+        pilot_lane = lane;
+    }
+
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      kc_before[pol] = pilots[sc][pol].kc;
+      if (pilot_lane >= 0) {
+        int in_sync = pilots[sc][pol].sync;
+        int g = mh_pilot_quadrant(rot_re[pol][pilot_lane], rot_im[pol][pilot_lane]);
+        int r = mh_pilot_check(&pilots[sc][pol], g, ow->cfg.sync_count, ow->cfg.loss_count);
+        slip |= in_sync && r;
+      }
+    }
+    if (slip && slip_count[sc] < 65535)
+      slip_count[sc]++;
+
+    for (int lane = 0; lane < MH_NUM_LANES; lane++)
+      for (int pol = 0; pol < MH_NUM_POL; pol++) {
+        int idx = sc * 8 + pol * 4 + lane;
+        int kc = pilot_lane >= 0 && lane >= pilot_lane ? pilots[sc][pol].kc : kc_before[pol];
+        int re, im;
+        mh_pilot_correct(rot_re[pol][lane], rot_im[pol][lane], kc, &re, &im);
+        mh_model_slice_decide(re, im, ow->cfg.soft_scale[sc], &out_i[idx], &out_q[idx], &out_hard[idx]);
+        if (!((out_valid[sc] >> lane) & 1))
+          out_i[idx] = out_q[idx] = out_hard[idx] = 0;
+      }
+
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      ow->out_kc[sc][pol] = pilots[sc][pol].kc;
+      ow->out_sync[sc][pol] = pilots[sc][pol].sync;
+    }
+    ow->out_slip[sc] = slip;
+    ow->out_slips[sc] = slip_count[sc];
+  }
+}
+
+/* mh_align skew of output word w, then the common phase and mh_slice */
+static void output_word(int w, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
+{
+  word_state_t *ow = at(w);
+  int lane_symbol[MH_NUM_SC][MH_NUM_LANES];
+
+  for (int sc = 0; sc < num_sc; sc++) {
+    ow->out_restart[sc] = 0;
     if (w == 0) {
       skew_cur[sc] = ow->cfg.skew[sc];
       skew_first_symbol[sc] = 0;
@@ -344,23 +416,24 @@ static void output_word(int w, int *out_valid, int *out_pilot, int *out_i, int *
         skew_cur[sc] = skew_switch[sc].d_new;
         skew_first_symbol[sc] = 4 * skew_switch[sc].word;
         skew_switch[sc].active = 0;
+        ow->out_restart[sc] = 1;
       }
       symbol = position - skew_cur[sc];
-      ok = symbol >= 0 && symbol >= skew_first_symbol[sc];
+      lane_symbol[sc][lane] = (int)symbol;
+      ow->out_phase[sc][lane] = 0;
+      if (symbol < 0)
+        continue;
       src = at((int)(symbol >> 2));
-      ok = ok && src->valid[sc] && ow->cfg.enable[sc];
+      ow->out_phase[sc][lane] = src->u[sc];
+      ok = symbol >= skew_first_symbol[sc] && src->valid[sc] && ow->cfg.enable[sc];
       if (!ok)
         continue;
-
       out_valid[sc] |= 1 << lane;
       out_pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
-      for (int pol = 0; pol < MH_NUM_POL; pol++) {
-        int idx = sc * 8 + pol * 4 + lane;
-        mh_model_slice_symbol(src->z_re[sc][pol][symbol & 3], src->z_im[sc][pol][symbol & 3], src->u[sc],
-                              ow->cfg.soft_scale[sc], &out_i[idx], &out_q[idx], &out_hard[idx]);
-      }
     }
   }
+
+  slice_word(w, lane_symbol, out_valid, out_pilot, out_i, out_q, out_hard);
 }
 
 void mh_model_step(const int *valid, const int *pilot, const int *in_i, const int *in_q, int *out_valid,
@@ -412,6 +485,14 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
   if (!strcmp(name, "loop_r")) return (int)w->loop_r;
   if (!strcmp(name, "smooth")) return (int)w->smooth;
   if (!strcmp(name, "locked")) return w->locked;
+  if (word <= next_word - 1 - LAG) {
+    if (!strcmp(name, "phase")) return w->out_phase[sc][lane];
+    if (!strcmp(name, "restart")) return w->out_restart[sc];
+    if (!strcmp(name, "kc")) return w->out_kc[sc][pol];
+    if (!strcmp(name, "sync")) return w->out_sync[sc][pol];
+    if (!strcmp(name, "slip")) return w->out_slip[sc];
+    if (!strcmp(name, "slips")) return w->out_slips[sc];
+  }
   if (word > next_word - 2 - 4)
     return 0;
   if (!strcmp(name, "bps_index")) return w->bps_index[sc];

@@ -32,6 +32,7 @@ typedef struct {
   signed char tx_q[MH_NUM_POL][TX_RING];
   int skew;
   int valid;
+  unsigned char word_valid[TX_RING / 4];
   int noise_only;
   double gap_prob;
   double phase_offset;
@@ -119,15 +120,30 @@ static int lfsr_bit(uint32_t *s)
   return b;
 }
 
+/*
+ * Word validity is drawn with the word's first symbol, so that a pilot in a word
+ * that will be invalid does not advance the sequence, which pauses over gaps.
+ */
 static void make_symbol(chan_sc_t *c)
 {
   int s = c->symbols_made++;
   int slot = s % TX_RING;
+  int word_slot = (s / 4) % (TX_RING / 4);
+
+  if (s % 4 == 0) {
+    for (int e = 0; e < c->num_events; e++)
+      if (c->events[e].kind == EVENT_VALID && c->events[e].at == s / 4)
+        c->valid = c->events[e].value != 0.0;
+    c->word_valid[word_slot] = c->valid && !(c->gap_prob > 0.0 && rng_uniform(&c->rng) < c->gap_prob);
+  }
 
   for (int pol = 0; pol < MH_NUM_POL; pol++) {
     if (s % 64 == c->pilot_phase) {
+      uint32_t state = c->lfsr[pol];
       c->tx_i[pol][slot] = lfsr_bit(&c->lfsr[pol]) ? -3 : 3;
       c->tx_q[pol][slot] = lfsr_bit(&c->lfsr[pol]) ? -3 : 3;
+      if (!c->word_valid[word_slot])
+        c->lfsr[pol] = state;
     } else {
       uint64_t bits = rng_next(&c->rng) >> 60;
       c->tx_i[pol][slot] = (signed char)(2 * (int)(bits & 3) - 3);
@@ -236,7 +252,11 @@ void mh_chan_set_sc(int sc, const char *name, double value)
     return;
   c = &chan[sc];
   if (!strcmp(name, "skew_symbols")) c->skew = (int)lround(value);
-  else if (!strcmp(name, "valid")) c->valid = value != 0.0;
+  else if (!strcmp(name, "valid")) {
+    c->valid = value != 0.0;
+    for (int w = c->word; w < (c->symbols_made + 3) / 4; w++)
+      c->word_valid[w % (TX_RING / 4)] = c->valid;
+  }
   else if (!strcmp(name, "noise_only")) c->noise_only = value != 0.0;
   else if (!strcmp(name, "valid_gap_prob")) c->gap_prob = value;
   else if (!strcmp(name, "slip")) c->phase_offset = wrap(c->phase_offset + lround(value) * M_PI / 2.0);
@@ -308,9 +328,7 @@ void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q)
     event_t *ev = &c->events[e];
     if (ev->at != word)
       continue;
-    if (ev->kind == EVENT_VALID)
-      c->valid = ev->value != 0.0;
-    else if (ev->kind == EVENT_NOISE)
+    if (ev->kind == EVENT_NOISE)
       c->noise_only = ev->value != 0.0;
   }
   while (global.words_made <= word)
@@ -382,9 +400,7 @@ void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q)
       c->last_phase = wrap(phase);
   }
 
-  *valid = c->valid;
-  if (c->gap_prob > 0.0 && rng_uniform(&c->rng) < c->gap_prob)
-    *valid = 0;
+  *valid = c->word_valid[word % (TX_RING / 4)];
 }
 
 void mh_chan_taps(int sc, int *coef_re, int *coef_im)
@@ -440,6 +456,7 @@ int mh_chan_tx_symbol(int sc, int pol, int symbol, int *level_i, int *level_q)
 
 typedef struct {
   double symbols, sym_err, bit_err;
+  int absolute;
   int segment;
   double seg_sym[4], seg_bit[4];
 } score_t;
@@ -451,7 +468,7 @@ static int gray_of_level(int level) { return level == -3 ? 0 : (level == -1 ? 1 
 static void score_flush(score_t *sc, double *sym_err, double *bit_err)
 {
   int best = 0;
-  for (int k = 1; k < 4; k++)
+  for (int k = 1; k < (sc->absolute ? 1 : 4); k++)
     if (sc->seg_sym[k] < sc->seg_sym[best])
       best = k;
   *sym_err += sc->seg_sym[best];
@@ -465,6 +482,14 @@ void mh_score_reset(int id)
   for (int sc = 0; sc < MH_NUM_SC; sc++)
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       scores[id][sc][pol].segment = -1;
+}
+
+void mh_score_absolute(int id, int absolute)
+{
+  id &= NUM_SCORES - 1;
+  for (int sc = 0; sc < MH_NUM_SC; sc++)
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      scores[id][sc][pol].absolute = absolute;
 }
 
 void mh_score_word(int id, int word, const int *skew, const int *out_valid, const int *out_hard)

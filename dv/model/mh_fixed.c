@@ -180,14 +180,10 @@ int mh_model_unwrap(int u, int index)
   return (int)mh_mod(u + (mh_mod(t - u + 512, 1024) - 512), 4096);
 }
 
-void mh_model_slice_symbol(int re, int im, int phase, int soft_scale, int *soft_re, int *soft_im, int *hard)
+void mh_model_slice_decide(int re, int im, int soft_scale, int *soft_re, int *soft_im, int *hard)
 {
-  int w_re, w_im;
-  int comp[2], soft[2], gray[2];
+  int comp[2] = {re, im}, soft[2], gray[2];
 
-  mh_model_derotate(re, im, phase, &w_re, &w_im);
-  comp[0] = w_re;
-  comp[1] = w_im;
   for (int k = 0; k < 2; k++) {
     int v = comp[k];
     int level = v < -128 ? 0 : (v < 0 ? 1 : (v < 128 ? 2 : 3));
@@ -198,4 +194,12 @@ void mh_model_slice_symbol(int re, int im, int phase, int soft_scale, int *soft_
   *soft_re = soft[0];
   *soft_im = soft[1];
   *hard = (gray[0] << 2) | gray[1];
+}
+
+void mh_model_slice_symbol(int re, int im, int phase, int soft_scale, int *soft_re, int *soft_im, int *hard)
+{
+  int w_re, w_im;
+
+  mh_model_derotate(re, im, phase, &w_re, &w_im);
+  mh_model_slice_decide(w_re, w_im, soft_scale, soft_re, soft_im, hard);
 }

@@ -27,7 +27,9 @@ double mh_chan_true_phase(int sc, int pol);
  * common timeline (sc -1): "slip" in quarter turns and "phase_step_rad" for either,
  * "valid" and "noise_only" (0 or 1, at a word) per subcarrier, "phase_ramp_rad" (per
  * symbol) and "freq_offset_hz" for the common timeline. An event takes effect only
- * if it is scheduled before the channel generates the word that holds it.
+ * if it is scheduled at least 8 words ahead of the word that holds it. A gap in
+ * valid pauses the pilot sequence, which an immediate "valid" of mh_chan_set_sc
+ * cannot do for the few words the channel has already drawn.
  */
 void mh_chan_schedule(int sc, const char *name, int at, double value);
 
@@ -82,6 +84,7 @@ void mh_model_fd_term(int q_re, int q_im, int prev_re, int prev_im, int *t_re, i
 int mh_model_bps_distance(int b, int x_re, int x_im, int y_re, int y_im);
 void mh_model_bps_window(const int *half_sums, int *index, int *quality); /* [16 half blocks][16 phases] */
 int mh_model_unwrap(int u, int index);
+void mh_model_slice_decide(int re, int im, int soft_scale, int *soft_re, int *soft_im, int *hard);
 void mh_model_slice_symbol(int re, int im, int phase, int soft_scale, int *soft_re, int *soft_im, int *hard);
 
 /* double-precision chain, same input and output shape as mh_model_step and the same lag */
@@ -95,10 +98,11 @@ void mh_double_step(const int *valid, const int *pilot, const int *in_i, const i
  * Error counting against the transmitted symbols. Output word w of a
  * subcarrier with skew d holds symbols 4w + lane - d. Within every interval of
  * 64 symbols the errors are counted for each of the four quadrant rotations of
- * the transmitted constellation and the best rotation is taken, which stands in
- * for the pilot-aided quadrant correction that this release does not have.
+ * the transmitted constellation and the best rotation is taken, unless the score
+ * is absolute.
  */
 void mh_score_reset(int id);
+void mh_score_absolute(int id, int absolute); /* after mh_score_reset: no rotation is forgiven */
 void mh_score_word(int id, int word, const int *skew, const int *out_valid, const int *out_hard);
 void mh_score_result(int id, int sc, double *symbols, double *symbol_errors, double *bit_errors);
 

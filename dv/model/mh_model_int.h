@@ -20,9 +20,29 @@ typedef struct {
   int adapt_mode[MH_NUM_SC];
   int acq_kp, acq_ki, trk_kp, trk_ki;
   int lock_band, lock_count;
+  int pref_ref;
+  int outlier_phase, min_valid, track_shift, outlier_quality;
+  int var_threshold, fail_count, restore_count;
+  int sync_count, loss_count;
   int coef_re[MH_NUM_SC][MH_NUM_COEF];
   int coef_im[MH_NUM_SC][MH_NUM_COEF];
 } mh_cfg_t;
+
+typedef struct {
+  int sync;
+  int kc;
+  uint32_t s;
+  int fill;
+  uint32_t history[4];
+  int hits[4];
+  int fails;
+} mh_pilot_t;
+
+int mh_pilot_quadrant(int re, int im);
+void mh_pilot_reset(mh_pilot_t *p);
+void mh_pilot_restart(mh_pilot_t *p);
+int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count);
+void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im);
 
 void mh_regs_init(int num_sc);
 void mh_regs_decode(mh_cfg_t *cfg);

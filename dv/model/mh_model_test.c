@@ -142,6 +142,89 @@ static void test_units(void)
   CHECK(re == 127 && im == -127 && hard == 8, "slice clamp %d %d %d", re, im, hard);
 }
 
+/* pilot bit pairs of one LFSR start, as quadrants */
+static void pilot_quadrants(uint32_t state, int count, int *quadrant)
+{
+  static const int of_bits[4] = {0, 3, 1, 2};
+
+  for (int k = 0; k < count; k++) {
+    int bits = 0;
+    for (int step = 0; step < 2; step++) {
+      int b = ((state >> 14) ^ (state >> 13)) & 1;
+      state = ((state << 1) | (uint32_t)b) & 0x7FFF;
+      bits = (bits << 1) | b;
+    }
+    quadrant[k] = of_bits[bits];
+  }
+}
+
+/* acquisition under each hypothesis, then slips while in sync */
+static void test_pilot_tracker(void)
+{
+  int quadrant[64];
+
+  pilot_quadrants(0x1234, 64, quadrant);
+  for (int h = 0; h < 4; h++) {
+    mh_pilot_t p;
+    int sync_at = -1;
+    mh_pilot_reset(&p);
+    for (int k = 0; k < 20; k++) {
+      mh_pilot_check(&p, (quadrant[k] + h) & 3, 3, 4);
+      if (p.sync && sync_at < 0)
+        sync_at = k;
+    }
+    CHECK(sync_at == 10 && p.kc == h, "hypothesis %d: sync at pilot %d, k_c %d", h, sync_at, p.kc);
+  }
+
+  {
+    mh_pilot_t p;
+    int slips = 0, sync_lost = 0, offset = 1, r;
+    mh_pilot_reset(&p);
+    for (int k = 0; k < 64; k++) {
+      if (k == 20 || k == 21)
+        offset++;
+      if (k == 30)
+        offset += 2;
+      if (k == 40)
+        offset++;
+      if (k == 45)
+        offset--;
+      r = mh_pilot_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+      slips += r != 0;
+      sync_lost += k > 11 && !p.sync;
+      if (k > 11)
+        CHECK(p.kc == (offset & 3), "pilot %d: k_c %d for offset %d", k, p.kc, offset & 3);
+    }
+    CHECK(slips == 5 && sync_lost == 0, "slips %d (5 expected), pilots out of sync %d", slips, sync_lost);
+  }
+
+  {
+    mh_pilot_t p;
+    int k, lost_at = -1;
+    mh_pilot_reset(&p);
+    for (k = 0; k < 12; k++)
+      mh_pilot_check(&p, quadrant[k], 3, 4);
+    CHECK(p.sync && p.kc == 0, "no sync before the loss test");
+    for (; k < 24 && lost_at < 0; k++) {
+      mh_pilot_check(&p, (quadrant[k] + k - 11) & 3, 3, 4);
+      if (!p.sync)
+        lost_at = k;
+    }
+    CHECK(lost_at == 15, "sync lost at pilot %d, expected 15", lost_at);
+  }
+
+  {
+    int re, im;
+    mh_pilot_correct(100, -30, 1, &re, &im);
+    CHECK(re == -30 && im == -100, "correction 1: %d %d", re, im);
+    mh_pilot_correct(100, -30, 3, &re, &im);
+    CHECK(re == 30 && im == 100, "correction 3: %d %d", re, im);
+    CHECK(mh_pilot_quadrant(0, 0) == 0 && mh_pilot_quadrant(-1, 0) == 1 && mh_pilot_quadrant(-1, -1) == 2 &&
+              mh_pilot_quadrant(0, -1) == 3,
+          "pilot quadrants");
+  }
+}
+
 /* frequency loop fields at their reset values */
 static void test_registers(void)
 {
@@ -241,6 +324,48 @@ static void test_clean(void)
     CHECK(errors == 0.0, "clean sc %d has %.0f symbol errors", sc, errors);
   }
   CHECK(io.locked, "clean channel not locked");
+}
+
+/*
+ * Quarter and half-turn slips on single subcarriers of a clean channel, each 44
+ * symbols ahead of a pilot: exactly the 44 symbols up to the pilot are wrong in
+ * both polarizations, and each slip is counted once.
+ */
+static void test_slips(void)
+{
+  io_t io;
+  const int words = 8000, start = 2000, first = 64 * 400 + 5 + 20;
+  const int expect_slips[NUM_SC] = {0, 1, 2, 2, 1, 0, 0, 0};
+
+  mh_chan_init(NUM_SC, 11);
+  for (int sc = 0; sc < NUM_SC; sc++)
+    mh_chan_set_sc(sc, "pilot_phase", 5);
+  mh_chan_set_sc(6, "quadrant", 3);
+  mh_chan_schedule(1, "slip", first, 1);
+  mh_chan_schedule(2, "slip", first, 1);
+  mh_chan_schedule(2, "slip", first + 3 * 64, 1);
+  mh_chan_schedule(3, "slip", first, -1);
+  mh_chan_schedule(3, "slip", first + 5 * 64, 1);
+  mh_chan_schedule(4, "slip", first, 2);
+  model_start(-1);
+  mh_score_reset(0);
+  mh_score_absolute(0, 1);
+  for (int n = 0; n < words; n++) {
+    chan_word(&io);
+    model_step(&io);
+    if (n >= start + MH_MODEL_LAG)
+      mh_score_word(0, n - MH_MODEL_LAG, NULL, io.out_valid, io.out_hard);
+  }
+  for (int sc = 0; sc < NUM_SC; sc++) {
+    double symbols, errors, bits;
+    int last = words - 1 - MH_MODEL_LAG;
+    mh_score_result(0, sc, &symbols, &errors, &bits);
+    CHECK(errors == 88.0 * expect_slips[sc], "slips sc %d: %.0f symbol errors, expected %d", sc, errors,
+          88 * expect_slips[sc]);
+    CHECK(mh_model_probe("slips", last, sc, 0, 0) == expect_slips[sc], "slips sc %d: counted %d, expected %d", sc,
+          mh_model_probe("slips", last, sc, 0, 0), expect_slips[sc]);
+    CHECK(mh_model_probe("sync", last, sc, 0, 0) && mh_model_probe("sync", last, sc, 1, 0), "sc %d not in sync", sc);
+  }
 }
 
 /* skew change: gap and drop sizes and the symbol mapping on each side of the switch */
@@ -496,10 +621,12 @@ int main(int argc, char **argv)
     test_lock(argc > 2 ? (int)strtol(argv[2], NULL, 0) : -1);
   } else {
     test_units();
+    test_pilot_tracker();
     test_registers();
     test_equalizer();
     test_clean();
     test_skew();
+    test_slips();
     test_lock(-1);
     test_ber(0.0);
     test_ber(30e6);

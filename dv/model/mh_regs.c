@@ -110,6 +110,16 @@ void mh_regs_decode(mh_cfg_t *cfg)
   cfg->trk_ki = (gain >> 12) & 0xF;
   cfg->lock_band = lock & 0xFFFF;
   cfg->lock_count = (lock >> 16) & 0xFFFF;
+  cfg->pref_ref = shadow[0x010 >> 2] & 0x7;
+  cfg->outlier_phase = shadow[0x020 >> 2] & 0xFF;
+  cfg->min_valid = (shadow[0x020 >> 2] >> 8) & 0x1F;
+  cfg->track_shift = (shadow[0x020 >> 2] >> 16) & 0xF;
+  cfg->outlier_quality = shadow[0x024 >> 2] & 0x1FFFF;
+  cfg->var_threshold = shadow[0x028 >> 2] & 0xFFFF;
+  cfg->fail_count = (shadow[0x028 >> 2] >> 16) & 0xF;
+  cfg->restore_count = (shadow[0x028 >> 2] >> 20) & 0xF;
+  cfg->sync_count = shadow[0x02C >> 2] & 0xF;
+  cfg->loss_count = (shadow[0x02C >> 2] >> 4) & 0xF;
   for (int sc = 0; sc < regs_num_sc; sc++) {
     uint32_t sc_cfg = shadow[(0x100 + 0x20 * sc) >> 2];
     cfg->enable[sc] = (shadow[0x00C >> 2] >> sc) & 1;
