@@ -93,7 +93,7 @@ mh_bps index and quality     19               4 of the 11 clocks wait for the wi
 mh_align phase v             22               unwrap, skew, offset
 mh_wavg common phase         25               average and quadrant unwrap
 mh_align data                25 + delay       17 clocks plus the skew delay
-mh_slice decisions           31 + delay       6 clocks
+mh_slice decisions           31 + delay       6 clocks, pilot check in the fourth
 Output ports                 40 + delay       output balance of 9 clocks
 ===========================  ===============  ===========================================
 
@@ -395,14 +395,17 @@ phase holds and the common-phase valid status clears.
 mh_slice
 --------
 
-Derotation. For each lane, the phase from mh_wavg is looked up in the phasor
-table and the symbol of both polarizations is derotated as in
-`Phasor table`_, giving w (13 bits). Until mh_wavg is built the phase is the
-subcarrier's own v, delayed by the 3 clocks that mh_wavg will take.
+Derotation. For each lane, the phase from mh_wavg, ``(Phi_L + c_k) mod 4096``
+of the lane's own block, is looked up in the phasor table and the symbol of
+both polarizations is derotated as in `Phasor table`_, giving w (13 bits).
 
-Quadrant correction. Each subcarrier and polarization holds a correction
-k_c (0 to 3). The corrected symbol is ``w (-j)^k_c``, a swap and negate of
-I and Q. Until pilot acquisition is built k_c is zero.
+Quadrant correction. Each subcarrier and polarization holds a correction k_c
+(0 to 3). The corrected symbol is ``w (-j)^k``, with k the correction in force
+for the lane, so (re, im) becomes (im, -re), (-re, -im) or (-im, re) for k = 1,
+2 or 3. k_c changes only at a checked pilot. The new value is in force from
+the pilot's own lane on, for the later lanes of that word and for every later
+word, and the lanes before the pilot keep the old value. Invalid lanes are
+corrected like valid ones.
 
 Decisions and soft output. Each component v of the corrected symbol gets its
 level index (0 for v < -128, 1 for v < 0, 2 for v < 128, 3 otherwise) and its
@@ -414,17 +417,104 @@ word arrives, and a balance delay of 9 clocks brings them to the output ports
 at clock 40 plus the skew delay. A commit with marker on word M applies a new
 soft scale or enable to output words M onward, counted in output clocks.
 
-Pilot acquisition and slips. Per subcarrier and polarization, mh_slice decodes
-each pilot under the four quadrant hypotheses (sign of I is the first bit,
-sign of Q the second, with negative for 1), loads an LFSR from 8 consecutive
-pilots under each hypothesis, and declares sync after ``SYNC_COUNT`` correct
-predictions, taking that hypothesis as k_c. Sync is lost after ``LOSS_COUNT``
-consecutive failures of the quadrant-invariant check (the XOR of consecutive
-decoded pilot bit pairs against the prediction's). While in sync, each pilot
-after the held correction is compared with its prediction. A residual quadrant
-error r other than zero is added to k_c modulo 4 from that pilot symbol on and
-increments the subcarrier's slip counter, so a slip is counted once and two
-slips are both undone within 64 symbols.
+Pilot check. A lane is checked as a pilot when it leaves the block with both
+its output valid and its pilot flag set. If several such lanes are in one
+word, only the lowest-numbered one is checked. Both polarizations are checked
+on that lane. A strobe on an invalid lane is ignored, and invalid lanes leave
+every pilot state unchanged, so a gap in valid data is a pause in the pilot
+sequence. Pilots lost in a gap make the following checks fail, which counts
+slips until LOSS_COUNT failures end the sync. A disabled subcarrier has no
+valid lanes and keeps its state. The
+check of a word uses the state left by the previous word, so pilots in
+consecutive words are each checked in order.
+
+Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
+symbol w, before any correction. The bit pair of a quadrant is its pair of
+sign bits, with 1 for a negative component, which is the pilot bit mapping of
+`Pilot sequence`_.
+
+========  ==========  ==========  ============
+Quadrant  w.re        w.im        Bits (I, Q)
+========  ==========  ==========  ============
+0         >= 0        >= 0        00
+1         < 0         >= 0        10
+2         < 0         < 0         11
+3         >= 0        < 0         01
+========  ==========  ==========  ============
+
+A rotation by ``(-j)^h`` takes quadrant g to ``(g - h) mod 4``. The decode of a
+pilot under hypothesis h (0 to 3) is the bit pair of quadrant
+``(g - h) mod 4``. Note that this is quadrant arithmetic on the signs of w,
+which differs from the signs of the corrected symbol when a component of w is
+zero.
+
+Prediction. A 15-bit sequence state s predicts the next pilot's bits
+``p = (s[14] xor s[13], s[13] xor s[12])``, whose quadrant is q_p. Advancing s
+by a pilot with bits (b_I, b_Q) gives ``{s[12:0], b_I, b_Q}``, which is two
+steps of the LFSR when the bits are the prediction. A state that has taken in
+8 pilots therefore holds the last 15 of their 16 bits and predicts the ninth
+pilot.
+
+Acquisition. A polarization that is not in sync keeps a fill count F (0 to 8)
+and, for each hypothesis h, a history H_h (15 bits) and a hit count N_h
+(0 to 15). At each checked pilot, for every h in parallel:
+
+1. d_h is the decode of the pilot under h.
+2. If F is 8, d_h is compared with the prediction from H_h. A match
+   increments N_h, saturating at 15, and a mismatch clears N_h. If F is below
+   8, F increments and N_h stays zero.
+3. H_h is advanced by d_h.
+
+Sync is declared at a pilot where F was 8 and at least one hypothesis matched
+with ``N_h + 1 >= max(SYNC_COUNT, 1)``, N_h taken before the pilot. The
+lowest-numbered such h becomes k_c, s is set to the new H_h, and the
+polarization is in sync from this pilot on. A failed prediction restarts only
+that hypothesis's count. Its history keeps shifting, so it is reloaded from
+the 8 most recent pilots. The earliest sync is therefore at pilot
+``8 + max(SYNC_COUNT, 1)`` after a restart. Acquisition changes k_c only at
+the sync pilot and counts no slip. The histories and hit counts play no part
+in sync, and F restarts from zero when sync ends, so their values in sync do
+not matter.
+
+Tracking. In sync, each checked pilot is compared with the prediction from s
+after the held correction. The residual is ``r = (g - k_c - q_p) mod 4``, and
+then:
+
+1. s is advanced by the predicted bits, whatever was received.
+2. k_c becomes ``(k_c + r) mod 4``, which equals ``(g - q_p) mod 4``.
+3. A residual other than zero increments the failure count E (0 to 15,
+   saturating), and a residual of zero clears E.
+4. When E reaches ``max(LOSS_COUNT, 1)`` the polarization leaves sync at this
+   pilot: F, every N_h and E are cleared, k_c keeps the value from step 2, and
+   acquisition starts with the next pilot.
+
+Because every residual is absorbed into k_c, r also equals the quadrant step
+from the previous pilot to this one minus the predicted step, which a constant
+quarter-turn rotation of the symbols cannot change. This is the
+quadrant-invariant check of loss of sync. A single slip fails it once, so it
+is corrected without loss of sync when LOSS_COUNT is at least 2, and two slips
+at consecutive pilots are both undone.
+
+Slip count. The subcarrier's slip pulse is high for one clock for each
+checked pilot at which at least one polarization is in sync and has a
+residual other than zero. A slip that hits both polarizations therefore counts
+once. SC_SLIPS counts the pulses and saturates at 65535.
+
+Restart. The restart flag that mh_align raises on the word of a skew change
+reaches mh_slice with that word's phase. It takes both polarizations of the
+subcarrier out of sync and clears F, every N_h and E before the pilot of that
+word is checked, so that pilot is the first one collected. k_c is kept, and
+a restart counts no slip.
+
+Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots checked in output
+word M onward when a commit has its marker on word M, as for the soft scale.
+
+Status and timing. SYNC_X and SYNC_Y show the sync state of the two
+polarizations. With T the clock in which the word that holds a pilot is at
+the output ports, the pilot is checked in clock T - 12, and the state after
+it, the sync flags and the slip pulse are new in clock T - 11. The datapath
+reset takes every polarization out of sync and clears k_c, s, every H_h, F,
+every N_h, E and the slip pulse.
 
 Pilot sequence
 --------------
@@ -455,7 +545,8 @@ Offset trackers                   c_k changes at an interval boundary and applie
 Weight update and ramp            new vector computed within the interval after the boundary, ramp
                                   over the next 16 clocks
 Reference handover                at an interval boundary, effective for the next word
-Quadrant correction               from the pilot symbol itself, in the stage that checks the pilot
+Quadrant correction               a pilot's check uses the state after the previous word, and the
+                                  new k_c is in force from the pilot's own lane
 Commit                            the marker enters with the input word of the boundary clock, and
                                   every unit switches on the word that carries it
 ================================  ==================================================================
