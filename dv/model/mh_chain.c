@@ -328,56 +328,29 @@ static void phase_search(int m)
   }
 }
 
-/* mh_slice derotation, pilot check, quadrant correction and decisions of output word w */
+/* mh_slice of output word w */
 static void slice_word(int w, const int lane_symbol[MH_NUM_SC][MH_NUM_LANES], int *out_valid, int *out_pilot,
                        int *out_i, int *out_q, int *out_hard)
 {
   word_state_t *ow = at(w);
 
   for (int sc = 0; sc < num_sc; sc++) {
-    int rot_re[MH_NUM_POL][MH_NUM_LANES], rot_im[MH_NUM_POL][MH_NUM_LANES];
-    int kc_before[MH_NUM_POL], pilot_lane = -1, slip = 0;
-
-    if (ow->out_restart[sc])
-      for (int pol = 0; pol < MH_NUM_POL; pol++)
-        mh_pilot_restart(&pilots[sc][pol]);
+    int sym_re[MH_NUM_POL * MH_NUM_LANES], sym_im[MH_NUM_POL * MH_NUM_LANES];
+    int slip;
 
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
       int symbol = lane_symbol[sc][lane];
       word_state_t *src = at(symbol >> 2);
-      for (int pol = 0; pol < MH_NUM_POL; pol++)
-        if (symbol >= 0)
-          mh_model_derotate(src->z_re[sc][pol][symbol & 3], src->z_im[sc][pol][symbol & 3], ow->out_phase[sc][lane],
-                            &rot_re[pol][lane], &rot_im[pol][lane]);
-        else
-          rot_re[pol][lane] = rot_im[pol][lane] = 0;
-      if (pilot_lane < 0 && ((out_valid[sc] & out_pilot[sc]) >> lane & 1))
-        pilot_lane = lane;
-    }
-
-    for (int pol = 0; pol < MH_NUM_POL; pol++) {
-      kc_before[pol] = pilots[sc][pol].kc;
-      if (pilot_lane >= 0) {
-        int in_sync = pilots[sc][pol].sync;
-        int g = mh_pilot_quadrant(rot_re[pol][pilot_lane], rot_im[pol][pilot_lane]);
-        int r = mh_pilot_check(&pilots[sc][pol], g, ow->cfg.sync_count, ow->cfg.loss_count);
-        slip |= in_sync && r;
+      for (int pol = 0; pol < MH_NUM_POL; pol++) {
+        sym_re[pol * MH_NUM_LANES + lane] = symbol >= 0 ? src->z_re[sc][pol][symbol & 3] : 0;
+        sym_im[pol * MH_NUM_LANES + lane] = symbol >= 0 ? src->z_im[sc][pol][symbol & 3] : 0;
       }
     }
+    slip = mh_slice_sc(pilots[sc], ow->out_restart[sc], out_valid[sc], out_pilot[sc], sym_re, sym_im,
+                       ow->out_phase[sc], ow->cfg.soft_scale[sc], ow->cfg.sync_count, ow->cfg.loss_count,
+                       out_i + sc * 8, out_q + sc * 8, out_hard + sc * 8);
     if (slip && slip_count[sc] < 65535)
       slip_count[sc]++;
-
-    for (int lane = 0; lane < MH_NUM_LANES; lane++)
-      for (int pol = 0; pol < MH_NUM_POL; pol++) {
-        int idx = sc * 8 + pol * 4 + lane;
-        int kc = pilot_lane >= 0 && lane >= pilot_lane ? pilots[sc][pol].kc : kc_before[pol];
-        int re, im;
-        mh_pilot_correct(rot_re[pol][lane], rot_im[pol][lane], kc, &re, &im);
-        mh_model_slice_decide(re, im, ow->cfg.soft_scale[sc], &out_i[idx], &out_q[idx], &out_hard[idx]);
-        if (!((out_valid[sc] >> lane) & 1))
-          out_i[idx] = out_q[idx] = out_hard[idx] = 0;
-      }
-
     for (int pol = 0; pol < MH_NUM_POL; pol++) {
       ow->out_kc[sc][pol] = pilots[sc][pol].kc;
       ow->out_sync[sc][pol] = pilots[sc][pol].sync;

@@ -87,6 +87,18 @@ int mh_model_unwrap(int u, int index);
 void mh_model_slice_decide(int re, int im, int soft_scale, int *soft_re, int *soft_im, int *hard);
 void mh_model_slice_symbol(int re, int im, int phase, int soft_scale, int *soft_re, int *soft_im, int *hard);
 
+/*
+ * mh_slice alone, one word per call, results of the word given. Arrays are indexed
+ * sc * 8 + pol * 4 + lane for symbols (12-bit z) and outputs, sc * 4 + lane for
+ * phases, sc * 2 + pol for kc and sync, and by sc for the rest. In the RTL the
+ * outputs reach the ports 15 clocks after the word enters mh_slice, and kc, sync
+ * and the slip pulse are new 4 clocks after it.
+ */
+void mh_unit_slice_init(int num_sc);
+void mh_unit_slice_step(const int *lane_valid, const int *lane_pilot, const int *restart, const int *sym_re,
+                        const int *sym_im, const int *phase, const int *soft_scale, int sync_count, int loss_count,
+                        int *out_i, int *out_q, int *out_hard, int *kc, int *sync, int *slip);
+
 /* double-precision chain, same input and output shape as mh_model_step and the same lag */
 void mh_double_init(int num_sc);
 void mh_double_taps(int sc, const double *coef_re, const double *coef_im);

@@ -44,6 +44,11 @@ void mh_pilot_restart(mh_pilot_t *p);
 int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count);
 void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im);
 
+/* one output word of one subcarrier, symbols and outputs indexed pol * 4 + lane; returns the slip pulse */
+int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pilot, const int *sym_re,
+                const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
+                int *out_q, int *out_hard);
+
 void mh_regs_init(int num_sc);
 void mh_regs_decode(mh_cfg_t *cfg);
 int mh_regs_num_sc(void);

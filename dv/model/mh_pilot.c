@@ -86,3 +86,46 @@ void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im)
   default: *out_re = -im; *out_im = re; break;
   }
 }
+
+int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pilot, const int *sym_re,
+                const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
+                int *out_q, int *out_hard)
+{
+  int rot_re[MH_NUM_POL * MH_NUM_LANES], rot_im[MH_NUM_POL * MH_NUM_LANES];
+  int kc_before[MH_NUM_POL], pilot_lane = -1, slip = 0;
+
+  if (restart)
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      mh_pilot_restart(&pol_state[pol]);
+
+  for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      int k = pol * MH_NUM_LANES + lane;
+      mh_model_derotate(sym_re[k], sym_im[k], phase[lane], &rot_re[k], &rot_im[k]);
+    }
+    if (pilot_lane < 0 && ((lane_valid & lane_pilot) >> lane & 1))
+      pilot_lane = lane;
+  }
+
+  for (int pol = 0; pol < MH_NUM_POL; pol++) {
+    kc_before[pol] = pol_state[pol].kc;
+    if (pilot_lane >= 0) {
+      int k = pol * MH_NUM_LANES + pilot_lane;
+      int in_sync = pol_state[pol].sync;
+      int r = mh_pilot_check(&pol_state[pol], mh_pilot_quadrant(rot_re[k], rot_im[k]), sync_count, loss_count);
+      slip |= in_sync && r;
+    }
+  }
+
+  for (int lane = 0; lane < MH_NUM_LANES; lane++)
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      int k = pol * MH_NUM_LANES + lane;
+      int kc = pilot_lane >= 0 && lane >= pilot_lane ? pol_state[pol].kc : kc_before[pol];
+      int re, im;
+      mh_pilot_correct(rot_re[k], rot_im[k], kc, &re, &im);
+      mh_model_slice_decide(re, im, soft_scale, &out_i[k], &out_q[k], &out_hard[k]);
+      if (!((lane_valid >> lane) & 1))
+        out_i[k] = out_q[k] = out_hard[k] = 0;
+    }
+  return slip;
+}
