@@ -434,6 +434,20 @@ void mh_model_step(const int *valid, const int *pilot, const int *in_i, const in
 
 int mh_model_word(void) { return next_word; }
 
+void mh_model_output_state(int word, int *phase, int *kc, int *nco_phase)
+{
+  word_state_t *w = at(word);
+
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
+    for (int lane = 0; lane < MH_NUM_LANES; lane++)
+      phase[sc * 4 + lane] = w->out_phase[sc][lane];
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      kc[sc * 2 + pol] = w->out_kc[sc][pol];
+  }
+  for (int lane = 0; lane < MH_NUM_LANES; lane++)
+    nco_phase[lane] = w->nco_phase[lane];
+}
+
 int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
 {
   word_state_t *w;

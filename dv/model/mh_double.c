@@ -26,6 +26,9 @@ static double nco, loop_f, loop_r, smooth;
 static int locked, in_band_count, out_band_count;
 static double complex prev_z[MH_NUM_SC][MH_NUM_POL];
 static int unwrap_u[MH_NUM_SC];
+static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
+static double out_phase[MH_NUM_SC][MH_NUM_LANES];
+static int out_kc[MH_NUM_SC][MH_NUM_POL];
 
 static dword_t *at(int word) { return &ring[mh_mod(word, RING)]; }
 
@@ -40,6 +43,7 @@ void mh_double_init(int sc_count)
   memset(half_sums, 0, sizeof half_sums);
   memset(prev_z, 0, sizeof prev_z);
   memset(unwrap_u, 0, sizeof unwrap_u);
+  memset(pilots, 0, sizeof pilots);
   nco = loop_f = loop_r = smooth = 0.0;
   locked = in_band_count = out_band_count = 0;
   next_word = 0;
@@ -197,20 +201,47 @@ void mh_double_step(const int *valid, const int *pilot, const int *in_i, const i
     return;
 
   /* skew is fixed at its value when the model was started */
-  for (int sc = 0; sc < num_sc; sc++)
+  for (int sc = 0; sc < num_sc; sc++) {
+    double complex v[MH_NUM_POL][MH_NUM_LANES];
+    int kc_before[MH_NUM_POL], pilot_lane = -1;
+
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
       int symbol = 4 * word + lane - cfg.skew[sc];
       dword_t *src;
-      if (symbol < 0 || !cfg.enable[sc])
+      for (int pol = 0; pol < MH_NUM_POL; pol++)
+        v[pol][lane] = 0.0;
+      out_phase[sc][lane] = 0.0;
+      if (symbol < 0)
         continue;
       src = at(symbol >> 2);
-      if (!src->valid[sc])
+      out_phase[sc][lane] = src->u[sc] / 4096.0;
+      for (int pol = 0; pol < MH_NUM_POL; pol++)
+        v[pol][lane] = src->z[sc][pol][symbol & 3] * cexp(-2.0 * M_PI * I * out_phase[sc][lane]);
+      if (!cfg.enable[sc] || !src->valid[sc])
         continue;
       out_valid[sc] |= 1 << lane;
       out_pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      if (pilot_lane < 0 && ((src->pilot[sc] >> (symbol & 3)) & 1))
+        pilot_lane = lane;
+    }
+
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      kc_before[pol] = pilots[sc][pol].kc;
+      if (pilot_lane >= 0) {
+        double complex p = v[pol][pilot_lane];
+        int g = creal(p) >= 0.0 ? (cimag(p) >= 0.0 ? 0 : 3) : (cimag(p) >= 0.0 ? 1 : 2);
+        mh_pilot_check(&pilots[sc][pol], g, cfg.sync_count, cfg.loss_count);
+      }
+      out_kc[sc][pol] = pilots[sc][pol].kc;
+    }
+
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      if (!((out_valid[sc] >> lane) & 1))
+        continue;
       for (int pol = 0; pol < MH_NUM_POL; pol++) {
-        double complex v = src->z[sc][pol][symbol & 3] * cexp(-2.0 * M_PI * I * src->u[sc] / 4096.0);
-        double comp[2] = {creal(v), cimag(v)};
+        int kc = pilot_lane >= 0 && lane >= pilot_lane ? pilots[sc][pol].kc : kc_before[pol];
+        double complex c = v[pol][lane] * cpow(-I, kc);
+        double comp[2] = {creal(c), cimag(c)};
         int gray[2], soft[2];
         for (int k = 0; k < 2; k++) {
           int level = comp[k] < -2.0 ? 0 : (comp[k] < 0.0 ? 1 : (comp[k] < 2.0 ? 2 : 3));
@@ -223,6 +254,7 @@ void mh_double_step(const int *valid, const int *pilot, const int *in_i, const i
         out_hard[sc * 8 + pol * 4 + lane] = (gray[0] << 2) | gray[1];
       }
     }
+  }
   *fo_locked = at(word)->locked;
   *fo_freq = at(word)->loop_f;
 }

@@ -60,7 +60,7 @@ void mh_model_shadow_reset(void)
   shadow[0x02C >> 2] = 0x43;
   shadow[0x030 >> 2] = 0xEAC;
   shadow[0x034 >> 2] = 0x34D;
-  shadow[0x038 >> 2] = 0x80100;
+  shadow[0x038 >> 2] = 0x801A0;
   shadow[0x03C >> 2] = 0x100;
   for (int sc = 0; sc < regs_num_sc; sc++) {
     shadow[(0x100 + 0x20 * sc) >> 2] = 0x2000;

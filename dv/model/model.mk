@@ -13,3 +13,13 @@ $(BUILD)/model/mh_model_test: $(MODEL_SRCS) $(MODEL_DIR)/mh_model_test.c $(MODEL
 
 model-test: $(BUILD)/model/mh_model_test
 	$(BUILD)/model/mh_model_test
+
+$(BUILD)/model/mh_accuracy: $(MODEL_SRCS) $(MODEL_DIR)/mh_accuracy.c $(MODEL_HDRS)
+	@mkdir -p $(dir $@)
+	gcc $(MODEL_CFLAGS) -I$(MODEL_DIR) $(MODEL_SRCS) $(MODEL_DIR)/mh_accuracy.c -lm -o $@
+
+.PHONY: accuracy
+
+# The full run takes several minutes, so it is not part of make test.
+accuracy: $(BUILD)/model/mh_accuracy
+	$(BUILD)/model/mh_accuracy $(ACCURACY_ARGS) | tee $(BUILD)/model/accuracy.log; test $${PIPESTATUS[0]} -eq 0

@@ -1,0 +1,267 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include "mh_model.h"
+#include "mh_model_int.h"
+
+#define NUM_SC 8
+#define WARMUP_WORDS 9000
+#define RUN_WORDS (1 << 20)
+#define SEARCH_WORDS 16384
+#define TARGET_BER 1e-2
+#define BER_TOLERANCE 0.10
+#define SLIP_LIMIT_SYMBOLS 64
+#define SLIP_LIMIT_COUNT 1
+#define HYSTERESIS (3.0 * M_PI / 8.0)
+#define SKEW_STEP 3
+
+typedef struct {
+  int estimate;
+  int output;
+  int run_start;
+  int events, corrected, uncorrected, longest;
+} slip_track_t;
+
+typedef struct {
+  double ber[2];
+  double symbols;
+  int slip_counter[NUM_SC];
+  slip_track_t track[NUM_SC][MH_NUM_POL];
+} run_t;
+
+static int skew_reg[NUM_SC];
+
+static double wrap(double p) { return p - 2.0 * M_PI * floor((p + M_PI) / (2.0 * M_PI)); }
+
+static int nearest_quadrant(double e) { return (int)mh_mod(lround(e / (M_PI / 2.0)), 4); }
+
+/*
+ * Every impairment of the channel model with fixed taps. The channel delays the
+ * transmit-laser phase of subcarrier k by 3k symbols, and the skew registers
+ * delay it back by 21 - 3k so that every subcarrier sees the same laser phase.
+ */
+static void setup(double snr_db, int seed)
+{
+  mh_chan_init(NUM_SC, seed);
+  mh_chan_set("linewidth_hz", 150e3);
+  mh_chan_set("freq_offset_hz", 40e6);
+  mh_chan_set("drift_hz_per_symbol", 2.0);
+  mh_chan_set("pol_theta", 0.6);
+  mh_chan_set("pol_phi", 0.9);
+  mh_chan_set("tilt_db", 3.0);
+  mh_chan_set("snr_db", snr_db);
+
+  mh_model_init(NUM_SC);
+  for (int sc = 0; sc < NUM_SC; sc++) {
+    int re[MH_NUM_COEF], im[MH_NUM_COEF];
+    mh_chan_set_sc(sc, "skew_symbols", SKEW_STEP * sc);
+    skew_reg[sc] = SKEW_STEP * (NUM_SC - 1 - sc);
+    mh_model_shadow_write(0x100 + 0x20 * sc, 0x2000 | skew_reg[sc], 0xF);
+    mh_chan_taps(sc, re, im);
+    for (int c = 0; c < MH_NUM_COEF; c++)
+      mh_model_shadow_write(0x400 + 0x80 * sc + 0x20 * (c / 7) + 4 * (c % 7), (re[c] & 0xFFF) | ((im[c] & 0xFFF) << 16),
+                            0xF);
+  }
+  mh_model_datapath_reset();
+  mh_double_init(NUM_SC);
+}
+
+static void track_close(slip_track_t *t, int symbol)
+{
+  int length = symbol - t->run_start;
+
+  if (length > SLIP_LIMIT_SYMBOLS)
+    t->uncorrected++;
+  else
+    t->corrected++;
+  if (length > t->longest)
+    t->longest = length;
+  t->run_start = -1;
+}
+
+/*
+ * e_estimate is the channel phase of z less the phase sent to mh_slice, e_output
+ * also less the quadrant correction. A quadrant changes only once its error has
+ * moved more than 67.5 degrees from the held one, so noise does not count as slips.
+ * A run of output symbols in a wrong quadrant is one slip, corrected if it ends
+ * within 64 symbols.
+ */
+static void track_symbol(slip_track_t *t, int symbol, double e_estimate, double e_output)
+{
+  if (t->estimate < 0) {
+    t->estimate = nearest_quadrant(e_estimate);
+    t->output = nearest_quadrant(e_output);
+    t->run_start = t->output ? symbol : -1;
+    return;
+  }
+  if (fabs(wrap(e_estimate - t->estimate * M_PI / 2.0)) > HYSTERESIS) {
+    t->estimate = nearest_quadrant(e_estimate);
+    t->events++;
+  }
+  if (fabs(wrap(e_output - t->output * M_PI / 2.0)) > HYSTERESIS) {
+    int was = t->output;
+    t->output = nearest_quadrant(e_output);
+    if (!was && t->output)
+      t->run_start = symbol;
+    else if (was && !t->output)
+      track_close(t, symbol);
+  }
+}
+
+static int inject_slips;
+
+static void run(double snr_db, int words, int with_fixed, int seed, run_t *result)
+{
+  int valid[NUM_SC], pilot[NUM_SC], in_i[NUM_SC * 16], in_q[NUM_SC * 16];
+  int out_valid[NUM_SC], out_pilot[NUM_SC], out_i[64], out_q[64], out_hard[64], locked, freq;
+  int d_valid[NUM_SC], d_pilot[NUM_SC], d_i[64], d_q[64], d_hard[64], d_locked;
+  int phase[32], kc[16], kc_before[16], unused[4];
+  int nco[64][MH_NUM_LANES];
+  double d_freq;
+
+  memset(result, 0, sizeof *result);
+  memset(kc_before, 0, sizeof kc_before);
+  for (int sc = 0; sc < NUM_SC; sc++)
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      result->track[sc][pol].estimate = -1;
+      result->track[sc][pol].run_start = -1;
+    }
+  setup(snr_db, seed);
+  if (inject_slips) {
+    mh_chan_schedule(2, "slip", 4 * (WARMUP_WORDS + 1000) + 1, 1);
+    mh_chan_schedule(5, "slip", 4 * (WARMUP_WORDS + 2000) + 2, 2);
+    mh_chan_schedule(5, "slip", 4 * (WARMUP_WORDS + 2500) + 3, -2);
+  }
+  mh_score_reset(0);
+  mh_score_absolute(0, 1);
+  mh_score_reset(1);
+  mh_score_absolute(1, 1);
+
+  for (int n = 0; n < WARMUP_WORDS + words + MH_MODEL_LAG; n++) {
+    int w = n - MH_MODEL_LAG;
+
+    for (int sc = 0; sc < NUM_SC; sc++)
+      mh_chan_word(sc, &valid[sc], &pilot[sc], in_i + 16 * sc, in_q + 16 * sc);
+    mh_double_step(valid, pilot, in_i, in_q, d_valid, d_pilot, d_i, d_q, d_hard, &d_locked, &d_freq);
+    if (w >= WARMUP_WORDS)
+      mh_score_word(1, w, skew_reg, d_valid, d_hard);
+    if (!with_fixed)
+      continue;
+
+    mh_model_step(valid, pilot, in_i, in_q, out_valid, out_pilot, out_i, out_q, out_hard, &locked, &freq);
+    if (n >= 1)
+      for (int lane = 0; lane < MH_NUM_LANES; lane++)
+        nco[(n - 1) % 64][lane] = mh_model_probe("nco_phase", n - 1, 0, 0, lane);
+    if (w < 0)
+      continue;
+    mh_model_output_state(w, phase, kc, unused);
+    if (w >= WARMUP_WORDS) {
+      mh_score_word(0, w, skew_reg, out_valid, out_hard);
+      for (int sc = 0; sc < NUM_SC; sc++) {
+        int pilot_lane = -1;
+        for (int lane = 0; lane < MH_NUM_LANES && pilot_lane < 0; lane++)
+          if ((out_valid[sc] & out_pilot[sc]) >> lane & 1)
+            pilot_lane = lane;
+        for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+          int symbol = 4 * w + lane - skew_reg[sc];
+          double theta;
+          if (!((out_valid[sc] >> lane) & 1) || symbol < 0)
+            continue;
+          theta = mh_chan_true_phase_at(sc, symbol) - 2.0 * M_PI * nco[(symbol >> 2) % 64][symbol & 3] / 4096.0;
+          theta -= 2.0 * M_PI * phase[sc * 4 + lane] / 4096.0;
+          for (int pol = 0; pol < MH_NUM_POL; pol++) {
+            int k = pilot_lane >= 0 && lane >= pilot_lane ? kc[sc * 2 + pol] : kc_before[sc * 2 + pol];
+            track_symbol(&result->track[sc][pol], symbol, theta, theta - k * M_PI / 2.0);
+          }
+        }
+      }
+    }
+    memcpy(kc_before, kc, sizeof kc);
+  }
+
+  for (int sc = 0; sc < NUM_SC; sc++) {
+    double s, e, b;
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      if (with_fixed && result->track[sc][pol].run_start >= 0)
+        track_close(&result->track[sc][pol], 4 * (WARMUP_WORDS + words) - skew_reg[sc]);
+    result->slip_counter[sc] = with_fixed ? mh_model_probe("slips", WARMUP_WORDS + words - 1, sc, 0, 0) : 0;
+    mh_score_result(0, sc, &s, &e, &b);
+    result->ber[0] += b;
+    mh_score_result(1, sc, &s, &e, &b);
+    result->ber[1] += b;
+    result->symbols += s;
+  }
+  for (int k = 0; k < 2; k++)
+    result->ber[k] = result->symbols > 0 ? result->ber[k] / (4.0 * result->symbols) : 1.0;
+}
+
+/* bisection on Es/N0 for the double-precision BER, which falls with the SNR */
+static double find_snr(int seed)
+{
+  double low = 10.0, high = 20.0;
+  run_t r;
+
+  while (high - low > 0.01) {
+    double mid = 0.5 * (low + high);
+    run(mid, SEARCH_WORDS, 0, seed, &r);
+    printf("  Es/N0 %.3f dB: double-precision BER %.4e\n", mid, r.ber[1]);
+    fflush(stdout);
+    if (r.ber[1] > TARGET_BER)
+      low = mid;
+    else
+      high = mid;
+  }
+  return 0.5 * (low + high);
+}
+
+/* mh_accuracy [WORDS [ES_N0_DB [SEED [INJECT]]]], an Es/N0 of 0 searches for it, INJECT 1 adds three channel slips */
+int main(int argc, char **argv)
+{
+  int words = argc > 1 ? atoi(argv[1]) : RUN_WORDS;
+  double snr = argc > 2 ? atof(argv[2]) : 0.0;
+  int seed = argc > 3 ? atoi(argv[3]) : 21;
+  int failures = 0, uncorrected = 0, longest = 0, events = 0, corrected = 0;
+  double ratio;
+  run_t r;
+
+  inject_slips = argc > 4 && atoi(argv[4]);
+  printf("channel: 150 kHz per laser, 40 MHz offset, drift 2 Hz per symbol, polarization rotation, 3 dB tilt,\n"
+         "skews 0 to 21 symbols, fixed taps, %d warm-up words, seed %d\n",
+         WARMUP_WORDS, seed);
+  if (snr <= 0.0) {
+    printf("search for the Es/N0 of double-precision BER %.0e over %d words\n", TARGET_BER, SEARCH_WORDS);
+    snr = find_snr(seed);
+  }
+  printf("Es/N0 %.2f dB, %d words (%d symbols per subcarrier and polarization)\n", snr, words, 4 * words);
+  fflush(stdout);
+  run(snr, words, 1, seed, &r);
+
+  ratio = r.ber[0] / r.ber[1];
+  printf("BER fixed %.4e double %.4e ratio %.4f (limit 1 +- %.2f)\n", r.ber[0], r.ber[1], ratio, BER_TOLERANCE);
+  printf("  sc  pol  slips against true phase  corrected  uncorrected  longest run  slip counter\n");
+  for (int sc = 0; sc < NUM_SC; sc++)
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      slip_track_t *t = &r.track[sc][pol];
+      printf("  %2d  %3s  %24d  %9d  %11d  %11d  %12d\n", sc, pol ? "Y" : "X", t->events, t->corrected,
+             t->uncorrected, t->longest, r.slip_counter[sc]);
+      events += t->events;
+      corrected += t->corrected;
+      uncorrected += t->uncorrected;
+      if (t->longest > longest)
+        longest = t->longest;
+      if (t->uncorrected > SLIP_LIMIT_COUNT) {
+        printf("FAIL sc %d pol %d: %d slips not corrected within %d symbols, at most %d allowed\n", sc, pol,
+               t->uncorrected, SLIP_LIMIT_SYMBOLS, SLIP_LIMIT_COUNT);
+        failures++;
+      }
+    }
+  printf("slips %d, corrected %d, uncorrected %d, longest wrong-quadrant run %d symbols\n", events, corrected,
+         uncorrected, longest);
+  if (fabs(ratio - 1.0) > BER_TOLERANCE) {
+    printf("FAIL fixed-point BER not within %.0f%% of double precision\n", 100.0 * BER_TOLERANCE);
+    failures++;
+  }
+  printf("%s: %d failure%s\n", failures ? "FAILED" : "PASSED", failures, failures == 1 ? "" : "s");
+  return failures ? 1 : 0;
+}
