@@ -32,6 +32,7 @@ rtl/mh_align_data.sv
 rtl/mh_align_sc.sv
 rtl/mh_align.sv
 rtl/mh_phase_delay.sv
+rtl/mh_slice_pilot.sv
 rtl/mh_slice_sc.sv
 rtl/mh_slice.sv
 rtl/mh_csr.sv

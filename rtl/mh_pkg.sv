@@ -88,6 +88,11 @@ package mh_pkg;
   localparam int MODE_W = 2;
   localparam int PILOT_PERIOD_WORDS = 16;
   localparam int LFSR_W = 15;
+  localparam int QUADRANT_W = 2;
+  localparam int NUM_HYPOTHESES = 4;
+  localparam int PILOT_FILL = 8;
+  localparam int PILOT_FILL_W = 4;
+  localparam int PILOT_COUNT_W = 4;
   localparam int TAG_W = 4;
 
   // adaptation modes

@@ -20,28 +20,29 @@ module mh_slice
 
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
     mh_slice_sc u_sc (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .marker     (data_if.marker),
-        .enable     (cfg_if.sc[sc].enable),
-        .soft_scale (cfg_if.sc[sc].soft_scale),
-        .data_valid (data_if.lane_valid[sc]),
-        .data_pilot (data_if.pilot[sc]),
-        .data_tag   (data_if.tag[sc]),
-        .data       (data_if.data[sc]),
-        .phase_valid(phase_if.lane_valid[sc]),
-        .phase      (phase_if.phase[sc]),
-        .phase_tag  (phase_if.tag[sc]),
-        .out_valid  (out_valid[sc]),
-        .out_pilot  (out_pilot[sc]),
-        .out_i      (out_i[sc]),
-        .out_q      (out_q[sc]),
-        .out_hard   (out_hard[sc])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .marker       (data_if.marker),
+        .enable       (cfg_if.sc[sc].enable),
+        .soft_scale   (cfg_if.sc[sc].soft_scale),
+        .sync_count   (cfg_if.cpr.sync_count),
+        .loss_count   (cfg_if.cpr.loss_count),
+        .data_valid   (data_if.lane_valid[sc]),
+        .data_pilot   (data_if.pilot[sc]),
+        .data_tag     (data_if.tag[sc]),
+        .data         (data_if.data[sc]),
+        .phase_valid  (phase_if.lane_valid[sc]),
+        .phase        (phase_if.phase[sc]),
+        .phase_tag    (phase_if.tag[sc]),
+        .phase_restart(phase_if.restart[sc]),
+        .out_valid    (out_valid[sc]),
+        .out_pilot    (out_pilot[sc]),
+        .out_i        (out_i[sc]),
+        .out_q        (out_q[sc]),
+        .out_hard     (out_hard[sc]),
+        .pilot_sync   (status_if.pilot_sync[sc]),
+        .slip         (status_if.slip[sc])
     );
   end
-
-  // pilot acquisition and slip correction are not built yet
-  assign status_if.pilot_sync = '0;
-  assign status_if.slip = '0;
 
 endmodule

@@ -13,7 +13,14 @@ module mh_slice_checker
     input logic [NUM_LANES-1:0]            multiply_phase_valid,
     input logic [NUM_LANES-1:0][TAG_W-1:0] multiply_phase_tag,
 
-    input logic [NUM_LANES-1:0] out_valid
+    input logic [NUM_LANES-1:0] out_valid,
+
+    input logic                               check,
+    input logic [NUM_POL-1:0][QUADRANT_W-1:0] correction,
+    input logic [NUM_POL-1:0][QUADRANT_W-1:0] next_correction,
+    input logic [NUM_POL-1:0]                 pilot_sync,
+    input logic [NUM_POL-1:0]                 pol_slip,
+    input logic                               slip
 );
 
   localparam int OUT_DELAY = LAT_SLICE + LAT_BALANCE;
@@ -57,6 +64,38 @@ module mh_slice_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid == (valid_pipe[OUT_DELAY-1] & {NUM_LANES{enable_in_force}}));
 
+  // corrections move only at a checked pilot, and a slip always moves one
+  logic [NUM_POL-1:0] changing;
+  logic changed;
+
+  assign changing = {
+    correction[POL_Y] != next_correction[POL_Y], correction[POL_X] != next_correction[POL_X]
+  };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) changed <= 1'b0;
+    else changed <= |changing;
+  end
+
+  a_correction_at_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n) check || changing == '0);
+
+  a_slip_moves_correction :
+  assert property (@(posedge clk) disable iff (!rst_n) (pol_slip & ~changing) == '0);
+
+  a_slip_in_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) (pol_slip & ~pilot_sync) == '0);
+
+  a_slip_pulse_with_change :
+  assert property (@(posedge clk) disable iff (!rst_n) !slip || changed);
+
+  // out of sync, the correction moves only where sync is declared
+  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
+    a_acquired_on_change :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !pilot_sync[pol] && changing[pol] |=> pilot_sync[pol]);
+  end
+
 endmodule
 
 bind mh_slice_sc mh_slice_checker u_slice_checker (
@@ -69,5 +108,11 @@ bind mh_slice_sc mh_slice_checker u_slice_checker (
     .multiply_data_tag   (lookup_data_tag),
     .multiply_phase_valid(lookup_phase_valid),
     .multiply_phase_tag  (lookup_phase_tag),
-    .out_valid           (out_valid)
+    .out_valid           (out_valid),
+    .check               (|check_lanes),
+    .correction          (correction),
+    .next_correction     (next_correction),
+    .pilot_sync          (pilot_sync),
+    .pol_slip            (pol_slip),
+    .slip                (slip)
 );

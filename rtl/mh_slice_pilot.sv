@@ -1,0 +1,152 @@
+module mh_slice_pilot
+  import mh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     check,
+    input logic                     restart,
+    input logic                     sign_i,
+    input logic                     sign_q,
+    input logic [PILOT_COUNT_W-1:0] sync_count,
+    input logic [PILOT_COUNT_W-1:0] loss_count,
+
+    output logic [QUADRANT_W-1:0] correction,
+    output logic [QUADRANT_W-1:0] next_correction,
+    output logic                  in_sync,
+    output logic                  slip
+);
+
+  typedef logic [LFSR_W-1:0] sequence_t;
+  typedef logic [QUADRANT_W-1:0] quadrant_t;
+  typedef logic [PILOT_COUNT_W-1:0] count_t;
+
+  localparam count_t COUNT_MAX = '1;
+
+  // quadrant 0 to 3 counter-clockwise from the first, bits are the sign pair (i, q)
+  function automatic quadrant_t to_quadrant(logic [1:0] bits);
+    return {bits[0], bits[1] ^ bits[0]};
+  endfunction
+
+  function automatic logic [1:0] to_bits(quadrant_t quadrant);
+    return {quadrant[1] ^ quadrant[0], quadrant[1]};
+  endfunction
+
+  function automatic logic [1:0] predict(sequence_t state);
+    return {state[LFSR_W-1] ^ state[LFSR_W-2], state[LFSR_W-2] ^ state[LFSR_W-3]};
+  endfunction
+
+  function automatic sequence_t advance(sequence_t state, logic [1:0] bits);
+    return sequence_t'({state, bits});
+  endfunction
+
+  function automatic count_t increment(count_t count);
+    return count == COUNT_MAX ? count : count + 1'b1;
+  endfunction
+
+  function automatic logic reaches(count_t count, count_t limit);
+    return {1'b0, count} + 1'b1 >= {1'b0, (limit == '0 ? count_t'(1) : limit)};
+  endfunction
+
+  logic fill_done;
+  logic [PILOT_FILL_W-1:0] fill;
+  sequence_t [NUM_HYPOTHESES-1:0] history;
+  count_t [NUM_HYPOTHESES-1:0] hits;
+  count_t failures;
+  sequence_t lfsr;
+
+  // a restart clears acquisition ahead of the pilot of its own word
+  logic sync_now;
+  logic [PILOT_FILL_W-1:0] fill_now;
+  count_t [NUM_HYPOTHESES-1:0] hits_now;
+  count_t failures_now;
+
+  assign sync_now = in_sync && !restart;
+  assign fill_now = restart ? '0 : fill;
+  assign hits_now = restart ? '0 : hits;
+  assign failures_now = restart ? '0 : failures;
+  assign fill_done = fill_now == PILOT_FILL_W'(PILOT_FILL);
+
+  // decode and predict under each hypothesis
+  quadrant_t quadrant;
+  logic [NUM_HYPOTHESES-1:0][1:0] decoded;
+  logic [NUM_HYPOTHESES-1:0] matched;
+  logic [NUM_HYPOTHESES-1:0] ready;
+  count_t [NUM_HYPOTHESES-1:0] hits_next;
+
+  assign quadrant = to_quadrant({sign_i, sign_q});
+
+  always_comb begin
+    for (int h = 0; h < NUM_HYPOTHESES; h++) begin
+      decoded[h] = to_bits(quadrant - QUADRANT_W'(h));
+      matched[h] = fill_done && decoded[h] == predict(history[h]);
+      ready[h] = matched[h] && reaches(hits_now[h], sync_count);
+      hits_next[h] = matched[h] ? increment(hits_now[h]) : '0;
+    end
+  end
+
+  quadrant_t winner;
+
+  always_comb begin
+    winner = '0;
+    for (int h = NUM_HYPOTHESES - 1; h >= 0; h--) begin
+      if (ready[h]) winner = QUADRANT_W'(h);
+    end
+  end
+
+  // residual against the free-running sequence
+  logic [1:0] predicted;
+  quadrant_t tracked;
+  logic lost;
+
+  assign predicted = predict(lfsr);
+  assign tracked = quadrant - to_quadrant(predicted);
+  assign slip = check && sync_now && tracked != correction;
+  assign lost = slip && reaches(failures_now, loss_count);
+
+  always_comb begin
+    next_correction = correction;
+    if (check && sync_now) next_correction = tracked;
+    else if (check && |ready) next_correction = winner;
+  end
+
+  // pilot state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_sync <= 1'b0;
+      correction <= '0;
+      fill <= '0;
+      history <= '0;
+      hits <= '0;
+      failures <= '0;
+      lfsr <= '0;
+    end else begin
+      in_sync <= sync_now;
+      correction <= next_correction;
+      fill <= fill_now;
+      hits <= hits_now;
+      failures <= failures_now;
+      if (check && sync_now) begin
+        lfsr <= advance(lfsr, predicted);
+        failures <= slip ? increment(failures_now) : '0;
+        if (lost) begin
+          in_sync <= 1'b0;
+          fill <= '0;
+          hits <= '0;
+          failures <= '0;
+        end
+      end else if (check) begin
+        for (int h = 0; h < NUM_HYPOTHESES; h++) begin
+          history[h] <= advance(history[h], decoded[h]);
+        end
+        if (!fill_done) fill <= fill_now + 1'b1;
+        hits <= hits_next;
+        if (|ready) begin
+          in_sync <= 1'b1;
+          lfsr <= advance(history[winner], decoded[winner]);
+        end
+      end
+    end
+  end
+
+endmodule
