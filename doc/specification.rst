@@ -91,10 +91,10 @@ mh_eq output y               6                input register, look-ahead, 4 stag
 mh_fo output z               8                products, sum and rounding
 mh_bps index and quality     19               4 of the 11 clocks wait for the window
 mh_align phase v             22               unwrap, skew, offset
-mh_wavg common phase         25               average and quadrant unwrap
-mh_align data                25 + delay       17 clocks plus the skew delay
-mh_slice decisions           31 + delay       6 clocks
-Output ports                 40 + delay       output balance of 9 clocks
+mh_wavg phase                29               average, quadrant unwrap and offset
+mh_align data                29 + delay       21 clocks plus the skew delay
+mh_slice decisions           35 + delay       6 clocks
+Output ports                 40 + delay       output balance of 5 clocks
 ===========================  ===============  ===========================================
 
 The skew delay of d symbols moves symbol 4n + l to output position
@@ -311,11 +311,11 @@ the u after its own update.
 Skew. The data word from mh_fo and the block's u are delayed together by the
 subcarrier's skew d (0 to 63 symbols), so output position p takes symbol
 p - d. The four output lanes can carry phases of two blocks, and everything
-after this step is per lane. The data path adds 17 clocks so that the data of
+after this step is per lane. The data path adds 21 clocks so that the data of
 a block meets the phase of the same block at mh_slice. A symbol-granular
 skew needs two consecutive source words in one clock, so the data delay is
-two RAM banks of 16 words behind the RAM wrapper, one for even and one for
-odd words, each with one read and one write port. A word is read at most 31
+two RAM banks of 32 words behind the RAM wrapper, one for even and one for
+odd words, each with one read and one write port. A word is read at most 35
 clocks after it is written.
 
 Skew change. A commit whose marker is on word M and that changes a
@@ -331,66 +331,287 @@ the skew of a running subcarrier changes. The commit at the end of a datapath
 reset raises no restart. The subcarrier's pilot sync restarts and it
 re-enters the average as a restored subcarrier.
 
-Offset. The phase sent to mh_wavg is ``v = (u - c) mod 4096`` per lane, where
-c is the subcarrier's offset. The offset trackers run in mh_wavg, which returns
-c for each subcarrier. Until the averaging is built, c is zero.
+Offset. The phase sent to mh_wavg is ``v = (u - c_k) mod 4096`` per lane,
+where c_k is the subcarrier's offset as mh_wavg holds it in the clock in which
+v is registered (clock n + 21 for word n). Each lane also carries the pilot
+strobe of its own symbol, delayed with the phase, and the restart flag of the
+word. Word n is at the mh_wavg input in clock n + 22.
 
 mh_wavg
 -------
 
-Averaging. For output lane L of a word, with Psi the common phase of lane 3
-of the word that left mh_wavg 3 clocks earlier (or, while no common phase is
-valid, the reference's own v), each subcarrier's deviation is
-``delta_k = ((v_k - Psi + 512) mod 1024) - 512``, which resolves v_k to the
-quarter turn nearest Psi. delta_k is forced to zero when the lane is invalid,
-when ``|delta_k|`` exceeds ``OUTLIER_PHASE x 4`` or when the lane's block
-quality exceeds ``OUTLIER_QUALITY``. The averaged phase is
-``Phi~ = (Psi + round(sum_k w_k delta_k, 16)) mod 4096``. The common phase is
-then unwrapped against lane 3 of the previous word, ``Phi_L = (Phi3' +
-(((Phi~_L - Phi3' + 512) mod 1024) - 512)) mod 4096``, a one-clock recurrence
-that keeps a single quadrant state for all lanes and words. The phase sent to
-mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096``. Phase arithmetic is
-modulo one turn, so the common phase wraps through plus or minus pi without a
-special case.
+mh_wavg averages the resolved phases of all subcarriers into one common phase
+per lane, and once per pilot interval it judges every subcarrier, chooses the
+reference, moves the offsets and computes a new weight vector. It is a fixed
+pipeline. A value formed in clock t is registered at the end of t, and a
+register read "in clock t" holds what was registered at the end of t - 1.
+Clock 0 is the first clock after ``rst_n`` is released, so word n is at the
+input ports in clock n.
 
-Intervals. A free-running counter divides the stream into pilot intervals of
-16 clocks. When a healthy reference's pilot arrives at mh_wavg at another
-count than 0, the current interval is stretched until the pilot, never
-shortened. Every per-interval action happens at the interval boundary.
+==========================================  ===============================
+Step for word n                             Clock
+==========================================  ===============================
+Input from mh_align, deviation, outliers    n + 22
+Weighted products                           n + 23
+Sum of the products                         n + 24 to n + 26
+Common phase (quadrant unwrap)              n + 27
+Phase to mh_slice formed                    n + 28
+Interval stage                              n + 28
+Phase at the mh_slice input                 n + 29
+==========================================  ===============================
 
-Variance and weights. Per subcarrier, the qualities of valid blocks are summed
-over an interval and divided by the number of valid blocks (by a reciprocal
-table of 16 entries), floored at 16, giving the variance estimate V_k. A
-subcarrier with fewer valid blocks than ``MIN_VALID`` gets weight zero in the
-next vector at once. Otherwise its raw weight is 1/V_k, computed by a
-normalizer, a 32-entry constant reciprocal table and one Newton step, one
-subcarrier per clock. The raw weights of active subcarriers are normalized by
-the reciprocal of their sum to 16-bit fractions, and the residue that makes
-them sum to exactly 65536 goes to the reference. A weight change of delta is
-ramped in 16 equal steps held with 4 extra fraction bits, so the weights sum
-to exactly 65536 at every clock. Disabled, failed, acquiring and restoring
-subcarriers have weight zero. The SNR estimate reported to software is
-``floor(2^24 / V_k)`` saturated to 16 bits.
+Averaging
+~~~~~~~~~
 
-Failure and restore. A subcarrier fails after ``FAIL_COUNT`` consecutive
-intervals with V_k above ``VAR_THRESHOLD`` or with fewer than ``MIN_VALID``
-valid blocks, and is restored after ``RESTORE_COUNT`` consecutive good
-intervals. Variance-based decisions are suspended while the frequency loop is
-unlocked. A restored subcarrier keeps weight zero for one interval while its
-offset is re-initialized, then ramps in.
+For lane L of word n, Psi is the common phase of lane 3 of word n - 6. The
+deviation of subcarrier k is resolved to the quarter turn nearest Psi, and
+outliers are dropped.
 
-Offsets. Once per interval each non-reference, non-restoring subcarrier moves
-c_k by ``mean_dev >>> TRACK_SHIFT``, where mean_dev is the mean over the
-interval of v_k - Phi accumulated on the unwrapped u_k with the quarter turn
-chosen at the interval's first block and reduced modulo a quarter turn only at
-the end. A restoring subcarrier sets c_k to its full mean deviation. The
-reference's c_k is frozen, which anchors the common phase.
+.. code-block:: text
 
-Reference. The reference is the preferred subcarrier while it is healthy and
-not restoring, and otherwise the lowest-numbered such subcarrier. Handover
-happens at an interval boundary and only freezes the new reference's current
-c_k, so the common phase does not step. With no healthy subcarrier the common
-phase holds and the common-phase valid status clears.
+    delta_k = ((v_k - Psi + 512) mod 1024) - 512                      10 bits
+    usable_k = lane valid and subcarrier enabled
+    keep_k   = usable_k and |delta_k| <= 4 OUTLIER_PHASE and quality_k <= OUTLIER_QUALITY
+    d_k      = keep_k ? delta_k : 0
+
+The weights in use W_k (21 bits, 1.0 = 2^20), the reference and its live
+flag are read in clock n + 23. While every W_k is zero, the reference alone
+is used with weight one, provided it is live (see `Reference`_).
+
+.. code-block:: text
+
+    G_k   = W_k                                        some W_j is not zero
+    G_k   = 2^20 if k is the reference and it is live, else 0     every W_j is zero
+    P     = sum over k of G_k d_k                      31 bits signed
+    A     = (Psi + ((P + 2^19) >>> 20)) mod 4096
+
+Subcarrier k contributes to the lane when keep_k is true and G_k is not zero.
+The common phase Phi_L is then unwrapped against Phi'_3, lane 3 of word
+n - 1, so all lanes share one quadrant state:
+
+.. code-block:: text
+
+    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    some subcarrier contributes
+    Phi_L = Phi'_3                                                       no subcarrier contributes
+
+The common phase of every lane before word 0 is zero. The phase sent to
+mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096`` with c_k read in
+clock n + 28. The lane valid, tag, pilot strobe and restart flag of the word
+and the commit marker leave mh_wavg with the phase. The quality field of the
+output is zero.
+
+Intervals
+~~~~~~~~~
+
+The per-interval work is driven by the interval stage, which holds word n in
+clock n + 28 together with its common phase. Every word at this stage has a
+position e from 0 to 15. Word 0 has position 0, and for later words
+
+.. code-block:: text
+
+    e(n) = 0                          rephase(n)
+    e(n) = (e(n - 1) + 1) mod 16      otherwise
+
+A word with position 15 ends the interval, and its clock at the interval
+stage is the boundary clock B. rephase(n) is true when lane valid and pilot
+strobe are both set on some lane of the reference's word n, the reference is
+live, ``(e(n - 1) + 1) mod 16`` is not zero, and no word since the last
+boundary has rephased. The reference and its live flag are read in clock
+n + 28. A rephase therefore stretches the interval until 15 words after
+the pilot and never shortens it, so an interval holds between 16 and 31
+words, and with regular pilots every later interval starts at the
+reference's pilot word. Before word 0 reaches the interval stage no position
+is counted and there is no boundary.
+
+The statistics of an interval are taken over its window, the 16 words from
+the last word with position 0 up to the boundary word. Words of the interval
+before a rephase are not used. Only lane 0 of each word is used. For every
+subcarrier k:
+
+* n_k counts the words of the window whose lane 0 is usable,
+* Q_k sums the quality of lane 0 over those words (21 bits),
+* D_k sums the deviation of lane 0 from the common phase over those words
+  (16 bits signed), with raw = (v_k - Phi_0) mod 4096, where v_k is the phase
+  of lane 0 as it entered mh_wavg and Phi_0 is the common phase of lane 0 of
+  the same word. The first usable word of the window fixes the quarter turn
+  ``q_k = ((raw + 512) mod 4096) >> 10``, and every usable word, the first
+  included, adds ``((raw - 1024 q_k + 2048) mod 4096) - 2048``, so a
+  deviation that crosses plus or minus 45 degrees during the window stays
+  continuous.
+
+Variance and mean deviation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counts are normalized by a constant table of 16 entries,
+``RC[j] = floor(65536 / j + 1/2)`` for j = 1 to 16 (65536, 32768, 21845,
+16384, 13107, 10923, 9362, 8192, 7282, 6554, 5958, 5461, 5041, 4681, 4369,
+4096). The products are formed in clock B + 1 and the results in B + 2.
+
+.. code-block:: text
+
+    V_k = min(max((Q_k RC[n_k] + 2^15) >> 16, 16), 131071)       n_k >= 1
+    M_k = (D_k RC[n_k] + 2^15) >>> 16                            n_k >= 1
+    V_k = 131071,  M_k = 0                                       n_k = 0
+    m_k = ((M_k + 512) mod 1024) - 512                           mean deviation modulo a quarter turn
+
+An interval of subcarrier k is low when ``n_k < max(MIN_VALID, 1)`` and high
+when ``V_k > VAR_THRESHOLD``. With ``lock`` the frequency lock flag in clock
+B + 3 (the flag that STATUS.FO_LOCK reports), the interval is bad when it is
+low, or high while ``lock`` is set, and good when ``lock`` is set and it is
+neither low nor high. While the loop is unlocked an interval that is not low
+is neither good nor bad, so variance decides nothing.
+
+Health
+~~~~~~
+
+Each subcarrier is TRACKING, RESTORING or FAILED, with a 4-bit failure count
+and a 4-bit restore count. The decision is made in clock B + 3 from the
+results of B + 2, the enable of the configuration copy, the ``acquiring``
+level from mh_eq_adapt in clock B + 3 and the restore request pending in
+clock B + 3. The first rule that applies is taken:
+
+#. A disabled or acquiring subcarrier becomes RESTORING and both counts
+   clear.
+#. A subcarrier that is not FAILED and has a restore request pending becomes
+   RESTORING and both counts clear. A FAILED subcarrier ignores the request.
+#. TRACKING. A bad interval increments the failure count, and when the count
+   reaches ``max(FAIL_COUNT, 1)`` the subcarrier becomes FAILED and both
+   counts clear. A good interval clears the failure count. Otherwise the
+   count holds.
+#. RESTORING. A bad interval counts as for TRACKING and can make the
+   subcarrier FAILED. Otherwise it becomes TRACKING, the failure count clears
+   and its offset is re-initialized (see `Offsets`_).
+#. FAILED. A good interval increments the restore count, and when the count
+   reaches ``max(RESTORE_COUNT, 1)`` the subcarrier becomes RESTORING and
+   both counts clear. A bad interval clears the restore count. Otherwise it
+   holds.
+
+Every pending restore request is cleared in the decision clock. A restore
+pulse from mh_eq_adapt or a restart flag at the mh_wavg input in clock t sets
+the request at the end of t, so it is taken by the first decision clock after
+t. After ``rst_n`` every subcarrier is RESTORING with both counts zero.
+
+A subcarrier is live when it is enabled, not acquiring and not FAILED. It is
+healthy when it is enabled, not acquiring and TRACKING. It is active when it
+is healthy and its interval was not low. Enable and acquiring are those of
+the decision clock.
+
+Reference
+~~~~~~~~~
+
+In clock B + 4 the reference is chosen from the states decided in B + 3. It
+is the first that exists of: PREF_REF if it is healthy, the lowest-numbered
+healthy subcarrier, PREF_REF if it is live, the lowest-numbered live
+subcarrier. PREF_REF at or above NUM_SC is never chosen. The reference is
+live when one was found. When none is found the reference number holds and
+it is not live. The reference number and its live flag are registers, so
+every other step reads them from clock B + 5 on. After ``rst_n`` the reference is subcarrier 0 and not live,
+so the common phase holds at zero until the first boundary. A handover
+changes nothing but the reference number, and the new reference keeps its
+current offset, so the common phase does not step.
+
+Offsets
+~~~~~~~
+
+In clock B + 5 every offset moves by the mean deviation of its subcarrier,
+with the reference of clock B + 4:
+
+.. code-block:: text
+
+    c_k = (c_k + m_k) mod 4096                   became TRACKING from RESTORING in B + 3
+    c_k = (c_k + t_k) mod 4096                   TRACKING before and after B + 3, not the reference
+    t_k = m_k                                    TRACK_SHIFT = 0
+    t_k = (m_k + 2^(TRACK_SHIFT - 1)) >>> TRACK_SHIFT     TRACK_SHIFT > 0
+
+The first rule applies to the reference as well, so a subcarrier that
+restores takes its full mean deviation even when it becomes the reference at
+the same boundary. Every other offset holds, which freezes the offset of a
+tracking reference. Offsets reset to zero.
+
+Weights
+~~~~~~~
+
+The new weight vector is computed by one reciprocal unit shared by all
+subcarriers. For an input X of 32 bits that is not zero, it returns y and z
+from a leading-zero count, a 32-entry table and one Newton step:
+
+.. code-block:: text
+
+    z  = number of leading zeros of X                 0 to 31
+    m  = ((X << z) >> 15) mod 2^17                    2^16 <= m < 2^17
+    T[i] = floor(2^22 / (2 i + 65) + 1/2)             i = 0 to 31 (64528, 62602, ..., 33026)
+    y0 = T[(m >> 11) mod 32]
+    e  = (2^33 - m y0) >> 16
+    y  = (y0 e) >> 16                                  y <= 2^32 / m
+
+The unit accepts one input per clock. X enters in clock c, and y and z are
+registered at the end of c + 4. The table T is generated into a constant
+package. The work of one boundary runs in fixed slots that do not depend on
+NUM_SC, and slot k of a subcarrier at or above NUM_SC carries zero.
+
+.. code-block:: text
+
+    clock B + 3 + k     V_k enters the unit (k = 0 to 7)
+    clock B + 8 + k     r_k = y << (z - 15)                        raw weight, about 2^32 / V_k
+                        R_k = active_k ? r_k : 0
+    clock B + 9 + k     S = S + R_k  (S = R_0 in slot 0)
+    clock B + 17        S enters the unit, giving yS and zS at the end of B + 21
+    clock B + 22 + k    a_k = ((R_k << zS) >> 15) mod 2^17
+    clock B + 23 + k    w_k = (a_k yS) >> 16
+    clock B + 32        the residue 65536 - (w_0 + ... + w_7) is added to w_j
+
+j is the reference when it is active, and otherwise the lowest-numbered
+active subcarrier, taken in clock B + 17. Because every a_k is cut from the
+same shift as S, the w_k sum to at most 65536 and the residue is never
+negative. The new vector w sums to exactly 65536. When no subcarrier is
+active, S is zero, every a_k and w_k is zero whatever the unit returns for
+S, and no residue is added.
+
+The new vector is applied from clock B + 33. The weights in use W_k keep 4
+fraction bits below the 16 of w. If the weights in use are all zero or the
+new vector is all zero, every W_k becomes 16 w_k at the end of B + 33.
+Otherwise the step ``s_k = w_k - W_k / 16`` is taken in clock B + 33 and W_k
+grows by s_k at the end of each of the 16 clocks B + 33 to B + 48. The
+previous ramp has ended by then, because boundaries are at least 16 clocks
+apart, so W_k / 16 is exact. The weights in use therefore sum to exactly 2^20
+at every clock, or are all zero.
+
+A subcarrier that is not active at a boundary has zero weight in that
+boundary's vector, so its weight in use is zero from clock B + 49 on until a
+later vector gives it weight.
+
+The SNR estimate of subcarrier k is set in clock B + 8 + k to
+``min(r_k >> 8, 65535)`` when n_k is at least 1, and to zero otherwise, even
+when the subcarrier is not active.
+
+Configuration
+~~~~~~~~~~~~~
+
+mh_wavg keeps its own copy of the enables, PREF_REF, OUTLIER_PHASE,
+OUTLIER_QUALITY, MIN_VALID, TRACK_SHIFT, VAR_THRESHOLD, FAIL_COUNT and
+RESTORE_COUNT, loaded when the commit marker is at its input. Word M, which
+carries the marker, and every later word use the new fields at the input
+stage, and every per-interval step from clock M + 23 on uses them. The
+usable flags of lane 0 reach the interval stage from the input stage with
+their word.
+
+Outputs and status
+~~~~~~~~~~~~~~~~~~
+
+=================  ==========================================================================
+Output             Value
+=================  ==========================================================================
+failed (mh_fo)     the subcarrier is FAILED, changing at the end of a decision clock
+offset (mh_align)  c_k
+PHASE_VALID        some weight in use is not zero
+REFERENCE          the reference number
+SC_STATE           ACQUIRING is the ``acquiring`` level from mh_eq_adapt, TRACKING is healthy
+                   with the enable and acquiring of the current clock, FAILED is the FAILED
+                   state
+SC_SNR             the SNR estimate of the latest interval
+SC_WEIGHT          floor(W_k / 16), 1.0 = 65536
+SC_OFFSET          c_k
+=================  ==========================================================================
 
 mh_slice
 --------
@@ -448,13 +669,15 @@ Frequency loop                    14 clocks from the multiply of a word to the f
                                   includes its correction
 Adaptation loop                   24 clocks from the input of the lane-0 center sample to the edge
                                   that loads the coefficients
-Common-phase feedback             Psi is lane 3 of the common phase output 3 clocks before, and the
-                                  quadrant unwrap uses the previous word (1 clock)
-Offset trackers                   c_k changes at an interval boundary and applies to the next word
-                                  entering the averaging
-Weight update and ramp            new vector computed within the interval after the boundary, ramp
-                                  over the next 16 clocks
-Reference handover                at an interval boundary, effective for the next word
+Common-phase feedback             Psi of word n is lane 3 of the common phase of word n - 6, and the
+                                  quadrant unwrap uses lane 3 of word n - 1
+Subcarrier health                 decided in B + 3 for the boundary clock B at the interval stage,
+                                  failed flags change at the end of B + 3
+Reference handover                chosen in B + 4, read by the average from clock B + 5
+Offset trackers                   c_k changes at the end of B + 5, so mh_align subtracts it from word
+                                  B - 15 and mh_wavg adds it from word B - 22
+Weight update and ramp            new vector complete at the end of B + 32, weights in use step at
+                                  the end of B + 33 to B + 48, read for word n in clock n + 23
 Quadrant correction               from the pilot symbol itself, in the stage that checks the pilot
 Commit                            the marker enters with the input word of the boundary clock, and
                                   every unit switches on the word that carries it
