@@ -42,6 +42,7 @@ module mh_cpr
   mh_health_if #(.NUM_SC(NUM_SC)) health_bus ();
   mh_cfg_if #(.NUM_SC(NUM_SC)) cfg_bus ();
   mh_status_if #(.NUM_SC(NUM_SC)) status_bus ();
+  mh_adapt_if #(.NUM_SC(NUM_SC)) adapt_state_bus ();
 
   logic commit_marker;
 
@@ -70,7 +71,8 @@ module mh_cpr
       .in_if    (sample_bus),
       .cfg_if   (cfg_bus),
       .coef_if  (coef_bus),
-      .status_if(status_bus)
+      .status_if(status_bus),
+      .adapt_if (adapt_state_bus)
   );
 
   mh_eq #(

@@ -9,10 +9,12 @@ module mh_eq_adapt
     mh_sample_if.sink  in_if,
     mh_cfg_if.sink     cfg_if,
     mh_coef_if.source  coef_if,
-    mh_status_if.adapt status_if
+    mh_status_if.adapt status_if,
+    mh_adapt_if.source adapt_if
 );
 
   logic input_marker;
+  logic [NUM_SC-1:0] restore;
 
   // commit marker in the equalizer input register
   always_ff @(posedge clk) begin
@@ -38,7 +40,19 @@ module mh_eq_adapt
     );
   end
 
+  // restore follows a commit load by one clock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restore <= '0;
+    end else begin
+      restore <= input_marker ? cfg_if.load : '0;
+    end
+  end
+
+  assign adapt_if.acquiring = '0;
+  assign adapt_if.restore = restore;
+
   assign status_if.reseed = '0;
-  assign status_if.coef   = coef_if.coef;
+  assign status_if.coef = coef_if.coef;
 
 endmodule
