@@ -143,64 +143,242 @@ coefficients at the end of the clock in which word M is in the input register.
 mh_eq_adapt
 -----------
 
-mh_eq_adapt holds 28 complex coefficients per subcarrier with 8 extra fraction
-bits (20 bits per component) and drives the rounded 12-bit values to mh_eq,
-``round(h, 8)`` saturated to 12 bits. The reset value is the identity: center
-taps of rows XX and YY at 1.0 and every other tap at zero.
+mh_eq_adapt holds the coefficient state h of every subcarrier, 28 complex
+taps with 8 extra fraction bits (20 bits per component, 1.0 = 2^18). The
+coefficients driven to mh_eq are the upper 12 bits, ``c = h >>> 8``, and the
+sums ``c.re + c.im`` and ``c.im - c.re`` for the equalizer's three-multiply
+product are registered with them from the same next state. ``sat_20`` below
+clamps to the 20-bit signed range. The reset state is the identity (center
+taps of rows XX and YY at 2^18, every other tap zero).
 
-Loads. When the commit marker of word M reaches the equalizer's input
-register, every subcarrier whose load bit is set in that commit takes its 28
-coefficients from the configuration (shifted left by 8). The end of a datapath
-reset is a commit with every load bit set, so a datapath reset restarts the
-equalizer with the programmed taps. A load wins over an adaptation update and
-over a re-seed in the same clock.
+Clocks in this section are absolute. Clock t is the t-th clock after
+``rst_n`` is released, so word n is at the input ports in clock n. An update
+"at clock t" takes effect at the edge that ends clock t, and mh_eq multiplies
+with the new coefficients from clock t + 1.
 
-Modes. Each subcarrier has a mode: frozen, CMA, DD-LMS or automatic. Frozen
-holds the coefficients. The adaptive modes use lane 0 of both polarizations.
+Modes
+~~~~~
 
-* CMA error for output P: ``e_P = y_P (R2 - |y_P|^2)``, with R2 the
-  configured radius (``CMA_RADIUS`` times 64).
-* DD-LMS error: the FO-corrected lane-0 symbol z is derotated by the
-  subcarrier's own BPS phase theta, the error is the rotated symbol minus its
-  16QAM decision, and it is rotated back by theta + p, where p is the NCO
-  phase that mh_fo applied to that symbol. mh_bps already forms the rotation
-  and decision of every test phase, so it delays the lane-0 errors of all 16
-  rotations to its block output, and mh_eq_adapt selects the one of the
-  chosen index in the clock after.
-* Gradient and update for tap n of row PQ:
-  ``h_PQ[n] <- h_PQ[n] + (e_P conj(x_Q[j + 3 - n]) >>> mu) - (h_PQ[n] >>> leak)``,
-  with mu the CMA or DD step shift and leak the leakage shift (0 turns leakage
-  off). The input samples of lane 0 are held in a delay line behind the RAM
-  wrapper until the error is ready.
-* Automatic mode starts in CMA and moves to DD-LMS once the frequency loop is
-  locked and the subcarrier's CMA dispersion, the interval mean of
-  ``| |y|^2 - R2 |``, has stayed below ``CMA_THRESHOLD`` for ``CMA_INTERVALS``
-  pilot intervals. It returns to CMA when the subcarrier fails.
+Each subcarrier has a configured mode (ADAPT_MODE): frozen, CMA, DD-LMS or
+automatic. The mode in use is the configured mode, except in automatic mode,
+where it is CMA or DD-LMS as the state machine below decides.
 
-The adaptation loop delay, from the clock in which the lane-0 center sample is
-at the input to the clock edge that loads the coefficients used by mh_eq, is
-24 clocks: theta is ready at clock 19, the error is selected at 20, rotated
-back at 21 and 22, multiplied by the conjugated samples at 23 and accumulated
-into the coefficient registers at the edge ending clock 23, which mh_eq uses
-from clock 24.
+==============  ===========  =============  ==========================================
+Mode in use     SC_STATE     ``acquiring``  Adaptation
+==============  ===========  =============  ==========================================
+Frozen          MODE 0       0              none, the coefficients hold
+CMA             MODE 1,      1              CMA error, step MU_CMA
+                ACQUIRING
+DD-LMS          MODE 2,      0              decision-directed error, step MU_DD
+                TRACKING
+==============  ===========  =============  ==========================================
 
-Row alignment. CMA leaves the two output rows at unrelated phases. At the
-switch to DD-LMS and after every re-seed the second row (YX, YY) is rotated by
-minus the angle of ``sum y_Y^4 conj(y_X^4)`` over one pilot interval, divided
-by 4, so both rows share one phase modulo a quarter turn.
+The parameters come from the active configuration, which a commit on word M
+changes from clock M + 1. Each is read in one fixed clock for word n.
 
-Degenerate solution. Once per pilot interval, time-multiplexed over the
-subcarriers, mh_eq_adapt forms the summed matrix ``M_PQ = sum_n h_PQ[n]`` and
-compares ``|det M|`` with ``DEGEN_THRESHOLD / 4096`` times
-``(|M_XX|^2 + |M_XY|^2)^(1/2) (|M_YX|^2 + |M_YY|^2)^(1/2)``, evaluated on
-squares. Below the threshold it re-seeds the second row from the first,
-``h_YX[n] = -conj(h_XY[6 - n])`` and ``h_YY[n] = conj(h_XX[6 - n])``, counts a
-re-seed and realigns the rows. After CMA, a load or a re-seed the subcarrier is
-treated as restored by mh_wavg (weight zero, offset re-initialized, not
+==================================  ===============================================
+Parameter                           Clock in which it is read
+==================================  ===============================================
+ADAPT_MODE (mode in use), MU_CMA,   n + 21
+MU_DD, LEAK_SHIFT
+CMA_RADIUS for the CMA error        n + 19
+CMA_RADIUS for the dispersion       n + 10
+CMA_THRESHOLD, CMA_INTERVALS        the boundary clock
+DEGEN_THRESHOLD                     the clock in which the subcarrier is checked
+==================================  ===============================================
+
+Update
+~~~~~~
+
+Word n of subcarrier k updates the coefficients at clock n + 23 when its
+input word was valid and the mode in use in clock n + 21 is CMA or DD-LMS.
+That clock also selects the error and the step shift mu (MU_CMA or MU_DD)
+and reads LEAK_SHIFT. Every tap of every row is then updated:
+
+.. code-block:: text
+
+    x  = x_Q[8n + 3 - i]                  input sample of tap i of row PQ (zero before word 0)
+    h.re <- sat_20(h.re + ((e_P.re x.re) >>> mu) + ((e_P.im x.im) >>> mu) - L.re)
+    h.im <- sat_20(h.im + ((e_P.im x.re) >>> mu) - ((e_P.re x.im) >>> mu) - L.im)
+    L    = h >>> LEAK_SHIFT  per component, and L = 0 when LEAK_SHIFT is 0
+
+Each product is shifted before the sum. x_Q is the input sample stream of
+polarization Q as in `mh_eq`_, with invalid words replaced by zero, so the
+gradient uses samples 5 to 7 of word n - 1 and samples 0 to 3 of word n.
+These 14 samples per polarization are held in a 32-word delay behind the RAM
+wrapper until the error is ready.
+
+Rows YX and YY skip the update while they are held for row alignment, and a
+re-seed or a load replaces the update as described below.
+
+Errors
+~~~~~~
+
+Both errors are formed on lane 0 of word n, for both output polarizations P,
+and are 13-bit signed values. y_P is the lane-0 output of mh_eq and z_P the
+lane-0 output of mh_fo for that word.
+
+The CMA error, with ``R2 = 64 CMA_RADIUS``, is
+
+.. code-block:: text
+
+    d_P = (R2 - y_P.re^2 - y_P.im^2) >>> 8                         17 bits
+    e_P = sat_13(round(y_P d_P, 6))                                per component
+
+The decision-directed error takes b, the index that mh_bps gives for block n
+of the subcarrier, and p, the phase ``phi[n][0]`` that mh_fo applied to the
+lane-0 symbol. With ``theta = ((b - 8) x 64) mod 4096``, ``(C, S) = P(theta)``
+and ``(C', S') = P((theta + p) mod 4096)`` from the phasor table:
+
+.. code-block:: text
+
+    r_P  = z_P conj(P(theta))      re = round(z.re C + z.im S, 10), im = round(z.im C - z.re S, 10)
+    A, B = level of r_P.re, r_P.im: -3 below -128, -1 below 0, 1 below 128, 3 otherwise
+    e_P.re = ((A C' - B S' + 8) >>> 4) - y_P.re
+    e_P.im = ((A S' + B C' + 8) >>> 4) - y_P.im
+
+The decision 64 (A + jB) is rotated back by theta + p and rounded, and y is
+subtracted from it. This equals the error of the derotated symbol rotated back
+into the equalizer's output domain, and rotating the decision instead of the
+error keeps one multiply out of the loop.
+
+Loop delay
+~~~~~~~~~~
+
+The adaptation loop delay, from the clock in which the lane-0 center sample
+of word n is at the input ports to the edge that loads the coefficients used
+by mh_eq, is exactly 24 clocks.
+
+=======  ==============================================================
+Clock    Step for word n
+=======  ==============================================================
+n + 6    y of word n at the output of mh_eq
+n + 8    z of word n and its phase p at the output of mh_fo
+n + 19   index b at the output of mh_bps, products of z and P(theta),
+         lookup of P(theta + p)
+n + 20   sums and decisions
+n + 21   error selected by the mode in use
+n + 22   gradient products with the delayed samples
+n + 23   coefficient update, used by mh_eq from clock n + 24
+=======  ==============================================================
+
+Intervals and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+mh_eq_adapt keeps its own interval counter, t mod 16. Interval j holds clocks
+16j to 16j + 15, and its boundary is clock 16j + 15. Word n belongs to the
+interval that holds clock n + 12. For every valid word the subcarrier
+accumulates, over both polarizations of its lane-0 y:
+
+.. code-block:: text
+
+    dispersion  D = sum of | y.re^2 + y.im^2 - R2 |
+    count       N = number of valid words
+    cross sum   X = sum of c1, with
+       q  = clamp(round(y, 2), -127, 127) per component
+       u  = round(q^2, 6)            complex square, (re^2 - im^2, 2 re im)
+       v  = round(u^2, 8)
+       c1 = round(v_Y conj(v_X), 8)  16 bits, X is 20 bits
+
+The interval is good when, in its boundary clock, the frequency loop is
+locked, N is 16 and ``D >>> 11`` (the mean over 32 terms in units of 64) is
+below CMA_THRESHOLD.
+
+Automatic mode
+~~~~~~~~~~~~~~
+
+In automatic mode a subcarrier is either in its CMA phase or in its DD-LMS
+phase, and it counts good intervals. At every boundary:
+
+* In the CMA phase, a good interval increments the count and any other
+  interval clears it. When the count reaches CMA_INTERVALS (a value of 0
+  acts as 1), the subcarrier changes to the DD-LMS phase, clears the count and
+  starts a row alignment with the cross sum of this interval.
+* In the DD-LMS phase, the subcarrier returns to the CMA phase when mh_wavg
+  reports it failed in the boundary clock.
+
+While the configured mode is not automatic, the subcarrier is held in the
+CMA phase with a count of zero, so automatic mode always starts in CMA. A
+configured change between CMA and DD-LMS takes effect without row alignment.
+
+Row alignment
+~~~~~~~~~~~~~
+
+An alignment starts at a boundary, either at the automatic change to DD-LMS
+or at the first boundary after a re-seed. Its angle is
+``alpha = round(angle(X), 6) mod 4096``, where angle(X) is the CORDIC angle of
+the interval's cross sum in units of 2^-16 turn exactly as in `mh_fo`_, so
+alpha is a quarter of it in phase units. With B the boundary clock, the
+alignment runs in clocks B + 1 to B + 32. Rows YX and YY are held in those
+clocks, neither updated nor leaked, and at the end of clock B + 32 every tap
+of rows YX and YY is derotated from the value held, with
+``(C, S) = P(alpha)``:
+
+.. code-block:: text
+
+    h.re <- sat_20(round(h.re C + h.im S, 10))
+    h.im <- sat_20(round(h.im C - h.re S, 10))
+
+Rows XX and XY adapt throughout.
+
+Degenerate solution
+~~~~~~~~~~~~~~~~~~~
+
+One shared unit checks subcarrier k in the clock of interval count k, every
+interval. It reads the 12-bit coefficients c of that clock and forms
+
+.. code-block:: text
+
+    m_PQ  = (sum over i of c_PQ[i]) >>> 6          per component, 9 bits
+    det   = m_XX m_YY - m_XY m_YX                  complex, 19 bits
+    n_X   = |m_XX|^2 + |m_XY|^2,   n_Y = |m_YX|^2 + |m_YY|^2
+    degenerate = |det|^2 2^24 < T^2 n_X n_Y,       T = DEGEN_THRESHOLD
+
+all in exact integer arithmetic. A degenerate subcarrier is re-seeded at the
+boundary of the same interval if the mode in use in that clock is DD-LMS, no
+alignment is waiting or running in that clock, and the subcarrier has had no load from the
+checked clock to the boundary. The re-seed writes rows YX and YY from the
+state of rows XY and XX in that clock,
+``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and ``h_YY[i] = conj(h_XX[6 - i])``,
+while rows XX and XY take their ordinary update. An alignment then waits for
+the next boundary and uses the cross sum of the interval in between. A re-seed
+raises the subcarrier's re-seed pulse for one clock after the boundary, and
+mh_csr counts it.
+
+Loads and meeting points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the commit marker of word M reaches the input register (clock M + 1),
+every subcarrier whose load bit is set in that commit takes
+``h = c_load << 8`` from the configuration at clock M + 1. The end of a
+datapath reset is a commit on word 0 with every load bit set. A load wins over
+everything else in its clock and resets the subcarrier's adaptation control.
+
+=======================================  ===============================================
+Requests that meet                       Outcome
+=======================================  ===============================================
+Load and update                          The load wins and the update is discarded
+Load and re-seed                         The load wins, the re-seed is not made and not
+                                         counted
+Load and a waiting or running alignment  The alignment is cancelled
+Load in automatic mode                   The subcarrier returns to the CMA phase with a
+                                         count of zero
+Re-seed and update                       Rows YX and YY take the re-seed, rows XX and XY
+                                         the update
+Re-seed and failure at one boundary      The re-seed is made, then the subcarrier returns
+                                         to the CMA phase
+Alignment and re-seed check              No re-seed while an alignment waits or runs
+=======================================  ===============================================
+
+Adaptation state
+~~~~~~~~~~~~~~~~
+
+mh_eq_adapt tells mh_wavg through two signals per subcarrier. ``acquiring``
+is high while the mode in use is CMA. ``restore`` is high for one clock after
+the automatic change from CMA to DD-LMS, after a load and after a re-seed, and
+not after the load at the end of a datapath reset. mh_wavg treats a restored
+subcarrier as described there (weight zero, offset re-initialized, not
 eligible as reference until that is done).
-
-The adapted coefficients, rounded to 12 bits as mh_eq uses them, are readable
-as status.
 
 mh_fo
 -----
