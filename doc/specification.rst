@@ -783,9 +783,7 @@ failed (mh_fo)     the subcarrier is FAILED, changing at the end of a decision c
 offset (mh_align)  c_k
 PHASE_VALID        some weight in use is not zero
 REFERENCE          the reference number
-SC_STATE           ACQUIRING is the ``acquiring`` level from mh_eq_adapt, TRACKING is healthy
-                   with the enable and acquiring of the current clock, FAILED is the FAILED
-                   state
+SC_STATE.FAILED    the subcarrier is FAILED
 SC_SNR             the SNR estimate of the latest interval
 SC_WEIGHT          floor(W_k / 16), 1.0 = 65536
 SC_OFFSET          c_k
