@@ -31,7 +31,9 @@ typedef struct {
   int bps_quality[MH_NUM_SC];
   int u[MH_NUM_SC];
 
-  int out_phase[MH_NUM_SC][MH_NUM_LANES];
+  int out_symbol[MH_NUM_SC][MH_NUM_LANES];
+  int out_lane_valid[MH_NUM_SC];
+  int out_lane_pilot[MH_NUM_SC];
   int out_restart[MH_NUM_SC];
   int out_kc[MH_NUM_SC][MH_NUM_POL];
   int out_sync[MH_NUM_SC][MH_NUM_POL];
@@ -70,6 +72,7 @@ static int skew_cur[MH_NUM_SC], skew_first_symbol[MH_NUM_SC];
 static skew_switch_t skew_switch[MH_NUM_SC];
 static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
 static int slip_count[MH_NUM_SC];
+static mh_wavg_t wavg;
 
 static word_state_t *at(int word) { return &ring[mh_mod(word, RING)]; }
 
@@ -101,6 +104,7 @@ void mh_model_datapath_reset(void)
   memset(skew_switch, 0, sizeof skew_switch);
   memset(pilots, 0, sizeof pilots);
   memset(slip_count, 0, sizeof slip_count);
+  mh_wavg_reset(&wavg, num_sc);
   num_pending = 0;
   next_word = 0;
 }
@@ -217,6 +221,7 @@ static void frequency_loop(int m)
   int f = m >= 14 ? (int)mh_asr(at(m - 14)->loop_f, 8) : 0;
   int64_t sum_re = 0, sum_im = 0;
   int included = 0;
+  int excluded = m >= 6 && at(m - 6)->locked ? mh_wavg_failed(&wavg, m + 12) : 0;
 
   for (int lane = 0; lane < MH_NUM_LANES; lane++)
     w->nco_phase[lane] = (int)(((nco_acc + (uint32_t)(lane * f) + 2048u) & 0xFFFFFFu) >> 12);
@@ -237,7 +242,7 @@ static void frequency_loop(int m)
         int q_re = mh_model_fd_quantize(w->z_re[sc][pol][lane]);
         int q_im = mh_model_fd_quantize(w->z_im[sc][pol][lane]);
         int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
-        if (cfg->enable[sc] && w->valid[sc] && prev_valid) {
+        if (cfg->enable[sc] && w->valid[sc] && prev_valid && !((excluded >> sc) & 1)) {
           int t_re, t_im;
           mh_model_fd_term(q_re, q_im, prev_q_re[sc][pol], prev_q_im[sc][pol], &t_re, &t_im);
           sum_re += t_re;
@@ -328,27 +333,65 @@ static void phase_search(int m)
   }
 }
 
+/* adaptation state at the mh_wavg input */
+static int wavg_acquiring(int word, int sc)
+{
+  (void)word;
+  (void)sc;
+  return 0;
+}
+
+static int wavg_restore(int word, int sc)
+{
+  (void)word;
+  (void)sc;
+  return 0;
+}
+
+/* The lock flag that mh_wavg reads in clock t is the one after word t - 18. */
+static int io_locked(void *context, int clock)
+{
+  (void)context;
+  return clock >= 18 ? at(clock - 18)->locked : 0;
+}
+
+static int io_acquiring(void *context, int clock, int sc)
+{
+  (void)context;
+  return wavg_acquiring(clock - 22, sc);
+}
+
+static int io_restore(void *context, int clock, int sc)
+{
+  (void)context;
+  return wavg_restore(clock - 22, sc);
+}
+
+static const mh_wavg_io_t chain_io = {0, io_locked, io_acquiring, io_restore};
+
 /* mh_slice of output word w */
-static void slice_word(int w, const int lane_symbol[MH_NUM_SC][MH_NUM_LANES], int *out_valid, int *out_pilot,
-                       int *out_i, int *out_q, int *out_hard)
+static void slice_word(int w, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
 {
   word_state_t *ow = at(w);
+  mh_wavg_word_t *aw = mh_wavg_word(&wavg, w);
 
   for (int sc = 0; sc < num_sc; sc++) {
     int sym_re[MH_NUM_POL * MH_NUM_LANES], sym_im[MH_NUM_POL * MH_NUM_LANES];
     int slip;
 
+    out_valid[sc] = ow->out_lane_valid[sc];
+    out_pilot[sc] = ow->out_lane_pilot[sc];
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
-      int symbol = lane_symbol[sc][lane];
+      int symbol = ow->out_symbol[sc][lane];
       word_state_t *src = at(symbol >> 2);
       for (int pol = 0; pol < MH_NUM_POL; pol++) {
         sym_re[pol * MH_NUM_LANES + lane] = symbol >= 0 ? src->z_re[sc][pol][symbol & 3] : 0;
         sym_im[pol * MH_NUM_LANES + lane] = symbol >= 0 ? src->z_im[sc][pol][symbol & 3] : 0;
       }
     }
-    slip = mh_slice_sc(pilots[sc], ow->out_restart[sc], out_valid[sc], out_pilot[sc], sym_re, sym_im,
-                       ow->out_phase[sc], ow->cfg.soft_scale[sc], ow->cfg.sync_count, ow->cfg.loss_count,
-                       out_i + sc * 8, out_q + sc * 8, out_hard + sc * 8);
+    slip = mh_slice_sc(pilots[sc], ow->out_restart[sc], out_valid[sc], out_pilot[sc], sym_re, sym_im, aw->phase[sc],
+                       ow->cfg.soft_scale[sc], ow->cfg.sync_count, ow->cfg.loss_count, out_i + sc * 8, out_q + sc * 8,
+                       out_hard + sc * 8);
     if (slip && slip_count[sc] < 65535)
       slip_count[sc]++;
     for (int pol = 0; pol < MH_NUM_POL; pol++) {
@@ -360,14 +403,18 @@ static void slice_word(int w, const int lane_symbol[MH_NUM_SC][MH_NUM_LANES], in
   }
 }
 
-/* mh_align skew of output word w, then the common phase and mh_slice */
-static void output_word(int w, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
+/* mh_align skew of output word w, handed to mh_wavg */
+static void align_word(int w)
 {
   word_state_t *ow = at(w);
-  int lane_symbol[MH_NUM_SC][MH_NUM_LANES];
+  mh_wavg_word_t *aw = mh_wavg_word(&wavg, w);
 
+  memset(aw, 0, sizeof *aw);
+  aw->cfg = ow->cfg;
   for (int sc = 0; sc < num_sc; sc++) {
     ow->out_restart[sc] = 0;
+    ow->out_lane_valid[sc] = 0;
+    ow->out_lane_pilot[sc] = 0;
     if (w == 0) {
       skew_cur[sc] = ow->cfg.skew[sc];
       skew_first_symbol[sc] = 0;
@@ -383,7 +430,6 @@ static void output_word(int w, int *out_valid, int *out_pilot, int *out_i, int *
       int64_t position = 4 * (int64_t)w + lane;
       int64_t symbol;
       word_state_t *src;
-      int ok;
 
       if (skew_switch[sc].active && position >= 4 * (int64_t)skew_switch[sc].word + skew_switch[sc].d_old) {
         skew_cur[sc] = skew_switch[sc].d_new;
@@ -392,27 +438,32 @@ static void output_word(int w, int *out_valid, int *out_pilot, int *out_i, int *
         ow->out_restart[sc] = 1;
       }
       symbol = position - skew_cur[sc];
-      lane_symbol[sc][lane] = (int)symbol;
-      ow->out_phase[sc][lane] = 0;
+      ow->out_symbol[sc][lane] = (int)symbol;
       if (symbol < 0)
         continue;
       src = at((int)(symbol >> 2));
-      ow->out_phase[sc][lane] = src->u[sc];
-      ok = symbol >= skew_first_symbol[sc] && src->valid[sc] && ow->cfg.enable[sc];
-      if (!ok)
-        continue;
-      out_valid[sc] |= 1 << lane;
-      out_pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      aw->u[sc][lane] = src->u[sc];
+      aw->quality[sc][lane] = src->bps_quality[sc];
+      if (symbol >= skew_first_symbol[sc] && src->valid[sc] && ow->cfg.enable[sc]) {
+        ow->out_lane_valid[sc] |= 1 << lane;
+        ow->out_lane_pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      }
     }
+    aw->lane_valid[sc] = ow->out_lane_valid[sc];
+    aw->pilot[sc] = ow->out_lane_pilot[sc];
+    aw->restart[sc] = ow->out_restart[sc];
   }
-
-  slice_word(w, lane_symbol, out_valid, out_pilot, out_i, out_q, out_hard);
 }
 
+/*
+ * Output word w needs mh_wavg up to clock w + 28, which needs aligned words up to
+ * w + 7, which need phase-search blocks up to w + 7 and input words up to w + 12.
+ */
 void mh_model_step(const int *valid, const int *pilot, const int *in_i, const int *in_q, int *out_valid,
                    int *out_pilot, int *out_i, int *out_q, int *out_hard, int *fo_locked, int *fo_freq)
 {
   int n = next_word++;
+  int aligned = n - 5;
   int w = n - LAG;
 
   accept_word(n, valid, pilot, in_i, in_q);
@@ -421,13 +472,17 @@ void mh_model_step(const int *valid, const int *pilot, const int *in_i, const in
     frequency_loop(n - 1);
     phase_search(n - 1);
   }
+  if (aligned >= 0) {
+    align_word(aligned);
+    mh_wavg_run(&wavg, aligned + 21, &chain_io);
+  }
 
   mh_clear_outputs(out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = 0;
   *fo_freq = 0;
   if (w < 0)
     return;
-  output_word(w, out_valid, out_pilot, out_i, out_q, out_hard);
+  slice_word(w, out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = at(w)->locked;
   *fo_freq = (int)mh_asr(at(w)->loop_f, 8);
 }
@@ -440,7 +495,7 @@ void mh_model_output_state(int word, int *phase, int *kc, int *nco_phase)
 
   for (int sc = 0; sc < MH_NUM_SC; sc++) {
     for (int lane = 0; lane < MH_NUM_LANES; lane++)
-      phase[sc * 4 + lane] = w->out_phase[sc][lane];
+      phase[sc * 4 + lane] = mh_wavg_word(&wavg, word)->phase[sc][lane];
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       kc[sc * 2 + pol] = w->out_kc[sc][pol];
   }
@@ -473,7 +528,23 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
   if (!strcmp(name, "smooth")) return (int)w->smooth;
   if (!strcmp(name, "locked")) return w->locked;
   if (word <= next_word - 1 - LAG) {
-    if (!strcmp(name, "phase")) return w->out_phase[sc][lane];
+    mh_wavg_word_t *aw = mh_wavg_word(&wavg, word);
+    const mh_wavg_status_t *use = mh_wavg_status(&wavg, word + 23);
+    if (!strcmp(name, "phase")) return aw->phase[sc][lane];
+    if (!strcmp(name, "v")) return aw->v[sc][lane];
+    if (!strcmp(name, "psi")) return aw->psi;
+    if (!strcmp(name, "delta")) return aw->delta[sc][lane];
+    if (!strcmp(name, "keep")) return aw->keep[sc][lane];
+    if (!strcmp(name, "common_phase")) return aw->phi[lane];
+    if (!strcmp(name, "position")) return aw->position;
+    if (!strcmp(name, "boundary")) return aw->boundary;
+    if (!strcmp(name, "weight")) return use->weight[sc];
+    if (!strcmp(name, "common_valid")) return use->phase_valid;
+    if (!strcmp(name, "reference")) return use->reference;
+    if (!strcmp(name, "reference_live")) return use->ref_live;
+    if (!strcmp(name, "failed")) return mh_wavg_status(&wavg, word + 28)->failed[sc];
+    if (!strcmp(name, "offset")) return mh_wavg_status(&wavg, word + 28)->offset[sc];
+    if (!strcmp(name, "snr")) return mh_wavg_status(&wavg, word + 28)->snr[sc];
     if (!strcmp(name, "restart")) return w->out_restart[sc];
     if (!strcmp(name, "kc")) return w->out_kc[sc][pol];
     if (!strcmp(name, "sync")) return w->out_sync[sc][pol];

@@ -9,10 +9,11 @@ extern "C" {
  * mh_model_step consumes input word n and returns output word n - MH_MODEL_LAG
  * (all zero while that is negative), with the loop filter state after the same
  * word. The lag is needed because output word w depends on input words up to
- * w + 5 (equalizer look-ahead and the phase search window), so the testbench
- * compares the returned word with the ports in clock n - MH_MODEL_LAG + 40.
+ * w + 12 (equalizer look-ahead, the phase search window and the common-phase
+ * pipeline), so the testbench compares the returned word with the ports in
+ * clock n - MH_MODEL_LAG + 40.
  */
-#define MH_MODEL_LAG 5
+#define MH_MODEL_LAG 13
 
 /* channel model */
 void mh_chan_init(int num_sc, int seed);
@@ -104,6 +105,11 @@ void mh_unit_slice_init(int num_sc);
 void mh_unit_slice_step(const int *lane_valid, const int *lane_pilot, const int *restart, const int *sym_re,
                         const int *sym_im, const int *phase, const int *soft_scale, int sync_count, int loss_count,
                         int *out_i, int *out_q, int *out_hard, int *kc, int *sync, int *slip);
+
+/* mh_wavg arithmetic: y and z of the reciprocal unit, and raw weights and the new vector of one boundary */
+void mh_model_wavg_reciprocal(int x, int *y, int *z);
+void mh_model_wavg_weights(int num_sc, const int *variance, const int *active, int reference, int *raw,
+                           int *weight);
 
 /* double-precision chain, same input and output shape as mh_model_step and the same lag */
 void mh_double_init(int num_sc);

@@ -49,6 +49,93 @@ int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pil
                 const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
                 int *out_q, int *out_hard);
 
+#define MH_WAVG_RING 128
+
+/* an mh_align output word as it passes mh_wavg */
+typedef struct {
+  mh_cfg_t cfg;
+  int lane_valid[MH_NUM_SC];
+  int pilot[MH_NUM_SC];
+  int restart[MH_NUM_SC];
+  int u[MH_NUM_SC][MH_NUM_LANES];
+  int quality[MH_NUM_SC][MH_NUM_LANES];
+
+  int v[MH_NUM_SC][MH_NUM_LANES];
+  int psi;
+  int usable[MH_NUM_SC][MH_NUM_LANES];
+  int keep[MH_NUM_SC][MH_NUM_LANES];
+  int delta[MH_NUM_SC][MH_NUM_LANES];
+  int phi[MH_NUM_LANES];
+  int phase[MH_NUM_SC][MH_NUM_LANES];
+  int position;
+  int boundary;
+} mh_wavg_word_t;
+
+typedef struct {
+  int in_use;
+  int clock;
+  int count[MH_NUM_SC];
+  int quality_sum[MH_NUM_SC];
+  int deviation_sum[MH_NUM_SC];
+  int variance[MH_NUM_SC];
+  int mean[MH_NUM_SC];
+  int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
+  int raw[MH_NUM_SC];
+  int weight[MH_NUM_SC];
+} mh_wavg_boundary_t;
+
+typedef struct {
+  int weight[MH_NUM_SC];
+  int offset[MH_NUM_SC];
+  int snr[MH_NUM_SC];
+  int failed[MH_NUM_SC];
+  int state[MH_NUM_SC];
+  int phase_valid;
+  int reference;
+  int ref_live;
+} mh_wavg_status_t;
+
+/* inputs of mh_wavg that come from other units, by clock */
+typedef struct {
+  void *context;
+  int (*locked)(void *context, int clock);
+  int (*acquiring)(void *context, int clock, int sc);
+  int (*restore)(void *context, int clock, int sc);
+} mh_wavg_io_t;
+
+typedef struct {
+  int num_sc;
+  int clock;
+  mh_wavg_word_t words[MH_WAVG_RING];
+
+  int offset[MH_NUM_SC];
+  int64_t weight[MH_NUM_SC];
+  int64_t ramp_step[MH_NUM_SC];
+  int ramp_left;
+  int reference, ref_live;
+  int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC];
+  int restore_pending[MH_NUM_SC];
+  int snr[MH_NUM_SC];
+
+  int position, rephased;
+  int count[MH_NUM_SC], quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC], quarter[MH_NUM_SC];
+  mh_wavg_boundary_t boundaries[4];
+  int next_boundary;
+
+  int failed_at[MH_WAVG_RING];
+  mh_wavg_status_t status_now;
+  mh_wavg_status_t status[MH_WAVG_RING];
+} mh_wavg_t;
+
+void mh_wavg_reset(mh_wavg_t *a, int num_sc);
+mh_wavg_word_t *mh_wavg_word(mh_wavg_t *a, int n);
+void mh_wavg_run(mh_wavg_t *a, int last_clock, const mh_wavg_io_t *io);
+void mh_wavg_snapshot(const mh_wavg_t *a, mh_wavg_status_t *s);
+int mh_wavg_failed(const mh_wavg_t *a, int clock);
+const mh_wavg_status_t *mh_wavg_status(const mh_wavg_t *a, int clock);
+void mh_wavg_reciprocal(uint32_t x, uint32_t *y, int *z);
+int mh_wavg_reciprocal_entry(int i);
+
 void mh_regs_init(int num_sc);
 void mh_regs_decode(mh_cfg_t *cfg);
 int mh_regs_num_sc(void);

@@ -225,6 +225,38 @@ static void test_pilot_tracker(void)
   }
 }
 
+/* reciprocal unit, raw weights and the new vector of one boundary */
+static void test_weights(void)
+{
+  const int x[5] = {16, 100, 1000, 4096, 131071}, y_expect[5] = {65520, 41938, 33554, 65520, 32765};
+  const int z_expect[5] = {27, 25, 22, 19, 15};
+  const int variance[8] = {100, 200, 400, 800, 1600, 3200, 6400, 131071}, active[8] = {1, 1, 1, 1, 1, 1, 0, 1};
+  const int raw_expect[8] = {42944512, 21472256, 10736128, 5368064, 2684032, 1342016, 671008, 32765};
+  const int weight_expect[8] = {33274, 16637, 8324, 4159, 2079, 1039, 0, 24};
+  int raw[8], weight[8], none[8] = {0}, sum = 0;
+
+  CHECK(mh_wavg_reciprocal_entry(0) == 64528 && mh_wavg_reciprocal_entry(1) == 62602 &&
+            mh_wavg_reciprocal_entry(31) == 33026,
+        "reciprocal table %d %d %d", mh_wavg_reciprocal_entry(0), mh_wavg_reciprocal_entry(1),
+        mh_wavg_reciprocal_entry(31));
+  for (int k = 0; k < 5; k++) {
+    int y, z;
+    mh_model_wavg_reciprocal(x[k], &y, &z);
+    CHECK(y == y_expect[k] && z == z_expect[k], "reciprocal of %d: y %d z %d", x[k], y, z);
+  }
+
+  mh_model_wavg_weights(8, variance, active, 2, raw, weight);
+  for (int sc = 0; sc < 8; sc++) {
+    CHECK(raw[sc] == raw_expect[sc], "raw weight %d: %d", sc, raw[sc]);
+    CHECK(weight[sc] == weight_expect[sc], "weight %d: %d", sc, weight[sc]);
+    sum += weight[sc];
+  }
+  CHECK(sum == 65536, "weights sum to %d", sum);
+  mh_model_wavg_weights(8, variance, none, 2, raw, weight);
+  for (int sc = 0; sc < 8; sc++)
+    CHECK(weight[sc] == 0, "no active subcarrier, weight %d: %d", sc, weight[sc]);
+}
+
 /* frequency loop fields at their reset values */
 static void test_registers(void)
 {
@@ -622,6 +654,7 @@ int main(int argc, char **argv)
   } else {
     test_units();
     test_pilot_tracker();
+    test_weights();
     test_registers();
     test_equalizer();
     test_clean();

@@ -1,0 +1,434 @@
+#include <string.h>
+#include "mh_model.h"
+#include "mh_model_int.h"
+
+#define ONE_WEIGHT (1 << 20)
+
+enum { TRACKING, RESTORING, FAILED };
+
+static const int count_reciprocal[17] = {0,    65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192,
+                                         7282, 6554,  5958,  5461,  5041,  4681,  4369,  4096};
+static int reciprocal_table[32];
+
+static mh_wavg_word_t *word_at(mh_wavg_t *a, int n) { return &a->words[mh_mod(n, MH_WAVG_RING)]; }
+
+static int wrap_quarter(int v) { return (int)mh_mod(v + 512, 1024) - 512; }
+
+static int leading_zeros(uint32_t x)
+{
+  int z = 0;
+  while (z < 32 && !(x & 0x80000000u)) {
+    x <<= 1;
+    z++;
+  }
+  return z;
+}
+
+static void table_build(void)
+{
+  for (int i = 0; i < 32; i++)
+    reciprocal_table[i] = (int)(((1u << 23) / (2u * i + 65u) + 1u) >> 1);
+}
+
+void mh_wavg_reciprocal(uint32_t x, uint32_t *y, int *z)
+{
+  uint32_t m;
+  uint64_t y0, e;
+
+  if (!reciprocal_table[0])
+    table_build();
+  *z = leading_zeros(x);
+  m = ((uint32_t)((uint64_t)x << *z) >> 15) & 0x1FFFF;
+  y0 = (uint64_t)reciprocal_table[(m >> 11) & 31];
+  e = (((uint64_t)1 << 33) - m * y0) >> 16;
+  *y = (uint32_t)((y0 * e) >> 16);
+}
+
+void mh_model_wavg_reciprocal(int x, int *y, int *z)
+{
+  uint32_t value;
+
+  mh_wavg_reciprocal((uint32_t)x, &value, z);
+  *y = (int)value;
+}
+
+int mh_wavg_reciprocal_entry(int i)
+{
+  if (!reciprocal_table[0])
+    table_build();
+  return reciprocal_table[i & 31];
+}
+
+void mh_wavg_reset(mh_wavg_t *a, int num_sc)
+{
+  memset(a, 0, sizeof *a);
+  a->num_sc = num_sc;
+  for (int sc = 0; sc < MH_NUM_SC; sc++)
+    a->state[sc] = RESTORING;
+  mh_wavg_snapshot(a, &a->status_now);
+  for (int t = 0; t < MH_WAVG_RING; t++)
+    a->status[t] = a->status_now;
+}
+
+mh_wavg_word_t *mh_wavg_word(mh_wavg_t *a, int n) { return word_at(a, n); }
+
+/* configuration that the per-interval steps use in clock t */
+static const mh_cfg_t *interval_cfg(mh_wavg_t *a, int t)
+{
+  int n = t - 23;
+  return &word_at(a, n < 0 ? 0 : n)->cfg;
+}
+
+/* products, sum and quadrant unwrap of word n, with the weights and reference read in clock n + 23 */
+static void average(mh_wavg_t *a, int n)
+{
+  mh_wavg_word_t *w = word_at(a, n);
+  int all_zero = 1;
+  int64_t gain[MH_NUM_SC];
+  int previous = n >= 1 ? word_at(a, n - 1)->phi[3] : 0;
+
+  for (int sc = 0; sc < a->num_sc; sc++)
+    all_zero &= a->weight[sc] == 0;
+  for (int sc = 0; sc < a->num_sc; sc++)
+    gain[sc] = all_zero ? (sc == a->reference && a->ref_live ? ONE_WEIGHT : 0) : a->weight[sc];
+
+  for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+    int64_t sum = 0;
+    int contributes = 0;
+    int average_phase;
+    for (int sc = 0; sc < a->num_sc; sc++) {
+      if (!w->keep[sc][lane])
+        continue;
+      sum += gain[sc] * w->delta[sc][lane];
+      contributes |= gain[sc] != 0;
+    }
+    average_phase = (int)mh_mod(w->psi + ((sum + (1 << 19)) >> 20), 4096);
+    w->phi[lane] = contributes ? (int)mh_mod(previous + wrap_quarter(average_phase - previous), 4096) : previous;
+  }
+}
+
+/* interval stage of word n in clock t = n + 28 */
+static void interval_stage(mh_wavg_t *a, int n, int t)
+{
+  mh_wavg_word_t *w = word_at(a, n);
+  int position;
+
+  for (int sc = 0; sc < a->num_sc; sc++)
+    for (int lane = 0; lane < MH_NUM_LANES; lane++)
+      w->phase[sc][lane] = (int)mh_mod(w->phi[lane] + a->offset[sc], 4096);
+
+  if (n == 0) {
+    position = 0;
+  } else {
+    int next = (a->position + 1) & 15;
+    int ref = a->reference;
+    int rephase = a->ref_live && (w->lane_valid[ref] & w->pilot[ref]) && next != 0 && !a->rephased;
+    position = rephase ? 0 : next;
+    if (rephase)
+      a->rephased = 1;
+  }
+  a->position = position;
+  w->position = position;
+
+  if (position == 0) {
+    memset(a->count, 0, sizeof a->count);
+    memset(a->quality_sum, 0, sizeof a->quality_sum);
+    memset(a->deviation_sum, 0, sizeof a->deviation_sum);
+  }
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    int raw;
+    if (!w->usable[sc][0])
+      continue;
+    raw = (int)mh_mod(w->v[sc][0] - w->phi[0], 4096);
+    if (a->count[sc] == 0)
+      a->quarter[sc] = (int)(mh_mod(raw + 512, 4096) >> 10);
+    a->count[sc]++;
+    a->quality_sum[sc] += w->quality[sc][0];
+    a->deviation_sum[sc] += (int)mh_mod(raw - 1024 * a->quarter[sc] + 2048, 4096) - 2048;
+  }
+
+  w->boundary = position == 15;
+  if (position == 15) {
+    mh_wavg_boundary_t *b = &a->boundaries[a->next_boundary++ & 3];
+    memset(b, 0, sizeof *b);
+    b->in_use = 1;
+    b->clock = t;
+    memcpy(b->count, a->count, sizeof b->count);
+    memcpy(b->quality_sum, a->quality_sum, sizeof b->quality_sum);
+    memcpy(b->deviation_sum, a->deviation_sum, sizeof b->deviation_sum);
+    a->rephased = 0;
+  }
+}
+
+static void variance(mh_wavg_boundary_t *b, int num_sc)
+{
+  for (int sc = 0; sc < num_sc; sc++) {
+    int n = b->count[sc];
+    if (n >= 1) {
+      int64_t v = ((int64_t)b->quality_sum[sc] * count_reciprocal[n] + (1 << 15)) >> 16;
+      int64_t m = ((int64_t)b->deviation_sum[sc] * count_reciprocal[n] + (1 << 15)) >> 16;
+      b->variance[sc] = (int)(v < 16 ? 16 : (v > 131071 ? 131071 : v));
+      b->mean[sc] = wrap_quarter((int)m);
+    } else {
+      b->variance[sc] = 131071;
+      b->mean[sc] = 0;
+    }
+  }
+}
+
+static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_t *io)
+{
+  const mh_cfg_t *cfg = interval_cfg(a, t);
+  int lock = io->locked(io->context, t);
+  int min_valid = cfg->min_valid > 1 ? cfg->min_valid : 1;
+  int fail_need = cfg->fail_count > 1 ? cfg->fail_count : 1;
+  int restore_need = cfg->restore_count > 1 ? cfg->restore_count : 1;
+
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    int enable = cfg->enable[sc];
+    int acquiring = io->acquiring(io->context, t, sc);
+    int low = b->count[sc] < min_valid;
+    int high = b->variance[sc] > cfg->var_threshold;
+    int bad = low || (high && lock);
+    int good = lock && !low && !high;
+    int before = a->state[sc];
+
+    if (!enable || acquiring) {
+      a->state[sc] = RESTORING;
+      a->fail_count[sc] = a->restore_count[sc] = 0;
+    } else if (before != FAILED && a->restore_pending[sc]) {
+      a->state[sc] = RESTORING;
+      a->fail_count[sc] = a->restore_count[sc] = 0;
+    } else if (before == FAILED) {
+      if (good && ++a->restore_count[sc] >= restore_need) {
+        a->state[sc] = RESTORING;
+        a->fail_count[sc] = a->restore_count[sc] = 0;
+      } else if (bad) {
+        a->restore_count[sc] = 0;
+      }
+    } else if (bad) {
+      if (++a->fail_count[sc] >= fail_need) {
+        a->state[sc] = FAILED;
+        a->fail_count[sc] = a->restore_count[sc] = 0;
+      }
+    } else if (before == RESTORING) {
+      a->state[sc] = TRACKING;
+      a->fail_count[sc] = 0;
+      b->restored[sc] = 1;
+    } else if (good) {
+      a->fail_count[sc] = 0;
+    }
+
+    b->tracked[sc] = before == TRACKING && a->state[sc] == TRACKING;
+    b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
+    b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
+    b->active[sc] = b->healthy[sc] && !low;
+    a->restore_pending[sc] = 0;
+  }
+}
+
+static void choose_reference(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
+{
+  int pref = interval_cfg(a, t)->pref_ref;
+  int found = -1;
+
+  if (pref < a->num_sc && b->healthy[pref])
+    found = pref;
+  for (int sc = 0; sc < a->num_sc && found < 0; sc++)
+    if (b->healthy[sc])
+      found = sc;
+  if (found < 0 && pref < a->num_sc && b->live[pref])
+    found = pref;
+  for (int sc = 0; sc < a->num_sc && found < 0; sc++)
+    if (b->live[sc])
+      found = sc;
+  if (found >= 0)
+    a->reference = found;
+  a->ref_live = found >= 0;
+}
+
+static void move_offsets(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
+{
+  int shift = interval_cfg(a, t)->track_shift;
+
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    int m = b->mean[sc];
+    int step = shift ? (int)mh_asr(m + (1 << (shift - 1)), shift) : m;
+    if (b->restored[sc])
+      a->offset[sc] = (int)mh_mod(a->offset[sc] + m, 4096);
+    else if (b->tracked[sc] && sc != a->reference)
+      a->offset[sc] = (int)mh_mod(a->offset[sc] + step, 4096);
+  }
+}
+
+void mh_model_wavg_weights(int num_sc, const int *variance, const int *active, int reference, int *raw,
+                           int *weight)
+{
+  uint32_t sum = 0, y_sum;
+  int z_sum, target = -1, total = 0;
+
+  for (int sc = 0; sc < num_sc; sc++) {
+    uint32_t y;
+    int z;
+    mh_wavg_reciprocal((uint32_t)variance[sc], &y, &z);
+    raw[sc] = (int)(y << (z - 15));
+    sum += active[sc] ? (uint32_t)raw[sc] : 0;
+    weight[sc] = 0;
+  }
+  if (!sum)
+    return;
+  mh_wavg_reciprocal(sum, &y_sum, &z_sum);
+  for (int sc = 0; sc < num_sc; sc++) {
+    uint32_t r = active[sc] ? (uint32_t)raw[sc] : 0;
+    uint32_t fraction = ((uint32_t)((uint64_t)r << z_sum) >> 15) & 0x1FFFF;
+    weight[sc] = (int)(((uint64_t)fraction * y_sum) >> 16);
+    total += weight[sc];
+  }
+  if (reference >= 0 && reference < num_sc && active[reference])
+    target = reference;
+  for (int sc = 0; sc < num_sc && target < 0; sc++)
+    if (active[sc])
+      target = sc;
+  if (target >= 0)
+    weight[target] += 65536 - total;
+}
+
+static void start_ramp(mh_wavg_t *a, mh_wavg_boundary_t *b)
+{
+  int in_use_zero = 1, new_zero = 1;
+
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    in_use_zero &= a->weight[sc] == 0;
+    new_zero &= b->weight[sc] == 0;
+  }
+  a->ramp_left = 0;
+  if (in_use_zero || new_zero) {
+    for (int sc = 0; sc < a->num_sc; sc++)
+      a->weight[sc] = 16 * (int64_t)b->weight[sc];
+    return;
+  }
+  for (int sc = 0; sc < a->num_sc; sc++)
+    a->ramp_step[sc] = b->weight[sc] - a->weight[sc] / 16;
+  a->ramp_left = 16;
+}
+
+/* per-interval work of one boundary in clock t */
+static void boundary_work(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_t *io)
+{
+  int step = t - b->clock;
+
+  if (step == 2)
+    variance(b, a->num_sc);
+  if (step == 3) {
+    decide(a, b, t, io);
+    mh_model_wavg_weights(a->num_sc, b->variance, b->active, -1, b->raw, b->weight);
+  }
+  if (step == 4)
+    choose_reference(a, b, t);
+  if (step == 5)
+    move_offsets(a, b, t);
+  if (step >= 8 && step < 8 + MH_NUM_SC && step - 8 < a->num_sc) {
+    int sc = step - 8;
+    uint32_t snr = (uint32_t)b->raw[sc] >> 8;
+    a->snr[sc] = b->count[sc] >= 1 ? (int)(snr > 65535 ? 65535 : snr) : 0;
+  }
+  if (step == 17)
+    mh_model_wavg_weights(a->num_sc, b->variance, b->active, a->reference, b->raw, b->weight);
+  if (step == 33) {
+    start_ramp(a, b);
+    b->in_use = 0;
+  }
+}
+
+static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
+{
+  int requests[MH_NUM_SC];
+  int n;
+
+  memset(requests, 0, sizeof requests);
+
+  n = t - 21;
+  if (n >= 0) {
+    mh_wavg_word_t *w = word_at(a, n);
+    for (int sc = 0; sc < a->num_sc; sc++)
+      for (int lane = 0; lane < MH_NUM_LANES; lane++)
+        w->v[sc][lane] = (int)mh_mod(w->u[sc][lane] - a->offset[sc], 4096);
+  }
+
+  n = t - 22;
+  if (n >= 0) {
+    mh_wavg_word_t *w = word_at(a, n);
+    w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0;
+    for (int sc = 0; sc < a->num_sc; sc++) {
+      requests[sc] |= w->restart[sc];
+      for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+        int delta = wrap_quarter(w->v[sc][lane] - w->psi);
+        int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
+        int magnitude = delta < 0 ? -delta : delta;
+        w->usable[sc][lane] = usable;
+        w->keep[sc][lane] =
+            usable && magnitude <= 4 * w->cfg.outlier_phase && w->quality[sc][lane] <= w->cfg.outlier_quality;
+        w->delta[sc][lane] = w->keep[sc][lane] ? delta : 0;
+      }
+    }
+  }
+
+  n = t - 23;
+  if (n >= 0)
+    average(a, n);
+
+  n = t - 28;
+  if (n >= 0)
+    interval_stage(a, n, t);
+
+  for (int k = 0; k < 4; k++)
+    if (a->boundaries[k].in_use)
+      boundary_work(a, &a->boundaries[k], t, io);
+
+  if (a->ramp_left > 0) {
+    for (int sc = 0; sc < a->num_sc; sc++)
+      a->weight[sc] += a->ramp_step[sc];
+    a->ramp_left--;
+  }
+
+  for (int sc = 0; sc < a->num_sc; sc++)
+    a->restore_pending[sc] |= requests[sc] || io->restore(io->context, t, sc);
+
+  {
+    int failed = 0;
+    for (int sc = 0; sc < a->num_sc; sc++)
+      failed |= (a->state[sc] == FAILED) << sc;
+    a->failed_at[mh_mod(t + 1, MH_WAVG_RING)] = failed;
+  }
+}
+
+void mh_wavg_run(mh_wavg_t *a, int last_clock, const mh_wavg_io_t *io)
+{
+  while (a->clock <= last_clock) {
+    run_clock(a, a->clock, io);
+    mh_wavg_snapshot(a, &a->status_now);
+    a->status[mh_mod(a->clock + 1, MH_WAVG_RING)] = a->status_now;
+    a->clock++;
+  }
+}
+
+void mh_wavg_snapshot(const mh_wavg_t *a, mh_wavg_status_t *s)
+{
+  int any = 0;
+
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
+    s->weight[sc] = (int)(a->weight[sc] / 16);
+    s->offset[sc] = a->offset[sc];
+    s->snr[sc] = a->snr[sc];
+    s->failed[sc] = a->state[sc] == FAILED;
+    s->state[sc] = a->state[sc];
+    any |= a->weight[sc] != 0;
+  }
+  s->phase_valid = any;
+  s->reference = a->reference;
+  s->ref_live = a->ref_live;
+}
+
+int mh_wavg_failed(const mh_wavg_t *a, int t) { return a->failed_at[mh_mod(t, MH_WAVG_RING)]; }
+
+const mh_wavg_status_t *mh_wavg_status(const mh_wavg_t *a, int t) { return &a->status[mh_mod(t, MH_WAVG_RING)]; }
