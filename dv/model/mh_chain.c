@@ -47,12 +47,6 @@ typedef struct {
   mh_cfg_t cfg;
 } pending_commit_t;
 
-typedef struct {
-  int active;
-  int word;
-  int d_old;
-  int d_new;
-} skew_switch_t;
 
 static word_state_t ring[RING];
 static int half_sums[HALF_RING][MH_NUM_SC][MH_NUM_PHASES];
@@ -69,7 +63,7 @@ static int locked, in_band_count, out_band_count;
 static int prev_q_re[MH_NUM_SC][MH_NUM_POL], prev_q_im[MH_NUM_SC][MH_NUM_POL];
 static int unwrap_u[MH_NUM_SC];
 static int skew_cur[MH_NUM_SC], skew_first_symbol[MH_NUM_SC];
-static skew_switch_t skew_switch[MH_NUM_SC];
+static skew_restart_t skew_switch[MH_NUM_SC];
 static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
 static int slip_count[MH_NUM_SC];
 static mh_wavg_t wavg;

@@ -106,6 +106,22 @@ void mh_unit_slice_step(const int *lane_valid, const int *lane_pilot, const int 
                         const int *sym_im, const int *phase, const int *soft_scale, int sync_count, int loss_count,
                         int *out_i, int *out_q, int *out_hard, int *kc, int *sync, int *slip);
 
+/*
+ * mh_align and mh_wavg alone. Call n gives the phase-search block of word n (valid,
+ * index, quality) with the pilot strobes of its data word, and the lock flag, acquiring
+ * levels and restore pulses that mh_wavg sees in clock n + 21. It returns the mh_wavg
+ * output of word n - 7 (lane valid, phase sc * 4 + lane, pilot, restart), which is at
+ * the mh_slice input in clock n + 22, and the status as mh_wavg holds it in clock
+ * n + 22. Configuration comes from the shadow registers (mh_model_shadow_write) at
+ * init and at each commit word.
+ */
+void mh_unit_wavg_init(int num_sc);
+void mh_unit_wavg_commit(int word);
+void mh_unit_wavg_step(const int *valid, const int *index, const int *quality, const int *pilot, int locked,
+                       const int *acquiring, const int *restore, int *lane_valid, int *phase, int *lane_pilot,
+                       int *restart, int *weight, int *failed, int *offset, int *snr, int *reference,
+                       int *phase_valid);
+
 /* mh_wavg arithmetic: y and z of the reciprocal unit, and raw weights and the new vector of one boundary */
 void mh_model_wavg_reciprocal(int x, int *y, int *z);
 void mh_model_wavg_weights(int num_sc, const int *variance, const int *active, int reference, int *raw,

@@ -49,6 +49,13 @@ int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pil
                 const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
                 int *out_q, int *out_hard);
 
+typedef struct {
+  int active;
+  int word;
+  int d_old;
+  int d_new;
+} skew_restart_t;
+
 #define MH_WAVG_RING 128
 
 /* an mh_align output word as it passes mh_wavg */

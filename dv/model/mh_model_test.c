@@ -400,6 +400,69 @@ static void test_slips(void)
   }
 }
 
+/* the mh_align and mh_wavg unit entry point against the chain on one noisy channel with skews */
+static void test_unit_wavg(void)
+{
+  enum { WORDS = 3000, BEHIND = 20 };
+  static int index[WORDS][NUM_SC], quality[WORDS][NUM_SC], valid[WORDS][NUM_SC], pilot[WORDS][NUM_SC];
+  static int locked[WORDS], phase[WORDS][NUM_SC * 4], weight[WORDS][NUM_SC];
+  io_t io;
+  int mismatches = 0, boundaries = 0;
+
+  mh_chan_init(NUM_SC, 17);
+  mh_chan_set("snr_db", 16.0);
+  mh_chan_set("linewidth_hz", 150e3);
+  model_start(-1);
+  mh_model_shadow_write(0x020, 0x208FF, 0xF);
+  for (int sc = 0; sc < NUM_SC; sc++)
+    mh_model_shadow_write(0x100 + 0x20 * sc, 0x2000 | (5 * sc), 0xF);
+  mh_model_datapath_reset();
+  for (int n = 0; n < WORDS + BEHIND; n++) {
+    int m = n - BEHIND;
+    chan_word(&io);
+    model_step(&io);
+    if (m < 0)
+      continue;
+    locked[m] = mh_model_probe("locked", m, 0, 0, 0);
+    for (int sc = 0; sc < NUM_SC; sc++) {
+      index[m][sc] = mh_model_probe("bps_index", m, sc, 0, 0);
+      quality[m][sc] = mh_model_probe("bps_quality", m, sc, 0, 0);
+      weight[m][sc] = mh_model_probe("weight", m, sc, 0, 0);
+      for (int lane = 0; lane < 4; lane++)
+        phase[m][sc * 4 + lane] = mh_model_probe("phase", m, sc, 0, lane);
+    }
+    boundaries += mh_model_probe("boundary", m, 0, 0, 0);
+  }
+
+  mh_chan_init(NUM_SC, 17);
+  mh_chan_set("snr_db", 16.0);
+  mh_chan_set("linewidth_hz", 150e3);
+  for (int n = 0; n < WORDS; n++) {
+    chan_word(&io);
+    for (int sc = 0; sc < NUM_SC; sc++) {
+      valid[n][sc] = io.valid[sc];
+      pilot[n][sc] = io.pilot[sc];
+    }
+  }
+
+  mh_unit_wavg_init(NUM_SC);
+  for (int n = 0; n < WORDS; n++) {
+    int zero[NUM_SC] = {0}, lane_valid[NUM_SC], out_phase[32], out_pilot[NUM_SC], restart[NUM_SC];
+    int out_weight[NUM_SC], failed[NUM_SC], offset[NUM_SC], snr[NUM_SC], reference, phase_valid;
+    int lock = n + 3 < WORDS ? locked[n + 3] : 0;
+    mh_unit_wavg_step(valid[n], index[n], quality[n], pilot[n], lock, zero, zero, lane_valid, out_phase, out_pilot,
+                      restart, out_weight, failed, offset, snr, &reference, &phase_valid);
+    if (n >= 7 && n + 3 < WORDS)
+      for (int k = 0; k < NUM_SC * 4; k++)
+        mismatches += out_phase[k] != phase[n - 7][k];
+    if (n >= 1 && n + 3 < WORDS)
+      for (int sc = 0; sc < NUM_SC; sc++)
+        mismatches += out_weight[sc] != weight[n - 1][sc];
+  }
+  CHECK(boundaries >= WORDS / 16 - 2, "only %d interval boundaries", boundaries);
+  CHECK(mismatches == 0, "unit mh_wavg differs from the chain in %d values", mismatches);
+}
+
 /* skew change: gap and drop sizes and the symbol mapping on each side of the switch */
 static void test_skew(void)
 {
@@ -660,6 +723,7 @@ int main(int argc, char **argv)
     test_clean();
     test_skew();
     test_slips();
+    test_unit_wavg();
     test_lock(-1);
     test_ber(0.0);
     test_ber(30e6);

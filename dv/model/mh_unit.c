@@ -31,3 +31,158 @@ void mh_unit_slice_step(const int *lane_valid, const int *lane_pilot, const int 
     }
   }
 }
+
+#define UNIT_RING 128
+
+typedef struct {
+  int valid[MH_NUM_SC];
+  int pilot[MH_NUM_SC];
+  int u[MH_NUM_SC];
+  int quality[MH_NUM_SC];
+  mh_cfg_t cfg;
+} unit_block_t;
+
+typedef struct {
+  int locked;
+  int acquiring[MH_NUM_SC];
+  int restore[MH_NUM_SC];
+} unit_clock_t;
+
+static mh_wavg_t unit_wavg;
+static unit_block_t unit_blocks[UNIT_RING];
+static unit_clock_t unit_clocks[UNIT_RING];
+static int unit_num_sc, unit_next, unit_u[MH_NUM_SC];
+static int unit_commit_word = -1;
+static mh_cfg_t unit_commit_cfg;
+static int unit_skew[MH_NUM_SC], unit_first[MH_NUM_SC];
+static skew_restart_t unit_switch[MH_NUM_SC];
+
+static int unit_locked(void *context, int clock)
+{
+  (void)context;
+  return clock >= 0 ? unit_clocks[clock % UNIT_RING].locked : 0;
+}
+
+static int unit_acquiring(void *context, int clock, int sc)
+{
+  (void)context;
+  return clock >= 0 ? unit_clocks[clock % UNIT_RING].acquiring[sc] : 0;
+}
+
+static int unit_restore(void *context, int clock, int sc)
+{
+  (void)context;
+  return clock >= 0 ? unit_clocks[clock % UNIT_RING].restore[sc] : 0;
+}
+
+static const mh_wavg_io_t unit_io = {0, unit_locked, unit_acquiring, unit_restore};
+
+void mh_unit_wavg_init(int num_sc)
+{
+  unit_num_sc = num_sc < 1 ? 1 : (num_sc > MH_NUM_SC ? MH_NUM_SC : num_sc);
+  mh_wavg_reset(&unit_wavg, unit_num_sc);
+  memset(unit_blocks, 0, sizeof unit_blocks);
+  memset(unit_clocks, 0, sizeof unit_clocks);
+  memset(unit_u, 0, sizeof unit_u);
+  memset(unit_switch, 0, sizeof unit_switch);
+  unit_next = 0;
+  unit_commit_word = -1;
+}
+
+void mh_unit_wavg_commit(int word)
+{
+  unit_commit_word = word;
+  mh_regs_decode(&unit_commit_cfg);
+}
+
+void mh_unit_wavg_step(const int *valid, const int *index, const int *quality, const int *pilot, int locked,
+                       const int *acquiring, const int *restore, int *lane_valid, int *phase, int *lane_pilot,
+                       int *restart, int *weight, int *failed, int *offset, int *snr, int *reference,
+                       int *phase_valid)
+{
+  int n = unit_next++;
+  int out = n - 7;
+  unit_block_t *b = &unit_blocks[n % UNIT_RING];
+  unit_clock_t *c = &unit_clocks[(n + 21) % UNIT_RING];
+  mh_wavg_word_t *aw = mh_wavg_word(&unit_wavg, n);
+  const mh_wavg_status_t *status;
+
+  if (n == 0 || n == unit_commit_word) {
+    if (n == 0 && unit_commit_word != 0)
+      mh_regs_decode(&b->cfg);
+    else
+      b->cfg = unit_commit_cfg;
+  } else {
+    b->cfg = unit_blocks[(n - 1) % UNIT_RING].cfg;
+  }
+  c->locked = locked;
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
+    c->acquiring[sc] = sc < unit_num_sc && acquiring[sc];
+    c->restore[sc] = sc < unit_num_sc && restore[sc];
+  }
+
+  /* unwrap */
+  for (int sc = 0; sc < unit_num_sc; sc++) {
+    b->valid[sc] = valid[sc] & 1;
+    b->pilot[sc] = b->valid[sc] ? pilot[sc] & 0xF : 0;
+    b->quality[sc] = quality[sc];
+    if (b->valid[sc])
+      unit_u[sc] = mh_model_unwrap(unit_u[sc], index[sc]);
+    b->u[sc] = unit_u[sc];
+  }
+
+  /* skew */
+  memset(aw, 0, sizeof *aw);
+  aw->cfg = b->cfg;
+  for (int sc = 0; sc < unit_num_sc; sc++) {
+    if (n == 0) {
+      unit_skew[sc] = b->cfg.skew[sc];
+      unit_first[sc] = 0;
+      unit_switch[sc].active = 0;
+    } else if (n == unit_commit_word && b->cfg.skew[sc] != unit_blocks[(n - 1) % UNIT_RING].cfg.skew[sc]) {
+      unit_switch[sc].active = 1;
+      unit_switch[sc].word = n;
+      unit_switch[sc].d_old = unit_blocks[(n - 1) % UNIT_RING].cfg.skew[sc];
+      unit_switch[sc].d_new = b->cfg.skew[sc];
+    }
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int position = 4 * n + lane, symbol;
+      unit_block_t *src;
+      if (unit_switch[sc].active && position >= 4 * unit_switch[sc].word + unit_switch[sc].d_old) {
+        unit_skew[sc] = unit_switch[sc].d_new;
+        unit_first[sc] = 4 * unit_switch[sc].word;
+        unit_switch[sc].active = 0;
+        aw->restart[sc] = 1;
+      }
+      symbol = position - unit_skew[sc];
+      if (symbol < 0)
+        continue;
+      src = &unit_blocks[(symbol >> 2) % UNIT_RING];
+      aw->u[sc][lane] = src->u[sc];
+      aw->quality[sc][lane] = src->quality[sc];
+      if (symbol >= unit_first[sc] && src->valid[sc] && b->cfg.enable[sc]) {
+        aw->lane_valid[sc] |= 1 << lane;
+        aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      }
+    }
+  }
+
+  mh_wavg_run(&unit_wavg, n + 21, &unit_io);
+
+  status = mh_wavg_status(&unit_wavg, n + 22);
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
+    mh_wavg_word_t *ow = out >= 0 ? mh_wavg_word(&unit_wavg, out) : 0;
+    int live = ow && sc < unit_num_sc;
+    lane_valid[sc] = live ? ow->lane_valid[sc] : 0;
+    lane_pilot[sc] = live ? ow->pilot[sc] : 0;
+    restart[sc] = live ? ow->restart[sc] : 0;
+    for (int lane = 0; lane < MH_NUM_LANES; lane++)
+      phase[sc * 4 + lane] = live ? ow->phase[sc][lane] : 0;
+    weight[sc] = status->weight[sc];
+    failed[sc] = status->failed[sc];
+    offset[sc] = status->offset[sc];
+    snr[sc] = status->snr[sc];
+  }
+  *reference = status->reference;
+  *phase_valid = status->phase_valid;
+}
