@@ -483,6 +483,48 @@ void mh_model_step(const int *valid, const int *pilot, const int *in_i, const in
 
 int mh_model_word(void) { return next_word; }
 
+/*
+ * Status paths are taken to be one register between the unit and the read data:
+ * a read in clock t returns the mh_wavg state held in clock t - 1 and the pilot
+ * state of output words up to t - 34, whose state is new in clock o + 33.
+ */
+int mh_model_read(int addr, int word)
+{
+  int t = word, value = -1;
+  const mh_wavg_status_t *status;
+  int o = t - 34;
+
+  if (t < 1 || t > next_word || t - 1 > wavg.clock - 1)
+    return -1;
+  status = mh_wavg_status(&wavg, t - 1);
+
+  if (addr == 0x008) {
+    value = (t >= 19 ? at(t - 19)->locked : 0) | status->phase_valid << 2 | (status->reference & 7) << 4;
+  } else if (addr >= 0x100 && addr < 0x100 + 0x20 * num_sc) {
+    int sc = (addr - 0x100) >> 5, reg = addr & 0x1F;
+    int sync_x = o >= 0 ? at(o)->out_sync[sc][0] : 0, sync_y = o >= 0 ? at(o)->out_sync[sc][1] : 0;
+    switch (reg) {
+    case 0x04:
+      value = status->failed[sc] << 4 | at(t - 1)->cfg.enable[sc] << 5 | sync_x << 6 | sync_y << 7 |
+              (status->reference == sc) << 8;
+      break;
+    case 0x08: value = status->snr[sc]; break;
+    case 0x0C: value = status->weight[sc]; break;
+    case 0x10: value = o >= 0 ? at(o)->out_slips[sc] : 0; break;
+    case 0x18: value = status->offset[sc]; break;
+    default: break;
+    }
+  }
+#ifdef MH_ADAPT_H
+  {
+    int adapt = mh_adapt_read(addr, word);
+    if (adapt != -1)
+      value = value == -1 ? adapt : value | adapt;
+  }
+#endif
+  return value;
+}
+
 void mh_model_output_state(int word, int *phase, int *kc, int *nco_phase)
 {
   word_state_t *w = at(word);

@@ -54,6 +54,15 @@ void mh_model_step(const int *valid, const int *pilot, const int *in_i, const in
 /* shadow register value as mirrored by the model */
 int mh_model_shadow_read(int addr);
 
+/*
+ * Value that a read of a status register returns when it completes in the clock of
+ * input word `word`: STATUS (FO_LOCK, PHASE_VALID, REFERENCE), SC_STATE, SC_SNR,
+ * SC_WEIGHT, SC_SLIPS and SC_OFFSET, merged with the adaptation's fields. Returns -1
+ * for a register or clock that the model does not predict. At least 64 words of
+ * history are held.
+ */
+int mh_model_read(int addr, int word);
+
 /* number of the next input word */
 int mh_model_word(void);
 
