@@ -31,6 +31,7 @@ typedef struct {
 } run_t;
 
 static int skew_reg[NUM_SC];
+static int num_overrides, override_addr[16], override_data[16];
 
 static double wrap(double p) { return p - 2.0 * M_PI * floor((p + M_PI) / (2.0 * M_PI)); }
 
@@ -63,6 +64,8 @@ static void setup(double snr_db, int seed)
       mh_model_shadow_write(0x400 + 0x80 * sc + 0x20 * (c / 7) + 4 * (c % 7), (re[c] & 0xFFF) | ((im[c] & 0xFFF) << 16),
                             0xF);
   }
+  for (int k = 0; k < num_overrides; k++)
+    mh_model_shadow_write(override_addr[k], override_data[k], 0xF);
   mh_model_datapath_reset();
   mh_double_init(NUM_SC);
 }
@@ -215,7 +218,10 @@ static double find_snr(int seed)
   return 0.5 * (low + high);
 }
 
-/* mh_accuracy [WORDS [ES_N0_DB [SEED [INJECT]]]], an Es/N0 of 0 searches for it, INJECT 1 adds three channel slips */
+/*
+ * mh_accuracy [WORDS [ES_N0_DB [SEED [INJECT [ADDR=VALUE ...]]]]]: an Es/N0 of 0 searches
+ * for it, INJECT 1 adds three channel slips, and ADDR=VALUE writes a register.
+ */
 int main(int argc, char **argv)
 {
   int words = argc > 1 ? atoi(argv[1]) : RUN_WORDS;
@@ -226,6 +232,14 @@ int main(int argc, char **argv)
   run_t r;
 
   inject_slips = argc > 4 && atoi(argv[4]);
+  for (int k = 5; k < argc && num_overrides < 16; k++) {
+    if (sscanf(argv[k], "%i=%i", &override_addr[num_overrides], &override_data[num_overrides]) != 2) {
+      fprintf(stderr, "bad register override %s\n", argv[k]);
+      return 2;
+    }
+    printf("register 0x%03X = 0x%X\n", override_addr[num_overrides], override_data[num_overrides]);
+    num_overrides++;
+  }
   printf("channel: 150 kHz per laser, 40 MHz offset, drift 2 Hz per symbol, polarization rotation, 3 dB tilt,\n"
          "skews 0 to 21 symbols, fixed taps, %d warm-up words, seed %d\n",
          WARMUP_WORDS, seed);

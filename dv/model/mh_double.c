@@ -15,6 +15,8 @@ typedef struct {
   double loop_f;
   int locked;
   int u[MH_NUM_SC];
+  double quality[MH_NUM_SC];
+  int out_symbol[MH_NUM_SC][MH_NUM_LANES];
 } dword_t;
 
 static dword_t ring[RING];
@@ -27,8 +29,7 @@ static int locked, in_band_count, out_band_count;
 static double complex prev_z[MH_NUM_SC][MH_NUM_POL];
 static int unwrap_u[MH_NUM_SC];
 static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
-static double out_phase[MH_NUM_SC][MH_NUM_LANES];
-static int out_kc[MH_NUM_SC][MH_NUM_POL];
+static mh_dwavg_t wavg;
 
 static dword_t *at(int word) { return &ring[mh_mod(word, RING)]; }
 
@@ -44,6 +45,7 @@ void mh_double_init(int sc_count)
   memset(prev_z, 0, sizeof prev_z);
   memset(unwrap_u, 0, sizeof unwrap_u);
   memset(pilots, 0, sizeof pilots);
+  mh_dwavg_reset(&wavg, num_sc);
   nco = loop_f = loop_r = smooth = 0.0;
   locked = in_band_count = out_band_count = 0;
   next_word = 0;
@@ -68,6 +70,7 @@ static void process(int m)
   double f = m >= 14 ? at(m - 14)->loop_f : 0.0;
   double complex sum = 0.0;
   int included = 0;
+  int excluded = m >= 6 && at(m - 6)->locked ? mh_dwavg_failed(&wavg, m + 12) : 0;
 
   /* equalizer and derotation */
   for (int sc = 0; sc < num_sc; sc++)
@@ -91,7 +94,7 @@ static void process(int m)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         double complex z = w->z[sc][pol][lane];
         int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
-        if (cfg.enable[sc] && w->valid[sc] && prev_valid) {
+        if (cfg.enable[sc] && w->valid[sc] && prev_valid && !((excluded >> sc) & 1)) {
           double complex d = z * conj(prev_z[sc][pol]);
           d = d * d;
           sum += d * d;
@@ -172,56 +175,68 @@ static void process(int m)
       if (at(block)->valid[sc])
         unwrap_u[sc] = mh_model_unwrap(unwrap_u[sc], best);
       at(block)->u[sc] = unwrap_u[sc];
+      at(block)->quality[sc] = 256.0 * best_sum;
     }
 }
 
-void mh_double_step(const int *valid, const int *pilot, const int *in_i, const int *in_q, int *out_valid,
-                    int *out_pilot, int *out_i, int *out_q, int *out_hard, int *fo_locked, double *fo_freq)
+static int io_locked(void *context, int clock)
 {
-  int n = next_word++;
-  int word = n - MH_MODEL_LAG;
-  dword_t *w = at(n);
+  (void)context;
+  return clock >= 18 ? at(clock - 18)->locked : 0;
+}
 
-  memset(w, 0, sizeof *w);
-  for (int sc = 0; sc < num_sc; sc++) {
-    w->valid[sc] = valid[sc] ? 1 : 0;
-    w->pilot[sc] = w->valid[sc] ? pilot[sc] & 0xF : 0;
-    for (int pol = 0; pol < MH_NUM_POL; pol++)
-      for (int k = 0; k < MH_SAMPLES; k++)
-        if (w->valid[sc])
-          w->x[sc][pol][k] = in_i[sc * 16 + pol * 8 + k] + I * in_q[sc * 16 + pol * 8 + k];
-  }
-  if (n >= 1)
-    process(n - 1);
+static int io_none(void *context, int clock, int sc)
+{
+  (void)context;
+  (void)clock;
+  (void)sc;
+  return 0;
+}
 
-  mh_clear_outputs(out_valid, out_pilot, out_i, out_q, out_hard);
-  *fo_locked = 0;
-  *fo_freq = 0.0;
-  if (word < 0)
-    return;
+static const mh_wavg_io_t double_io = {0, io_locked, io_none, io_none};
 
-  /* skew is fixed at its value when the model was started */
+/* skew of output word a, which is fixed at its value when the model was started */
+static void align_word(int a)
+{
+  mh_dwavg_word_t *aw = mh_dwavg_word(&wavg, a);
+
+  memset(aw, 0, sizeof *aw);
+  aw->cfg = cfg;
+  for (int sc = 0; sc < num_sc; sc++)
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int symbol = 4 * a + lane - cfg.skew[sc];
+      dword_t *src;
+      at(a)->out_symbol[sc][lane] = symbol;
+      if (symbol < 0)
+        continue;
+      src = at(symbol >> 2);
+      aw->u[sc][lane] = src->u[sc];
+      aw->quality[sc][lane] = src->quality[sc];
+      if (cfg.enable[sc] && src->valid[sc]) {
+        aw->lane_valid[sc] |= 1 << lane;
+        aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      }
+    }
+}
+
+/* derotation by the common phase, pilot check, quadrant correction and decisions of output word w */
+static void slice_word(int word, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
+{
+  mh_dwavg_word_t *aw = mh_dwavg_word(&wavg, word);
+
   for (int sc = 0; sc < num_sc; sc++) {
     double complex v[MH_NUM_POL][MH_NUM_LANES];
     int kc_before[MH_NUM_POL], pilot_lane = -1;
 
+    out_valid[sc] = aw->lane_valid[sc];
+    out_pilot[sc] = aw->pilot[sc];
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
-      int symbol = 4 * word + lane - cfg.skew[sc];
-      dword_t *src;
+      int symbol = at(word)->out_symbol[sc][lane];
       for (int pol = 0; pol < MH_NUM_POL; pol++)
-        v[pol][lane] = 0.0;
-      out_phase[sc][lane] = 0.0;
-      if (symbol < 0)
-        continue;
-      src = at(symbol >> 2);
-      out_phase[sc][lane] = src->u[sc] / 4096.0;
-      for (int pol = 0; pol < MH_NUM_POL; pol++)
-        v[pol][lane] = src->z[sc][pol][symbol & 3] * cexp(-2.0 * M_PI * I * out_phase[sc][lane]);
-      if (!cfg.enable[sc] || !src->valid[sc])
-        continue;
-      out_valid[sc] |= 1 << lane;
-      out_pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
-      if (pilot_lane < 0 && ((src->pilot[sc] >> (symbol & 3)) & 1))
+        v[pol][lane] = symbol < 0 ? 0.0
+                                  : at(symbol >> 2)->z[sc][pol][symbol & 3] *
+                                        cexp(-2.0 * M_PI * I * aw->phase[sc][lane] / 4096.0);
+      if (pilot_lane < 0 && ((out_valid[sc] & out_pilot[sc]) >> lane & 1))
         pilot_lane = lane;
     }
 
@@ -232,7 +247,6 @@ void mh_double_step(const int *valid, const int *pilot, const int *in_i, const i
         int g = creal(p) >= 0.0 ? (cimag(p) >= 0.0 ? 0 : 3) : (cimag(p) >= 0.0 ? 1 : 2);
         mh_pilot_check(&pilots[sc][pol], g, cfg.sync_count, cfg.loss_count);
       }
-      out_kc[sc][pol] = pilots[sc][pol].kc;
     }
 
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
@@ -255,6 +269,38 @@ void mh_double_step(const int *valid, const int *pilot, const int *in_i, const i
       }
     }
   }
+}
+
+void mh_double_step(const int *valid, const int *pilot, const int *in_i, const int *in_q, int *out_valid,
+                    int *out_pilot, int *out_i, int *out_q, int *out_hard, int *fo_locked, double *fo_freq)
+{
+  int n = next_word++;
+  int aligned = n - 5;
+  int word = n - MH_MODEL_LAG;
+  dword_t *w = at(n);
+
+  memset(w, 0, sizeof *w);
+  for (int sc = 0; sc < num_sc; sc++) {
+    w->valid[sc] = valid[sc] ? 1 : 0;
+    w->pilot[sc] = w->valid[sc] ? pilot[sc] & 0xF : 0;
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      for (int k = 0; k < MH_SAMPLES; k++)
+        if (w->valid[sc])
+          w->x[sc][pol][k] = in_i[sc * 16 + pol * 8 + k] + I * in_q[sc * 16 + pol * 8 + k];
+  }
+  if (n >= 1)
+    process(n - 1);
+  if (aligned >= 0) {
+    align_word(aligned);
+    mh_dwavg_run(&wavg, aligned + 21, &double_io);
+  }
+
+  mh_clear_outputs(out_valid, out_pilot, out_i, out_q, out_hard);
+  *fo_locked = 0;
+  *fo_freq = 0.0;
+  if (word < 0)
+    return;
+  slice_word(word, out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = at(word)->locked;
   *fo_freq = at(word)->loop_f;
 }

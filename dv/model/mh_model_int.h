@@ -143,6 +143,54 @@ const mh_wavg_status_t *mh_wavg_status(const mh_wavg_t *a, int clock);
 void mh_wavg_reciprocal(uint32_t x, uint32_t *y, int *z);
 int mh_wavg_reciprocal_entry(int i);
 
+/* double-precision mh_wavg: phases in 4096ths of a turn, weights as fractions of one */
+typedef struct {
+  mh_cfg_t cfg;
+  int lane_valid[MH_NUM_SC];
+  int pilot[MH_NUM_SC];
+  double u[MH_NUM_SC][MH_NUM_LANES];
+  double quality[MH_NUM_SC][MH_NUM_LANES];
+  double v[MH_NUM_SC][MH_NUM_LANES];
+  double psi;
+  int usable[MH_NUM_SC][MH_NUM_LANES];
+  int keep[MH_NUM_SC][MH_NUM_LANES];
+  double delta[MH_NUM_SC][MH_NUM_LANES];
+  double phi[MH_NUM_LANES];
+  double phase[MH_NUM_SC][MH_NUM_LANES];
+} mh_dwavg_word_t;
+
+typedef struct {
+  int in_use;
+  int clock;
+  int count[MH_NUM_SC];
+  double quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC];
+  double variance[MH_NUM_SC], mean[MH_NUM_SC];
+  int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
+  double weight[MH_NUM_SC];
+} mh_dwavg_boundary_t;
+
+typedef struct {
+  int num_sc;
+  int clock;
+  mh_dwavg_word_t words[MH_WAVG_RING];
+  double offset[MH_NUM_SC];
+  double weight[MH_NUM_SC], ramp_step[MH_NUM_SC], ramp_target[MH_NUM_SC];
+  int ramp_left;
+  int reference, ref_live;
+  int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC], restore_pending[MH_NUM_SC];
+  int position, rephased;
+  int count[MH_NUM_SC], quarter[MH_NUM_SC];
+  double quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC];
+  mh_dwavg_boundary_t boundaries[4];
+  int next_boundary;
+  int failed_at[MH_WAVG_RING];
+} mh_dwavg_t;
+
+void mh_dwavg_reset(mh_dwavg_t *a, int num_sc);
+mh_dwavg_word_t *mh_dwavg_word(mh_dwavg_t *a, int n);
+void mh_dwavg_run(mh_dwavg_t *a, int last_clock, const mh_wavg_io_t *io);
+int mh_dwavg_failed(const mh_dwavg_t *a, int clock);
+
 void mh_regs_init(int num_sc);
 void mh_regs_decode(mh_cfg_t *cfg);
 int mh_regs_num_sc(void);

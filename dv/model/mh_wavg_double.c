@@ -1,0 +1,297 @@
+#include <math.h>
+#include <string.h>
+#include "mh_model.h"
+#include "mh_model_int.h"
+
+enum { TRACKING, RESTORING, FAILED };
+
+static mh_dwavg_word_t *word_at(mh_dwavg_t *a, int n) { return &a->words[mh_mod(n, MH_WAVG_RING)]; }
+
+static double wrap_quarter(double v) { return v - 1024.0 * floor((v + 512.0) / 1024.0); }
+
+static double turn(double v) { return v - 4096.0 * floor(v / 4096.0); }
+
+void mh_dwavg_reset(mh_dwavg_t *a, int num_sc)
+{
+  memset(a, 0, sizeof *a);
+  a->num_sc = num_sc;
+  for (int sc = 0; sc < MH_NUM_SC; sc++)
+    a->state[sc] = RESTORING;
+}
+
+mh_dwavg_word_t *mh_dwavg_word(mh_dwavg_t *a, int n) { return word_at(a, n); }
+
+int mh_dwavg_failed(const mh_dwavg_t *a, int t) { return a->failed_at[mh_mod(t, MH_WAVG_RING)]; }
+
+static const mh_cfg_t *interval_cfg(mh_dwavg_t *a, int t)
+{
+  int n = t - 23;
+  return &word_at(a, n < 0 ? 0 : n)->cfg;
+}
+
+static void average(mh_dwavg_t *a, int n)
+{
+  mh_dwavg_word_t *w = word_at(a, n);
+  int all_zero = 1;
+  double gain[MH_NUM_SC];
+  double previous = n >= 1 ? word_at(a, n - 1)->phi[3] : 0.0;
+
+  for (int sc = 0; sc < a->num_sc; sc++)
+    all_zero &= a->weight[sc] == 0.0;
+  for (int sc = 0; sc < a->num_sc; sc++)
+    gain[sc] = all_zero ? (sc == a->reference && a->ref_live ? 1.0 : 0.0) : a->weight[sc];
+
+  for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+    double sum = 0.0;
+    int contributes = 0;
+    for (int sc = 0; sc < a->num_sc; sc++) {
+      if (!w->keep[sc][lane])
+        continue;
+      sum += gain[sc] * w->delta[sc][lane];
+      contributes |= gain[sc] != 0.0;
+    }
+    w->phi[lane] = contributes ? turn(previous + wrap_quarter(w->psi + sum - previous)) : previous;
+  }
+}
+
+static void interval_stage(mh_dwavg_t *a, int n, int t)
+{
+  mh_dwavg_word_t *w = word_at(a, n);
+  int position;
+
+  for (int sc = 0; sc < a->num_sc; sc++)
+    for (int lane = 0; lane < MH_NUM_LANES; lane++)
+      w->phase[sc][lane] = turn(w->phi[lane] + a->offset[sc]);
+
+  if (n == 0) {
+    position = 0;
+  } else {
+    int next = (a->position + 1) & 15;
+    int ref = a->reference;
+    int rephase = a->ref_live && (w->lane_valid[ref] & w->pilot[ref]) && next != 0 && !a->rephased;
+    position = rephase ? 0 : next;
+    if (rephase)
+      a->rephased = 1;
+  }
+  a->position = position;
+
+  if (position == 0) {
+    memset(a->count, 0, sizeof a->count);
+    memset(a->quality_sum, 0, sizeof a->quality_sum);
+    memset(a->deviation_sum, 0, sizeof a->deviation_sum);
+  }
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    double raw;
+    if (!w->usable[sc][0])
+      continue;
+    raw = turn(w->v[sc][0] - w->phi[0]);
+    if (a->count[sc] == 0)
+      a->quarter[sc] = (int)floor(turn(raw + 512.0) / 1024.0);
+    a->count[sc]++;
+    a->quality_sum[sc] += w->quality[sc][0];
+    a->deviation_sum[sc] += turn(raw - 1024.0 * a->quarter[sc] + 2048.0) - 2048.0;
+  }
+
+  if (position == 15) {
+    mh_dwavg_boundary_t *b = &a->boundaries[a->next_boundary++ & 3];
+    memset(b, 0, sizeof *b);
+    b->in_use = 1;
+    b->clock = t;
+    memcpy(b->count, a->count, sizeof b->count);
+    memcpy(b->quality_sum, a->quality_sum, sizeof b->quality_sum);
+    memcpy(b->deviation_sum, a->deviation_sum, sizeof b->deviation_sum);
+    a->rephased = 0;
+  }
+}
+
+static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_io_t *io)
+{
+  const mh_cfg_t *cfg = interval_cfg(a, t);
+  int lock = io->locked(io->context, t);
+  int min_valid = cfg->min_valid > 1 ? cfg->min_valid : 1;
+  int fail_need = cfg->fail_count > 1 ? cfg->fail_count : 1;
+  int restore_need = cfg->restore_count > 1 ? cfg->restore_count : 1;
+
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    int n = b->count[sc];
+    int enable = cfg->enable[sc];
+    int acquiring = io->acquiring(io->context, t, sc);
+    int low, high, bad, good, before = a->state[sc];
+
+    b->variance[sc] = n ? fmax(b->quality_sum[sc] / n, 16.0) : 131071.0;
+    b->mean[sc] = n ? wrap_quarter(b->deviation_sum[sc] / n) : 0.0;
+    low = n < min_valid;
+    high = b->variance[sc] > cfg->var_threshold;
+    bad = low || (high && lock);
+    good = lock && !low && !high;
+
+    if (!enable || acquiring || (before != FAILED && a->restore_pending[sc])) {
+      a->state[sc] = RESTORING;
+      a->fail_count[sc] = a->restore_count[sc] = 0;
+    } else if (before == FAILED) {
+      if (good && ++a->restore_count[sc] >= restore_need) {
+        a->state[sc] = RESTORING;
+        a->fail_count[sc] = a->restore_count[sc] = 0;
+      } else if (bad) {
+        a->restore_count[sc] = 0;
+      }
+    } else if (bad) {
+      if (++a->fail_count[sc] >= fail_need) {
+        a->state[sc] = FAILED;
+        a->fail_count[sc] = a->restore_count[sc] = 0;
+      }
+    } else if (before == RESTORING) {
+      a->state[sc] = TRACKING;
+      a->fail_count[sc] = 0;
+      b->restored[sc] = 1;
+    } else if (good) {
+      a->fail_count[sc] = 0;
+    }
+
+    b->tracked[sc] = before == TRACKING && a->state[sc] == TRACKING;
+    b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
+    b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
+    b->active[sc] = b->healthy[sc] && !low;
+    a->restore_pending[sc] = 0;
+  }
+}
+
+static void choose_reference(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t)
+{
+  int pref = interval_cfg(a, t)->pref_ref;
+  int found = -1;
+
+  if (pref < a->num_sc && b->healthy[pref])
+    found = pref;
+  for (int sc = 0; sc < a->num_sc && found < 0; sc++)
+    if (b->healthy[sc])
+      found = sc;
+  if (found < 0 && pref < a->num_sc && b->live[pref])
+    found = pref;
+  for (int sc = 0; sc < a->num_sc && found < 0; sc++)
+    if (b->live[sc])
+      found = sc;
+  if (found >= 0)
+    a->reference = found;
+  a->ref_live = found >= 0;
+}
+
+static void move_offsets(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t)
+{
+  double scale = ldexp(1.0, -interval_cfg(a, t)->track_shift);
+
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    if (b->restored[sc])
+      a->offset[sc] = turn(a->offset[sc] + b->mean[sc]);
+    else if (b->tracked[sc] && sc != a->reference)
+      a->offset[sc] = turn(a->offset[sc] + b->mean[sc] * scale);
+  }
+}
+
+static void new_vector(mh_dwavg_t *a, mh_dwavg_boundary_t *b)
+{
+  double sum = 0.0;
+
+  for (int sc = 0; sc < a->num_sc; sc++)
+    sum += b->active[sc] ? 1.0 / b->variance[sc] : 0.0;
+  for (int sc = 0; sc < a->num_sc; sc++)
+    b->weight[sc] = sum > 0.0 && b->active[sc] ? 1.0 / b->variance[sc] / sum : 0.0;
+}
+
+static void start_ramp(mh_dwavg_t *a, mh_dwavg_boundary_t *b)
+{
+  int in_use_zero = 1, new_zero = 1;
+
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    in_use_zero &= a->weight[sc] == 0.0;
+    new_zero &= b->weight[sc] == 0.0;
+  }
+  a->ramp_left = 0;
+  if (in_use_zero || new_zero) {
+    for (int sc = 0; sc < a->num_sc; sc++)
+      a->weight[sc] = b->weight[sc];
+    return;
+  }
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    a->ramp_step[sc] = (b->weight[sc] - a->weight[sc]) / 16.0;
+    a->ramp_target[sc] = b->weight[sc];
+  }
+  a->ramp_left = 16;
+}
+
+static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
+{
+  int n;
+
+  n = t - 21;
+  if (n >= 0) {
+    mh_dwavg_word_t *w = word_at(a, n);
+    for (int sc = 0; sc < a->num_sc; sc++)
+      for (int lane = 0; lane < MH_NUM_LANES; lane++)
+        w->v[sc][lane] = turn(w->u[sc][lane] - a->offset[sc]);
+  }
+
+  n = t - 22;
+  if (n >= 0) {
+    mh_dwavg_word_t *w = word_at(a, n);
+    w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0.0;
+    for (int sc = 0; sc < a->num_sc; sc++)
+      for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+        double delta = wrap_quarter(w->v[sc][lane] - w->psi);
+        int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
+        w->usable[sc][lane] = usable;
+        w->keep[sc][lane] =
+            usable && fabs(delta) <= 4 * w->cfg.outlier_phase && w->quality[sc][lane] <= w->cfg.outlier_quality;
+        w->delta[sc][lane] = w->keep[sc][lane] ? delta : 0.0;
+      }
+  }
+
+  n = t - 23;
+  if (n >= 0)
+    average(a, n);
+
+  n = t - 28;
+  if (n >= 0)
+    interval_stage(a, n, t);
+
+  for (int k = 0; k < 4; k++) {
+    mh_dwavg_boundary_t *b = &a->boundaries[k];
+    int step = t - b->clock;
+    if (!b->in_use)
+      continue;
+    if (step == 3)
+      decide(a, b, t, io);
+    if (step == 4)
+      choose_reference(a, b, t);
+    if (step == 5)
+      move_offsets(a, b, t);
+    if (step == 17)
+      new_vector(a, b);
+    if (step == 33) {
+      start_ramp(a, b);
+      b->in_use = 0;
+    }
+  }
+
+  if (a->ramp_left > 0) {
+    a->ramp_left--;
+    for (int sc = 0; sc < a->num_sc; sc++)
+      a->weight[sc] = a->ramp_left ? a->weight[sc] + a->ramp_step[sc] : a->ramp_target[sc];
+  }
+
+  for (int sc = 0; sc < a->num_sc; sc++)
+    a->restore_pending[sc] |= io->restore(io->context, t, sc);
+
+  {
+    int failed = 0;
+    for (int sc = 0; sc < a->num_sc; sc++)
+      failed |= (a->state[sc] == FAILED) << sc;
+    a->failed_at[mh_mod(t + 1, MH_WAVG_RING)] = failed;
+  }
+}
+
+void mh_dwavg_run(mh_dwavg_t *a, int last_clock, const mh_wavg_io_t *io)
+{
+  while (a->clock <= last_clock)
+    run_clock(a, a->clock++, io);
+}
