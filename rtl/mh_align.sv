@@ -49,6 +49,7 @@ module mh_align
         .phase        (phase_if.phase[sc]),
         .phase_quality(phase_if.quality[sc]),
         .phase_tag    (phase_if.tag[sc]),
+        .phase_pilot  (phase_if.pilot[sc]),
         .phase_restart(phase_if.restart[sc]),
         .out_valid    (data_out_if.lane_valid[sc]),
         .out_pilot    (data_out_if.pilot[sc]),

@@ -21,6 +21,7 @@ module mh_align_sc
     output lane_phase_t                             phase,
     output logic        [NUM_LANES-1:0][QUAL_W-1:0] phase_quality,
     output logic        [NUM_LANES-1:0][ TAG_W-1:0] phase_tag,
+    output logic        [NUM_LANES-1:0]             phase_pilot,
     output logic                                    phase_restart,
 
     output logic      [NUM_LANES-1:0]            out_valid,
@@ -39,10 +40,22 @@ module mh_align_sc
 
   typedef struct packed {
     logic valid;
+    logic [NUM_LANES-1:0] pilot;
     logic [QUAL_W-1:0] quality;
     logic [TAG_W-1:0] tag;
     phase_t unwrapped;
   } block_t;
+
+  // the pilot strobes wait for their block's phase
+  logic [LAT_BPS-1:0][NUM_LANES-1:0] pilot_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pilot_pipe <= '0;
+    end else begin
+      pilot_pipe <= {pilot_pipe[LAT_BPS-2:0], in_pilot};
+    end
+  end
 
   // unwrap
   block_t [HISTORY-1:0] history;
@@ -66,6 +79,7 @@ module mh_align_sc
       history <= '0;
     end else begin
       history[0].valid <= block_valid;
+      history[0].pilot <= pilot_pipe[LAT_BPS-1];
       history[0].quality <= block_quality;
       history[0].tag <= block_tag;
       if (block_valid) begin
@@ -178,6 +192,7 @@ module mh_align_sc
   lane_phase_t select_unwrapped;
   logic [NUM_LANES-1:0][QUAL_W-1:0] select_quality;
   logic [NUM_LANES-1:0][TAG_W-1:0] select_tag;
+  logic [NUM_LANES-1:0] select_pilot;
   logic select_restart;
 
   always_ff @(posedge clk) begin
@@ -186,6 +201,7 @@ module mh_align_sc
       select_unwrapped <= '0;
       select_quality <= '0;
       select_tag <= '0;
+      select_pilot <= '0;
       select_restart <= 1'b0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -193,6 +209,7 @@ module mh_align_sc
         select_unwrapped[lane] <= history[map_back[lane]].unwrapped;
         select_quality[lane] <= history[map_back[lane]].quality;
         select_tag[lane] <= history[map_back[lane]].tag;
+        select_pilot[lane] <= history[map_back[lane]].pilot[map_source[lane]];
       end
       select_restart <= map_restart;
     end
@@ -205,6 +222,7 @@ module mh_align_sc
       phase <= '0;
       phase_quality <= '0;
       phase_tag <= '0;
+      phase_pilot <= '0;
       phase_restart <= 1'b0;
     end else begin
       phase_valid <= select_valid;
@@ -213,6 +231,7 @@ module mh_align_sc
       end
       phase_quality <= select_quality;
       phase_tag <= select_tag;
+      phase_pilot <= select_pilot;
       phase_restart <= select_restart;
     end
   end

@@ -1,5 +1,6 @@
 rtl/mh_pkg.sv
 rtl/mh_phasor_table_pkg.sv
+rtl/mh_wavg_table_pkg.sv
 rtl/mh_sample_if.sv
 rtl/mh_sym_if.sv
 rtl/mh_nco_if.sv
@@ -31,7 +32,10 @@ rtl/mh_bps.sv
 rtl/mh_align_data.sv
 rtl/mh_align_sc.sv
 rtl/mh_align.sv
-rtl/mh_phase_delay.sv
+rtl/mh_wavg_recip.sv
+rtl/mh_wavg_weights.sv
+rtl/mh_wavg_sc.sv
+rtl/mh_wavg.sv
 rtl/mh_slice_sc.sv
 rtl/mh_slice.sv
 rtl/mh_csr.sv

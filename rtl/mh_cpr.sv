@@ -123,27 +123,23 @@ module mh_cpr
       .data_out_if(data_bus)
   );
 
-  // averaging stage stand-in
-  mh_phase_delay #(
-      .NUM_SC(NUM_SC),
-      .DEPTH (LAT_WAVG)
-  ) u_phase_delay (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .in_if (align_phase_bus),
-      .out_if(slice_phase_bus)
+  // weighted average, health, reference and offsets
+  mh_wavg #(
+      .NUM_SC(NUM_SC)
+  ) u_wavg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fo_locked(status_bus.fo_locked),
+      .in_if    (align_phase_bus),
+      .cfg_if   (cfg_bus),
+      .adapt_if (adapt_state_bus),
+      .out_if   (slice_phase_bus),
+      .health_if(health_bus),
+      .status_if(status_bus)
   );
 
-  assign health_bus.failed = '0;
-  assign health_bus.offset = '0;
-  assign status_bus.phase_valid = 1'b0;
-  assign status_bus.reference_sc = '0;
   assign status_bus.acquiring = '0;
-  assign status_bus.tracking = '0;
-  assign status_bus.failed = '0;
-  assign status_bus.snr = '0;
-  assign status_bus.weight = '0;
-  assign status_bus.offset = '0;
+  assign status_bus.tracking  = '0;
 
   // derotation, decisions and output balance
   mh_slice #(

@@ -8,6 +8,7 @@ interface mh_phase_if
   lane_phase_t [NUM_SC-1:0] phase;
   logic [NUM_SC-1:0][NUM_LANES-1:0][QUAL_W-1:0] quality;
   logic [NUM_SC-1:0][NUM_LANES-1:0][TAG_W-1:0] tag;
+  logic [NUM_SC-1:0][NUM_LANES-1:0] pilot;
   logic [NUM_SC-1:0] restart;
   logic marker;
 
@@ -16,6 +17,7 @@ interface mh_phase_if
       output phase,
       output quality,
       output tag,
+      output pilot,
       output restart,
       output marker
   );
@@ -24,6 +26,7 @@ interface mh_phase_if
       input phase,
       input quality,
       input tag,
+      input pilot,
       input restart,
       input marker
   );

@@ -90,6 +90,37 @@ package mh_pkg;
   localparam int LFSR_W = 15;
   localparam int TAG_W = 4;
 
+  // weighted average and per-interval work
+  localparam int DEV_W = PHASE_W - 2;
+  localparam int TRACK_DEV_W = PHASE_W;
+  localparam int RAMP_FRAC = 4;
+  localparam int RAMP_STEPS = 1 << RAMP_FRAC;
+  localparam int WEIGHT_USE_W = WEIGHT_W + RAMP_FRAC;
+  localparam int WEIGHT_USE_ONE = 1 << (WEIGHT_FRAC + RAMP_FRAC);
+  localparam int AVG_PRODUCT_W = WEIGHT_USE_W + DEV_W;
+  localparam int PSI_LAG_WORDS = 6;
+  localparam int WINDOW_WORDS = PILOT_PERIOD_WORDS;
+  localparam int BLOCK_COUNT_W = $clog2(WINDOW_WORDS + 1);
+  localparam int QUAL_SUM_W = QUAL_W + $clog2(WINDOW_WORDS);
+  localparam int DEV_SUM_W = TRACK_DEV_W + $clog2(WINDOW_WORDS);
+  localparam int COUNT_RECIP_W = 17;
+  localparam int COUNT_RECIP_SHIFT = 16;
+  localparam int VAR_W = 17;
+  localparam int VAR_FLOOR = 16;
+  localparam int VAR_MAX = (1 << VAR_W) - 1;
+  localparam int HEALTH_COUNT_W = 4;
+  localparam int RECIP_IN_W = 32;
+  localparam int RECIP_ZEROS_W = $clog2(RECIP_IN_W) + 1;
+  localparam int RECIP_MANT_W = 17;
+  localparam int RECIP_SEED_INDEX_W = 5;
+  localparam int RECIP_SEED_W = 16;
+  localparam int RECIP_W = 17;
+  localparam int RECIP_LAT = 5;
+  localparam int RAW_WEIGHT_W = 29;
+  localparam int SNR_SHIFT = 8;
+  localparam int WEIGHT_SLOTS = NUM_SC_MAX;
+  localparam int REF_W = $clog2(NUM_SC_MAX);
+
   // adaptation modes
   localparam logic [MODE_W-1:0] MODE_FROZEN = 2'd0;
   localparam logic [MODE_W-1:0] MODE_CMA = 2'd1;
@@ -101,7 +132,7 @@ package mh_pkg;
   localparam int LAT_FO = 2;
   localparam int LAT_BPS = 11;
   localparam int LAT_ALIGN_PHASE = 3;
-  localparam int LAT_WAVG = 3;
+  localparam int LAT_WAVG = 7;
   localparam int LAT_SLICE = 6;
   localparam int LAT_TOTAL = 40;
   localparam int LAT_ALIGN_DATA = LAT_BPS + LAT_ALIGN_PHASE + LAT_WAVG;

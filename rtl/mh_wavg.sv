@@ -1,0 +1,353 @@
+module mh_wavg
+  import mh_pkg::*;
+#(
+    parameter int NUM_SC = NUM_SC_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fo_locked,
+
+    mh_phase_if.sink    in_if,
+    mh_cfg_if.sink      cfg_if,
+    mh_adapt_if.sink    adapt_if,
+    mh_phase_if.source  out_if,
+    mh_health_if.source health_if,
+    mh_status_if.wavg   status_if
+);
+
+  localparam int JOB_CLOCKS = 33;
+  localparam int TREE_SLOTS = 8;
+  localparam int SUM_LEVELS = 3;
+  localparam int ROUND_SHIFT = WEIGHT_FRAC + RAMP_FRAC;
+  localparam int AVG_W = DEV_W + 1;
+  localparam int STAGE_DELAY = PSI_LAG_WORDS;
+  localparam int PSI_STAGES = SUM_LEVELS + 2;
+  localparam int POSITION_W = $clog2(WINDOW_WORDS);
+
+  typedef logic signed [AVG_PRODUCT_W-1:0] product_t;
+
+  // configuration copy, taken with the commit marker at the input
+  typedef struct packed {
+    logic [NUM_SC-1:0] enable;
+    logic [2:0] pref_ref;
+    logic [7:0] outlier_phase;
+    logic [QUAL_W-1:0] outlier_quality;
+    logic [4:0] min_valid;
+    logic [3:0] track_shift;
+    logic [15:0] var_threshold;
+    logic [HEALTH_COUNT_W-1:0] fail_count;
+    logic [HEALTH_COUNT_W-1:0] restore_count;
+  } wavg_cfg_t;
+
+  wavg_cfg_t committed;
+  wavg_cfg_t held;
+  logic [NUM_SC-1:0] word_enable;
+  logic [7:0] word_outlier_phase;
+  logic [QUAL_W-1:0] word_outlier_quality;
+
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) committed.enable[sc] = cfg_if.sc[sc].enable;
+    committed.pref_ref = cfg_if.cpr.pref_ref;
+    committed.outlier_phase = cfg_if.cpr.outlier_phase;
+    committed.outlier_quality = cfg_if.cpr.outlier_quality;
+    committed.min_valid = cfg_if.cpr.min_valid;
+    committed.track_shift = cfg_if.cpr.track_shift;
+    committed.var_threshold = cfg_if.cpr.var_threshold;
+    committed.fail_count = cfg_if.cpr.fail_count;
+    committed.restore_count = cfg_if.cpr.restore_count;
+  end
+
+  assign word_enable = in_if.marker ? committed.enable : held.enable;
+  assign word_outlier_phase = in_if.marker ? committed.outlier_phase : held.outlier_phase;
+  assign word_outlier_quality = in_if.marker ? committed.outlier_quality : held.outlier_quality;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else if (in_if.marker) begin
+      held <= committed;
+    end
+  end
+
+  // reference and its live flag, chosen after each decision
+  logic [REF_W-1:0] reference;
+  logic reference_live;
+
+  // weights in use and the weight of the reference while they are all zero
+  logic [NUM_SC-1:0][WEIGHT_USE_W-1:0] weight_in_use;
+  logic weights_zero;
+  logic [NUM_SC-1:0][WEIGHT_USE_W-1:0] weight_applied;
+
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (!weights_zero) begin
+        weight_applied[sc] = weight_in_use[sc];
+      end else if (reference_live && reference == REF_W'(sc)) begin
+        weight_applied[sc] = WEIGHT_USE_W'(WEIGHT_USE_ONE);
+      end else begin
+        weight_applied[sc] = '0;
+      end
+    end
+  end
+
+  // common phase of the previous word's lane 3 and the lagged copy that resolves the deviations
+  lane_phase_t common_phase;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // lanes whose common phase came from the average rather than a hold, read by the checker and testbench
+  logic [NUM_LANES-1:0] common_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  phase_t psi;
+
+  assign psi = common_phase[NUM_LANES-1];
+
+  // per-subcarrier logic
+  logic [NUM_SC-1:0][NUM_LANES-1:0][AVG_PRODUCT_W-1:0] product;
+  logic [NUM_SC-1:0][NUM_LANES-1:0] contributes;
+  logic [NUM_SC-1:0] stage_pilot;
+  logic [NUM_SC-1:0][VAR_W-1:0] variance;
+  logic [NUM_SC-1:0] has_blocks;
+  logic [NUM_SC-1:0] healthy;
+  logic [NUM_SC-1:0] live;
+  logic [NUM_SC-1:0] active;
+  logic [NUM_SC-1:0] failed;
+  logic [NUM_SC-1:0][PHASE_W-1:0] offset;
+
+  logic counting;
+  logic first_word;
+  logic boundary;
+  logic [JOB_CLOCKS:1] since_boundary;
+
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
+    mh_wavg_sc u_sc (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .in_valid       (in_if.lane_valid[sc]),
+        .in_phase       (in_if.phase[sc]),
+        .in_quality     (in_if.quality[sc]),
+        .in_tag         (in_if.tag[sc]),
+        .in_pilot       (in_if.pilot[sc]),
+        .in_restart     (in_if.restart[sc]),
+        .enable         (word_enable[sc]),
+        .outlier_phase  (word_outlier_phase),
+        .outlier_quality(word_outlier_quality),
+        .psi            (psi),
+        .weight         (weight_applied[sc]),
+        .product        (product[sc]),
+        .contributes    (contributes[sc]),
+        .common_phase   (common_phase),
+        .counting       (counting),
+        .first_word     (first_word),
+        .boundary       (boundary),
+        .stage_pilot    (stage_pilot[sc]),
+        .decide         (since_boundary[3]),
+        .update_offset  (since_boundary[5]),
+        .is_reference   (reference == REF_W'(sc)),
+        .locked         (fo_locked),
+        .acquiring      (adapt_if.acquiring[sc]),
+        .restore        (adapt_if.restore[sc]),
+        .enabled        (held.enable[sc]),
+        .min_valid      (held.min_valid),
+        .var_threshold  (held.var_threshold),
+        .fail_count     (held.fail_count),
+        .restore_count  (held.restore_count),
+        .track_shift    (held.track_shift),
+        .variance       (variance[sc]),
+        .has_blocks     (has_blocks[sc]),
+        .healthy        (healthy[sc]),
+        .live           (live[sc]),
+        .active         (active[sc]),
+        .failed         (failed[sc]),
+        .offset         (offset[sc]),
+        .out_valid      (out_if.lane_valid[sc]),
+        .out_phase      (out_if.phase[sc]),
+        .out_tag        (out_if.tag[sc]),
+        .out_pilot      (out_if.pilot[sc]),
+        .out_restart    (out_if.restart[sc])
+    );
+  end
+
+  // psi travels with its word to the unwrap
+  phase_t [PSI_STAGES-1:0] psi_pipe;
+
+  always_ff @(posedge clk) begin
+    psi_pipe <= {psi_pipe[PSI_STAGES-2:0], psi};
+  end
+
+  // sum over the subcarriers, one adder level per clock
+  product_t [NUM_LANES-1:0][TREE_SLOTS/2-1:0] pair_sum;
+  product_t [NUM_LANES-1:0][TREE_SLOTS/4-1:0] quad_sum;
+  logic signed [NUM_LANES-1:0][AVG_W-1:0] average;
+  logic [SUM_LEVELS-1:0][NUM_LANES-1:0] any_pipe;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int pair = 0; pair < TREE_SLOTS / 2; pair++) begin
+        product_t first;
+        product_t second;
+        first  = 2 * pair < NUM_SC ? product_t'(product[2*pair][lane]) : '0;
+        second = 2 * pair + 1 < NUM_SC ? product_t'(product[2*pair+1][lane]) : '0;
+        pair_sum[lane][pair] <= first + second;
+      end
+      for (int quad = 0; quad < TREE_SLOTS / 4; quad++) begin
+        quad_sum[lane][quad] <= pair_sum[lane][2*quad] + pair_sum[lane][2*quad+1];
+      end
+      average[lane] <= AVG_W'((quad_sum[lane][0] + quad_sum[lane][1]
+          + product_t'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
+    end
+  end
+
+  logic [NUM_LANES-1:0] any_contributes;
+
+  always_comb begin
+    any_contributes = '0;
+    for (int sc = 0; sc < NUM_SC; sc++) any_contributes |= contributes[sc];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_pipe <= '0;
+    end else begin
+      any_pipe <= {any_pipe[SUM_LEVELS-2:0], any_contributes};
+    end
+  end
+
+  // quadrant unwrap against lane 3 of the previous word, or hold when nothing contributes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      common_phase <= '0;
+      common_valid <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        phase_t averaged;
+        logic signed [DEV_W-1:0] step;
+        averaged = psi_pipe[PSI_STAGES-1] + phase_t'(average[lane]);
+        step = DEV_W'(averaged - common_phase[NUM_LANES-1]);
+        if (any_pipe[SUM_LEVELS-1][lane]) begin
+          common_phase[lane] <= common_phase[NUM_LANES-1] + phase_t'(step);
+        end else begin
+          common_phase[lane] <= common_phase[NUM_LANES-1];
+        end
+      end
+      common_valid <= any_pipe[SUM_LEVELS-1];
+    end
+  end
+
+  // marker to the interval stage and to mh_slice
+  logic [STAGE_DELAY-1:0] stage_marker_pipe;
+  logic [LAT_WAVG-STAGE_DELAY-1:0] out_marker_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_marker_pipe <= '0;
+      out_marker_pipe   <= '0;
+    end else begin
+      stage_marker_pipe <= {stage_marker_pipe[STAGE_DELAY-2:0], in_if.marker};
+      out_marker_pipe   <= stage_marker_pipe[STAGE_DELAY-1];
+    end
+  end
+
+  assign out_if.marker  = out_marker_pipe[LAT_WAVG-STAGE_DELAY-1];
+  assign out_if.quality = '0;
+
+  // interval position, counted from word 0 and rephased by stretching only
+  logic [NUM_SC_MAX-1:0] pilot_any;
+  logic running;
+  logic stretched;
+  logic [POSITION_W-1:0] position;
+  logic rephase;
+  logic [POSITION_W-1:0] word_position;
+
+  assign pilot_any = NUM_SC_MAX'(stage_pilot);
+
+  always_comb begin
+    counting = running || stage_marker_pipe[STAGE_DELAY-1];
+    rephase = running && !stretched && position != '0 && reference_live && pilot_any[reference];
+    word_position = rephase ? '0 : position;
+    first_word = counting && word_position == '0;
+    boundary = counting && word_position == POSITION_W'(WINDOW_WORDS - 1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      stretched <= 1'b0;
+      position <= '0;
+      since_boundary <= '0;
+    end else begin
+      running <= counting;
+      if (counting) position <= word_position + 1'b1;
+      stretched <= !boundary && (stretched || rephase);
+      since_boundary <= {since_boundary[JOB_CLOCKS-1:1], boundary};
+    end
+  end
+
+  // reference choice in the clock after the decision
+  function automatic logic [REF_W:0] lowest(logic [NUM_SC-1:0] candidates);
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (candidates[sc]) return {1'b1, REF_W'(sc)};
+    end
+    return '0;
+  endfunction
+
+  logic [NUM_SC_MAX-1:0] healthy_any;
+  logic [NUM_SC_MAX-1:0] live_any;
+  logic [REF_W:0] lowest_healthy;
+  logic [REF_W:0] lowest_live;
+
+  assign healthy_any = NUM_SC_MAX'(healthy);
+  assign live_any = NUM_SC_MAX'(live);
+  assign lowest_healthy = lowest(healthy);
+  assign lowest_live = lowest(live);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reference <= '0;
+      reference_live <= 1'b0;
+    end else if (since_boundary[4]) begin
+      reference_live <= 1'b1;
+      if (healthy_any[held.pref_ref]) begin
+        reference <= REF_W'(held.pref_ref);
+      end else if (lowest_healthy[REF_W]) begin
+        reference <= lowest_healthy[REF_W-1:0];
+      end else if (live_any[held.pref_ref]) begin
+        reference <= REF_W'(held.pref_ref);
+      end else if (lowest_live[REF_W]) begin
+        reference <= lowest_live[REF_W-1:0];
+      end else begin
+        reference_live <= 1'b0;
+      end
+    end
+  end
+
+  // weights
+  mh_wavg_weights #(
+      .NUM_SC(NUM_SC)
+  ) u_weights (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .since_boundary(since_boundary),
+      .variance      (variance),
+      .has_blocks    (has_blocks),
+      .active        (active),
+      .reference     (reference),
+      .weight        (weight_in_use),
+      .weights_zero  (weights_zero),
+      .snr           (status_if.snr)
+  );
+
+  // health and status
+  assign health_if.failed = failed;
+  assign health_if.offset = offset;
+
+  always_comb begin
+    status_if.phase_valid = !weights_zero;
+    status_if.reference_sc = reference;
+    status_if.failed = failed;
+    status_if.offset = offset;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      status_if.weight[sc] = weight_in_use[sc][WEIGHT_USE_W-1:RAMP_FRAC];
+    end
+  end
+
+endmodule

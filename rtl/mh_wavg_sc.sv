@@ -1,0 +1,400 @@
+module mh_wavg_sc
+  import mh_pkg::*;
+  import mh_wavg_table_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic        [NUM_LANES-1:0]             in_valid,
+    input lane_phase_t                             in_phase,
+    input logic        [NUM_LANES-1:0][QUAL_W-1:0] in_quality,
+    input logic        [NUM_LANES-1:0][ TAG_W-1:0] in_tag,
+    input logic        [NUM_LANES-1:0]             in_pilot,
+    input logic                                    in_restart,
+    input logic                                    enable,
+    input logic        [          7:0]             outlier_phase,
+    input logic        [   QUAL_W-1:0]             outlier_quality,
+    input phase_t                                  psi,
+
+    input  logic [WEIGHT_USE_W-1:0]                    weight,
+    output logic [   NUM_LANES-1:0][AVG_PRODUCT_W-1:0] product,
+    output logic [   NUM_LANES-1:0]                    contributes,
+
+    input  lane_phase_t common_phase,
+    input  logic        counting,
+    input  logic        first_word,
+    input  logic        boundary,
+    output logic        stage_pilot,
+
+    input  logic                        decide,
+    input  logic                        update_offset,
+    input  logic                        is_reference,
+    input  logic                        locked,
+    input  logic                        acquiring,
+    input  logic                        restore,
+    input  logic                        enabled,
+    input  logic   [               4:0] min_valid,
+    input  logic   [              15:0] var_threshold,
+    input  logic   [HEALTH_COUNT_W-1:0] fail_count,
+    input  logic   [HEALTH_COUNT_W-1:0] restore_count,
+    input  logic   [               3:0] track_shift,
+    output logic   [         VAR_W-1:0] variance,
+    output logic                        has_blocks,
+    output logic                        healthy,
+    output logic                        live,
+    output logic                        active,
+    output logic                        failed,
+    output phase_t                      offset,
+
+    output logic        [NUM_LANES-1:0]            out_valid,
+    output lane_phase_t                            out_phase,
+    output logic        [NUM_LANES-1:0][TAG_W-1:0] out_tag,
+    output logic        [NUM_LANES-1:0]            out_pilot,
+    output logic                                   out_restart
+);
+
+  localparam int STAGE_DELAY = PSI_LAG_WORDS;
+  localparam int OUT_DELAY = LAT_WAVG;
+  localparam int LIMIT_W = DEV_W + 1;
+  localparam int QUAL_PRODUCT_W = QUAL_SUM_W + COUNT_RECIP_W;
+  localparam int DEV_PRODUCT_W = DEV_SUM_W + COUNT_RECIP_W + 1;
+  localparam int QUAL_MEAN_W = QUAL_PRODUCT_W - COUNT_RECIP_SHIFT;
+  localparam int ROUND_HALF = 1 << (COUNT_RECIP_SHIFT - 1);
+  localparam int STEP_W = DEV_W + 8;
+
+  typedef enum logic [1:0] {
+    TRACKING,
+    RESTORING,
+    FAILED
+  } health_t;
+
+  typedef logic signed [DEV_W-1:0] dev_t;
+
+  // deviation and outliers
+  logic [NUM_LANES-1:0] keep;
+  dev_t [NUM_LANES-1:0] deviation;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      logic [LIMIT_W-1:0] magnitude;
+
+      deviation[lane] = DEV_W'(in_phase[lane] - psi);
+      magnitude = deviation[lane][DEV_W-1] ? LIMIT_W'(-deviation[lane]) : LIMIT_W'(deviation[lane]);
+      keep[lane] = in_valid[lane] && enable && magnitude <= {1'b0, outlier_phase, 2'b00}
+          && in_quality[lane] <= outlier_quality;
+    end
+  end
+
+  dev_t [NUM_LANES-1:0] kept;
+  logic [NUM_LANES-1:0] kept_valid;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      kept[lane] <= keep[lane] ? deviation[lane] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_valid <= '0;
+    end else begin
+      kept_valid <= keep;
+    end
+  end
+
+  // weighted products
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      product[lane] <= AVG_PRODUCT_W'($signed({1'b0, weight}) * kept[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contributes <= '0;
+    end else begin
+      contributes <= kept_valid & {NUM_LANES{weight != '0}};
+    end
+  end
+
+  // lane 0 and the pilot flag wait for the common phase of their word
+  typedef struct packed {
+    logic usable;
+    logic pilot;
+  } stage_flags_t;
+
+  typedef struct packed {
+    phase_t phase;
+    logic [QUAL_W-1:0] quality;
+  } stage_data_t;
+
+  stage_flags_t [STAGE_DELAY-1:0] flags_pipe;
+  stage_data_t  [STAGE_DELAY-1:0] data_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flags_pipe <= '0;
+    end else begin
+      flags_pipe <= {
+        flags_pipe[STAGE_DELAY-2:0],
+        stage_flags_t'{usable: in_valid[0] && enable, pilot: |(in_valid & in_pilot)}
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_pipe <= {
+      data_pipe[STAGE_DELAY-2:0], stage_data_t'{phase: in_phase[0], quality: in_quality[0]}
+    };
+  end
+
+  assign stage_pilot = flags_pipe[STAGE_DELAY-1].pilot;
+
+  // interval statistics of lane 0
+  logic [BLOCK_COUNT_W-1:0] blocks;
+  logic [QUAL_SUM_W-1:0] quality_sum;
+  logic signed [DEV_SUM_W-1:0] deviation_sum;
+  logic [1:0] quarter;
+  logic have_quarter;
+
+  logic take;
+  logic fresh_quarter;
+  phase_t raw;
+  logic [1:0] quarter_now;
+  phase_t track_deviation;
+  logic [BLOCK_COUNT_W-1:0] blocks_next;
+  logic [QUAL_SUM_W-1:0] quality_sum_next;
+  logic signed [DEV_SUM_W-1:0] deviation_sum_next;
+
+  always_comb begin
+    take = counting && flags_pipe[STAGE_DELAY-1].usable;
+    fresh_quarter = first_word || !have_quarter;
+    raw = data_pipe[STAGE_DELAY-1].phase - common_phase[0];
+    quarter_now = fresh_quarter ? 2'((raw + phase_t'(QUARTER_TURN / 2)) >> (PHASE_W - 2)) : quarter;
+    track_deviation = raw - {quarter_now, (PHASE_W - 2)'(0)};
+
+    blocks_next = first_word ? '0 : blocks;
+    quality_sum_next = first_word ? '0 : quality_sum;
+    deviation_sum_next = first_word ? '0 : deviation_sum;
+    if (take) begin
+      blocks_next = blocks_next + 1'b1;
+      quality_sum_next = quality_sum_next + QUAL_SUM_W'(data_pipe[STAGE_DELAY-1].quality);
+      deviation_sum_next = deviation_sum_next + DEV_SUM_W'($signed(track_deviation));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocks <= '0;
+      quality_sum <= '0;
+      deviation_sum <= '0;
+      quarter <= '0;
+      have_quarter <= 1'b0;
+    end else if (counting) begin
+      blocks <= blocks_next;
+      quality_sum <= quality_sum_next;
+      deviation_sum <= deviation_sum_next;
+      if (take && fresh_quarter) quarter <= quarter_now;
+      have_quarter <= take || (have_quarter && !first_word);
+    end
+  end
+
+  // interval snapshot
+  logic [BLOCK_COUNT_W-1:0] snap_blocks;
+  logic [QUAL_SUM_W-1:0] snap_quality;
+  logic signed [DEV_SUM_W-1:0] snap_deviation;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_blocks <= '0;
+      snap_quality <= '0;
+      snap_deviation <= '0;
+    end else if (boundary) begin
+      snap_blocks <= blocks_next;
+      snap_quality <= quality_sum_next;
+      snap_deviation <= deviation_sum_next;
+    end
+  end
+
+  // variance and mean deviation, recomputed every clock from the snapshot
+  logic [COUNT_RECIP_W-1:0] count_recip;
+  logic [QUAL_PRODUCT_W-1:0] quality_product;
+  logic signed [DEV_PRODUCT_W-1:0] deviation_product;
+
+  assign count_recip = snap_blocks == '0 ? '0 : COUNT_RECIP[4'(snap_blocks-1'b1)];
+
+  always_ff @(posedge clk) begin
+    quality_product   <= snap_quality * count_recip;
+    deviation_product <= snap_deviation * $signed({1'b0, count_recip});
+  end
+
+  logic [QUAL_MEAN_W-1:0] quality_mean;
+  logic [VAR_W-1:0] variance_next;
+  logic signed [DEV_W-1:0] mean_deviation;
+  logic low;
+  logic high;
+
+  always_comb begin
+    quality_mean = QUAL_MEAN_W'((quality_product + QUAL_PRODUCT_W'(ROUND_HALF)) >> COUNT_RECIP_SHIFT);
+    if (snap_blocks == '0 || quality_mean > QUAL_MEAN_W'(VAR_MAX)) begin
+      variance_next = VAR_W'(VAR_MAX);
+    end else if (quality_mean < QUAL_MEAN_W'(VAR_FLOOR)) begin
+      variance_next = VAR_W'(VAR_FLOOR);
+    end else begin
+      variance_next = quality_mean[VAR_W-1:0];
+    end
+  end
+
+  // the low ten bits of the mean are the mean modulo a quarter turn
+  always_ff @(posedge clk) begin
+    variance <= variance_next;
+    mean_deviation <= snap_blocks == '0 ? '0
+        : DEV_W'((deviation_product + DEV_PRODUCT_W'(ROUND_HALF)) >>> COUNT_RECIP_SHIFT);
+    low <= snap_blocks == '0 || snap_blocks < min_valid;
+    high <= variance_next > VAR_W'(var_threshold);
+  end
+
+  assign has_blocks = snap_blocks != '0;
+
+  // health
+  health_t state;
+  logic [HEALTH_COUNT_W-1:0] fail_run;
+  logic [HEALTH_COUNT_W-1:0] restore_run;
+  logic pending;
+  logic decided_enable;
+  logic decided_acquiring;
+  logic decided_low;
+  logic was_tracking;
+  logic became_tracking;
+
+  logic bad;
+  logic good;
+  logic [HEALTH_COUNT_W-1:0] fail_limit;
+  logic [HEALTH_COUNT_W-1:0] restore_limit;
+  logic [HEALTH_COUNT_W-1:0] fail_run_up;
+  logic [HEALTH_COUNT_W-1:0] restore_run_up;
+
+  assign bad = low || (locked && high);
+  assign good = locked && !low && !high;
+  assign fail_limit = fail_count == '0 ? HEALTH_COUNT_W'(1) : fail_count;
+  assign restore_limit = restore_count == '0 ? HEALTH_COUNT_W'(1) : restore_count;
+  assign fail_run_up = fail_run + 1'b1;
+  assign restore_run_up = restore_run + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+    end else begin
+      pending <= (pending && !decide) || restore || in_restart;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= RESTORING;
+      fail_run <= '0;
+      restore_run <= '0;
+      decided_enable <= 1'b0;
+      decided_acquiring <= 1'b0;
+      decided_low <= 1'b1;
+      was_tracking <= 1'b0;
+      became_tracking <= 1'b0;
+    end else if (decide) begin
+      decided_enable <= enabled;
+      decided_acquiring <= acquiring;
+      decided_low <= low;
+      was_tracking <= state == TRACKING;
+      became_tracking <= 1'b0;
+      if (!enabled || acquiring || (pending && state != FAILED)) begin
+        state <= RESTORING;
+        fail_run <= '0;
+        restore_run <= '0;
+      end else if (state == FAILED) begin
+        if (good && restore_run_up >= restore_limit) begin
+          state <= RESTORING;
+          restore_run <= '0;
+        end else if (good) begin
+          restore_run <= restore_run_up;
+        end else if (bad) begin
+          restore_run <= '0;
+        end
+      end else if (bad) begin
+        if (fail_run_up >= fail_limit) begin
+          state <= FAILED;
+          fail_run <= '0;
+          restore_run <= '0;
+        end else begin
+          fail_run <= fail_run_up;
+        end
+      end else if (state == RESTORING) begin
+        state <= TRACKING;
+        fail_run <= '0;
+        became_tracking <= 1'b1;
+      end else if (good) begin
+        fail_run <= '0;
+      end
+    end
+  end
+
+  assign healthy = decided_enable && !decided_acquiring && state == TRACKING;
+  assign live = decided_enable && !decided_acquiring && state != FAILED;
+  assign active = healthy && !decided_low;
+  assign failed = state == FAILED;
+
+  // offset tracker
+  phase_t track_step;
+
+  always_comb begin
+    if (track_shift == '0) begin
+      track_step = phase_t'(mean_deviation);
+    end else begin
+      track_step = phase_t'((STEP_W'(mean_deviation) + (STEP_W'(1) <<< (track_shift - 1'b1)))
+          >>> track_shift);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offset <= '0;
+    end else if (update_offset) begin
+      if (became_tracking) begin
+        offset <= offset + phase_t'(mean_deviation);
+      end else if (was_tracking && state == TRACKING && !is_reference) begin
+        offset <= offset + track_step;
+      end
+    end
+  end
+
+  // phase to mh_slice, with the word's flags delayed to meet it
+  typedef struct packed {
+    logic [NUM_LANES-1:0] valid;
+    logic [NUM_LANES-1:0][TAG_W-1:0] tag;
+    logic [NUM_LANES-1:0] pilot;
+    logic restart;
+  } word_flags_t;
+
+  word_flags_t [OUT_DELAY-1:0] word_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_pipe <= '0;
+    end else begin
+      word_pipe <= {
+        word_pipe[OUT_DELAY-2:0],
+        word_flags_t'{valid: in_valid, tag: in_tag, pilot: in_pilot, restart: in_restart}
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      out_phase[lane] <= common_phase[lane] + offset;
+    end
+  end
+
+  assign out_valid = word_pipe[OUT_DELAY-1].valid;
+  assign out_tag = word_pipe[OUT_DELAY-1].tag;
+  assign out_pilot = word_pipe[OUT_DELAY-1].pilot;
+  assign out_restart = word_pipe[OUT_DELAY-1].restart;
+
+endmodule
