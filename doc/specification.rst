@@ -529,8 +529,8 @@ input ports in clock n.
 ==========================================  ===============================
 Step for word n                             Clock
 ==========================================  ===============================
-Input from mh_align, deviation, outliers    n + 22
-Weighted products                           n + 23
+Input from mh_align, deviation              n + 22
+Outlier test, weighted products             n + 23
 Sum of the products                         n + 24 to n + 26
 Common phase (quadrant unwrap)              n + 27
 Phase to mh_slice formed                    n + 28
@@ -542,19 +542,30 @@ Averaging
 ~~~~~~~~~
 
 For lane L of word n, Psi is the common phase of lane 3 of word n - 6. The
-deviation of subcarrier k is resolved to the quarter turn nearest Psi, and
-outliers are dropped.
+deviation of subcarrier k is resolved to the quarter turn nearest Psi. A lane
+is usable when it is valid and its subcarrier is enabled.
 
 .. code-block:: text
 
     delta_k = ((v_k - Psi + 512) mod 1024) - 512                      10 bits
-    usable_k = lane valid and subcarrier enabled
-    keep_k   = usable_k and |delta_k| <= 4 OUTLIER_PHASE and quality_k <= OUTLIER_QUALITY
-    d_k      = keep_k ? delta_k : 0
+    ok_k    = usable_k and quality_k <= OUTLIER_QUALITY
 
-The weights in use W_k (21 bits, 1.0 = 2^20), the reference and its live
-flag are read in clock n + 23. While every W_k is zero, the reference alone
-is used with weight one, provided it is live (see `Reference`_).
+The weights in use W_k (21 bits, 1.0 = 2^20), the reference r and its live
+flag are read in clock n + 23. The phase outlier test compares every
+deviation with the reference's deviation in the same lane, without reduction
+modulo a quarter turn. A phase motion common to all subcarriers since Psi is
+therefore never taken for an outlier, and a subcarrier resolved to another
+quarter turn than the reference is dropped. Without a live reference whose
+lane is ok there is no phase test.
+
+.. code-block:: text
+
+    keep_k = ok_k and |delta_k - delta_r| <= 4 OUTLIER_PHASE        r live and ok_r
+    keep_k = ok_k                                                   otherwise
+    d_k    = keep_k ? delta_k : 0
+
+While every W_k is zero, the reference alone is used with weight one,
+provided it is live (see `Reference`_).
 
 .. code-block:: text
 
@@ -633,8 +644,8 @@ The counts are normalized by a constant table of 16 entries,
     m_k = ((M_k + 512) mod 1024) - 512                           mean deviation modulo a quarter turn
 
 An interval of subcarrier k is low when ``n_k < max(MIN_VALID, 1)`` and high
-when ``V_k > VAR_THRESHOLD``. With ``lock`` the frequency lock flag in clock
-B + 3 (the flag that STATUS.FO_LOCK reports), the interval is bad when it is
+when ``V_k > VAR_THRESHOLD``. With ``lock`` the lock flag of mh_fo as it
+stands in clock B + 3, which is the flag after word B - 15, the interval is bad when it is
 low, or high while ``lock`` is set, and good when ``lock`` is set and it is
 neither low nor high. While the loop is unlocked an interval that is not low
 is neither good nor bad, so variance decides nothing.

@@ -102,6 +102,13 @@ module mh_wavg
   assign psi = common_phase[NUM_LANES-1];
 
   // per-subcarrier logic
+  logic [NUM_SC-1:0][NUM_LANES-1:0][DEV_W-1:0] deviation;
+  logic [NUM_SC-1:0][NUM_LANES-1:0] lane_ok;
+  logic [NUM_SC_MAX-1:0][NUM_LANES-1:0][DEV_W-1:0] deviation_any;
+  logic [NUM_SC_MAX-1:0][NUM_LANES-1:0] lane_ok_any;
+  logic [NUM_LANES-1:0][DEV_W-1:0] center;
+  logic [NUM_LANES-1:0] center_valid;
+  logic [7:0] outlier_phase;
   logic [NUM_SC-1:0][NUM_LANES-1:0][AVG_PRODUCT_W-1:0] product;
   logic [NUM_SC-1:0][NUM_LANES-1:0] contributes;
   logic [NUM_SC-1:0] stage_pilot;
@@ -129,9 +136,13 @@ module mh_wavg
         .in_pilot       (in_if.pilot[sc]),
         .in_restart     (in_if.restart[sc]),
         .enable         (word_enable[sc]),
-        .outlier_phase  (word_outlier_phase),
         .outlier_quality(word_outlier_quality),
         .psi            (psi),
+        .deviation      (deviation[sc]),
+        .lane_ok        (lane_ok[sc]),
+        .center         (center),
+        .center_valid   (center_valid),
+        .outlier_phase  (outlier_phase),
         .weight         (weight_applied[sc]),
         .product        (product[sc]),
         .contributes    (contributes[sc]),
@@ -165,6 +176,20 @@ module mh_wavg
         .out_pilot      (out_if.pilot[sc]),
         .out_restart    (out_if.restart[sc])
     );
+  end
+
+  // the reference's own deviation is the centre of the phase outlier test
+  assign deviation_any = (NUM_SC_MAX * NUM_LANES * DEV_W)'(deviation);
+  assign lane_ok_any = (NUM_SC_MAX * NUM_LANES)'(lane_ok);
+  assign center = deviation_any[reference];
+  assign center_valid = lane_ok_any[reference] & {NUM_LANES{reference_live}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outlier_phase <= '0;
+    end else begin
+      outlier_phase <= word_outlier_phase;
+    end
   end
 
   // psi travels with its word to the unwrap

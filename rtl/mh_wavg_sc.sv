@@ -12,9 +12,14 @@ module mh_wavg_sc
     input logic        [NUM_LANES-1:0]             in_pilot,
     input logic                                    in_restart,
     input logic                                    enable,
-    input logic        [          7:0]             outlier_phase,
     input logic        [   QUAL_W-1:0]             outlier_quality,
     input phase_t                                  psi,
+
+    output logic [NUM_LANES-1:0][DEV_W-1:0] deviation,
+    output logic [NUM_LANES-1:0]            lane_ok,
+    input  logic [NUM_LANES-1:0][DEV_W-1:0] center,
+    input  logic [NUM_LANES-1:0]            center_valid,
+    input  logic [          7:0]            outlier_phase,
 
     input  logic [WEIGHT_USE_W-1:0]                    weight,
     output logic [   NUM_LANES-1:0][AVG_PRODUCT_W-1:0] product,
@@ -70,42 +75,49 @@ module mh_wavg_sc
 
   typedef logic signed [DEV_W-1:0] dev_t;
 
-  // deviation and outliers
-  logic [NUM_LANES-1:0] keep;
-  dev_t [NUM_LANES-1:0] deviation;
+  // deviation from the lagged common phase
+  dev_t [NUM_LANES-1:0] deviation_now;
+  logic [NUM_LANES-1:0] ok_now;
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      logic [LIMIT_W-1:0] magnitude;
-
-      deviation[lane] = DEV_W'(in_phase[lane] - psi);
-      magnitude = deviation[lane][DEV_W-1] ? LIMIT_W'(-deviation[lane]) : LIMIT_W'(deviation[lane]);
-      keep[lane] = in_valid[lane] && enable && magnitude <= {1'b0, outlier_phase, 2'b00}
-          && in_quality[lane] <= outlier_quality;
+      deviation_now[lane] = DEV_W'(in_phase[lane] - psi);
+      ok_now[lane] = in_valid[lane] && enable && in_quality[lane] <= outlier_quality;
     end
   end
 
-  dev_t [NUM_LANES-1:0] kept;
-  logic [NUM_LANES-1:0] kept_valid;
-
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      kept[lane] <= keep[lane] ? deviation[lane] : '0;
-    end
+    deviation <= deviation_now;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kept_valid <= '0;
+      lane_ok <= '0;
     end else begin
-      kept_valid <= keep;
+      lane_ok <= ok_now;
+    end
+  end
+
+  // phase outliers against the reference's deviation
+  logic [NUM_LANES-1:0] keep;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      logic signed [LIMIT_W-1:0] distance;
+      logic [LIMIT_W-1:0] magnitude;
+
+      distance = LIMIT_W'(dev_t'(deviation[lane])) - LIMIT_W'(dev_t'(center[lane]));
+      magnitude = distance[LIMIT_W-1] ? LIMIT_W'(-distance) : LIMIT_W'(distance);
+      keep[lane] = lane_ok[lane]
+          && (!center_valid[lane] || magnitude <= {1'b0, outlier_phase, 2'b00});
     end
   end
 
   // weighted products
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      product[lane] <= AVG_PRODUCT_W'($signed({1'b0, weight}) * kept[lane]);
+      product[lane] <= keep[lane] ?
+          AVG_PRODUCT_W'($signed({1'b0, weight}) * dev_t'(deviation[lane])) : '0;
     end
   end
 
@@ -113,7 +125,7 @@ module mh_wavg_sc
     if (!rst_n) begin
       contributes <= '0;
     end else begin
-      contributes <= kept_valid & {NUM_LANES{weight != '0}};
+      contributes <= keep & {NUM_LANES{weight != '0}};
     end
   end
 

@@ -1,0 +1,135 @@
+module mh_wavg_checker
+  import mh_pkg::*;
+#(
+    parameter int NUM_SC = NUM_SC_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_SC-1:0][WEIGHT_USE_W-1:0] weight_in_use,
+    input logic                                weights_zero,
+    input logic [NUM_SC-1:0][    WEIGHT_W-1:0] target,
+    input logic                                ramp_start,
+    input logic                                counting,
+    input logic                                boundary,
+    input logic                                job_capture,
+    input logic [NUM_SC-1:0]                   active,
+    input logic [NUM_SC-1:0]                   failed,
+    input logic                                choose,
+    input logic [ REF_W-1:0]                   reference,
+    input logic                                reference_live
+);
+
+  localparam int SUM_W = WEIGHT_USE_W + $clog2(NUM_SC_MAX) + 1;
+  localparam int GAP_W = 8;
+  localparam int MAX_INTERVAL = 2 * WINDOW_WORDS - 1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic [SUM_W-1:0] weight_sum;
+  logic [SUM_W-1:0] target_sum;
+
+  always_comb begin
+    weight_sum = '0;
+    target_sum = '0;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      weight_sum += SUM_W'(weight_in_use[sc]);
+      target_sum += SUM_W'(target[sc]);
+    end
+  end
+
+  // the weights in use sum to exactly one, ramp steps included, or are all zero
+  a_weight_sum :
+  assert property (weights_zero ? weight_in_use == '0 : weight_sum == SUM_W'(WEIGHT_USE_ONE));
+
+  // a new vector sums to exactly one, or is all zero when no subcarrier was active
+  a_target_sum :
+  assert property (ramp_start |-> target_sum == '0 || target_sum == SUM_W'(1 << WEIGHT_FRAC));
+
+  // a subcarrier that was not active at a boundary gets no weight in its vector
+  logic [NUM_SC-1:0] job_active;
+
+  always_ff @(posedge clk) begin
+    if (job_capture) job_active <= active;
+  end
+
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_target
+    a_inactive_target :
+    assert property (ramp_start && !job_active[sc] |-> target[sc] == '0);
+  end
+
+  // every ramp ends exactly on its vector, so an inactive subcarrier then has no weight
+  logic [RAMP_STEPS-1:0] ramp_pipe;
+  logic [NUM_SC-1:0][WEIGHT_W-1:0] ramp_target;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ramp_pipe <= '0;
+    end else begin
+      ramp_pipe <= {ramp_pipe[RAMP_STEPS-2:0], ramp_start};
+    end
+    if (ramp_start) ramp_target <= target;
+  end
+
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_ramp
+    a_ramp_end :
+    assert property (ramp_pipe[RAMP_STEPS-1] |->
+        weight_in_use[sc] == {ramp_target[sc], RAMP_FRAC'(0)});
+  end
+
+  // intervals are 16 words, or up to 31 when stretched, and never shorter
+  logic [GAP_W-1:0] since_last;
+  logic boundary_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_last <= '0;
+      boundary_seen <= 1'b0;
+    end else begin
+      if (boundary) begin
+        since_last <= GAP_W'(1);
+        boundary_seen <= 1'b1;
+      end else if (since_last != '1) begin
+        since_last <= since_last + 1'b1;
+      end
+    end
+  end
+
+  a_boundary_counting :
+  assert property (boundary |-> counting);
+  a_interval_min :
+  assert property (boundary && boundary_seen |-> since_last >= GAP_W'(WINDOW_WORDS));
+  a_interval_max :
+  assert property (counting && boundary_seen |-> since_last <= GAP_W'(MAX_INTERVAL));
+
+  // a live reference is never failed, except in the clock between a decision and the new choice
+  logic [NUM_SC_MAX-1:0] failed_any;
+
+  assign failed_any = NUM_SC_MAX'(failed);
+
+  a_reference_not_failed :
+  assert property (reference_live && !choose |-> !failed_any[reference]);
+
+endmodule
+
+bind mh_wavg mh_wavg_checker #(
+    .NUM_SC(NUM_SC)
+) u_mh_wavg_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .weight_in_use (weight_in_use),
+    .weights_zero  (weights_zero),
+    .target        (u_weights.target[NUM_SC-1:0]),
+    .ramp_start    (since_boundary[33]),
+    .counting      (counting),
+    .boundary      (boundary),
+    .job_capture   (since_boundary[17]),
+    .active        (active),
+    .failed        (failed),
+    .choose        (since_boundary[4]),
+    .reference     (reference),
+    .reference_live(reference_live)
+);
