@@ -23,7 +23,7 @@ module mh_slice_pilot
 
   localparam count_t COUNT_MAX = '1;
 
-  // quadrant 0 to 3 counter-clockwise from the first, bits are the sign pair (i, q)
+  // sign pair (i, q) to quadrant, counted counter-clockwise
   function automatic quadrant_t to_quadrant(logic [1:0] bits);
     return {bits[0], bits[1] ^ bits[0]};
   endfunction
