@@ -10,6 +10,10 @@ package mh_tb_pkg;
                                             output int in_i[16], output int in_q[16]);
   import "DPI-C" function void mh_chan_taps(input int sc, output int coef_re[28], output int coef_im[28]);
   import "DPI-C" function real mh_chan_true_phase(input int sc, input int pol);
+  import "DPI-C" function void mh_chan_schedule(input int sc, input string name, input int at, input real value);
+  import "DPI-C" function real mh_chan_true_phase_at(input int sc, input int symbol);
+  import "DPI-C" function int mh_chan_tx_symbol(input int sc, input int pol, input int symbol,
+                                                output int level_i, output int level_q);
   import "DPI-C" function void mh_model_init(input int num_sc);
   import "DPI-C" function void mh_model_shadow_reset();
   import "DPI-C" function void mh_model_shadow_write(input int addr, input int data, input int strb);
@@ -20,12 +24,26 @@ package mh_tb_pkg;
                                              output int out_pilot[8], output int out_i[64],
                                              output int out_q[64], output int out_hard[64],
                                              output int fo_locked, output int fo_freq);
+  import "DPI-C" function int mh_model_probe(input string name, input int word, input int sc, input int pol,
+                                             input int lane);
+  import "DPI-C" function int mh_model_read(input int addr, input int word);
   import "DPI-C" function int mh_tb_model_lag();
 
   localparam int RING = 128;
   localparam int STATUS_DELAY = 19;
   localparam int NUM_COEF = NUM_ROWS * NUM_TAPS;
   localparam int APB_TIMEOUT = 64;
+  localparam real TWO_PI = 6.283185307179586;
+
+  // clocks from a word at the input to its value on the averaging and pilot probes
+  localparam int PROBE_WAVG_CLOCK = LAT_EQ + LAT_FO + LAT_BPS + LAT_ALIGN_PHASE + LAT_WAVG;
+  localparam int PROBE_NCO_CLOCK = LAT_EQ + LAT_FO;
+  localparam int PROBE_PILOT_CLOCK = LAT_TOTAL - 11;
+
+  localparam int WEIGHT_ONE = 1 << WEIGHT_FRAC;
+  localparam int PHASE_STEP_LIMIT = 64;
+  localparam int PHASE_STEP_WINDOW = 4 * PILOT_PERIOD_WORDS;
+  localparam int ZERO_WEIGHT_GRACE = 2 * PILOT_PERIOD_WORDS + 16;
 
   // register map
   localparam int ADDR_ID = 'h000;
@@ -61,6 +79,9 @@ package mh_tb_pkg;
   localparam bit [31:0] COMMIT_PENDING_BIT = 32'h2;
   localparam bit [31:0] PHASE_VALID_BIT = 32'h4;
   localparam bit [31:0] REFERENCE_FIELD = 32'h70;
+  localparam bit [31:0] SC_FAILED_BIT = 32'h10;
+  localparam bit [31:0] SC_SYNC_BITS = 32'hC0;
+  localparam bit [31:0] SC_REFERENCE_BIT = 32'h100;
 
   typedef enum int {
     REG_NONE,
@@ -97,6 +118,26 @@ package mh_tb_pkg;
 
   function automatic int sext(bit [31:0] value, int bits);
     return int'(value << (32 - bits)) >>> (32 - bits);
+  endfunction
+
+  // phase difference reduced to the nearest quarter turn, -512 to 511
+  function automatic int quarter_distance(int difference);
+    return ((difference % QUARTER_TURN + QUARTER_TURN + QUARTER_TURN / 2) % QUARTER_TURN) - QUARTER_TURN / 2;
+  endfunction
+
+  function automatic int phase_word(real radians);
+    int value = int'($floor(radians / TWO_PI * 4096.0 + 0.5));
+    return ((value % 4096) + 4096) % 4096;
+  endfunction
+
+  // gray code of one component to its level -3, -1, 1 or 3
+  function automatic int gray_level(bit [1:0] code);
+    case (code)
+      2'b00: return -3;
+      2'b01: return -1;
+      2'b11: return 1;
+      default: return 3;
+    endcase
   endfunction
 
   class mh_rng;
@@ -425,26 +466,291 @@ package mh_tb_pkg;
       end
     endfunction
 
-    // output word o, lane l carries position 4o + l
-    function void predict(int out_word, int sc, int lane, output bit valid, output bit pilot);
+    // input symbol at output position 4o + l of output word o, or -1 for none
+    function int source_symbol(int out_word, int sc, int lane);
       int position = 4 * out_word + lane;
       int regime;
       int symbol;
-      int source_word;
-      int e;
-      valid = 0;
-      pilot = 0;
-      if (out_word < 0) return;
+      if (out_word < 0) return -1;
       regime = skew_word[sc].size() - 1;
       while (regime > 0 && position < 4 * skew_word[sc][regime] + skew_value[sc][regime-1]) regime--;
       symbol = position - skew_value[sc][regime];
-      if (symbol < 0 || (regime > 0 && symbol < 4 * skew_word[sc][regime])) return;
-      e = enable_word.size() - 1;
+      if (symbol < 0 || (regime > 0 && symbol < 4 * skew_word[sc][regime])) return -1;
+      return symbol;
+    endfunction
+
+    function bit enabled(int out_word, int sc);
+      int e = enable_word.size() - 1;
       while (e > 0 && enable_word[e] > out_word) e--;
-      if (!enable_value[e][sc]) return;
+      return enable_value[e][sc];
+    endfunction
+
+    function void predict(int out_word, int sc, int lane, output bit valid, output bit pilot);
+      int symbol = source_symbol(out_word, sc, lane);
+      int source_word;
+      valid = 0;
+      pilot = 0;
+      if (symbol < 0 || !enabled(out_word, sc)) return;
       source_word = symbol / 4;
       valid = input_valid[sc][source_word%RING];
       pilot = input_pilot[sc][source_word%RING][symbol%4];
+    endfunction
+  endclass
+
+  typedef class mh_env;
+
+  // decisions against the transmitted symbols, judged per output word and polarization
+  class mh_symbol_checker;
+    mh_env env;
+    bit active;
+    int start_word;
+    int excuse_until[8];
+    longint judged[8];
+    longint wrong[8];
+    longint symbols[8];
+    longint symbol_errors[8];
+
+    function new(mh_env env);
+      this.env = env;
+      clear();
+    endfunction
+
+    function void clear();
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        excuse_until[sc] = -1;
+        judged[sc] = 0;
+        wrong[sc] = 0;
+        symbols[sc] = 0;
+        symbol_errors[sc] = 0;
+      end
+    endfunction
+
+    // output words up to this one may sit in another quadrant, for example after an injected slip
+    function void excuse(int sc, int out_word);
+      if (out_word > excuse_until[sc]) excuse_until[sc] = out_word;
+    endfunction
+
+    function void judge(int out_word, mh_outputs seen);
+      int matches[4];
+      int count;
+      int symbol;
+      int tx_i;
+      int tx_q;
+      int rotated_i;
+      int rotated_q;
+      int level_i;
+      int level_q;
+      int best;
+      int index;
+      if (!active || out_word < start_word) return;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        for (int pol = 0; pol < NUM_POL; pol++) begin
+          matches = '{default: 0};
+          count = 0;
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            if (!seen.valid[sc][lane]) continue;
+            symbol = env.predictor.source_symbol(out_word, sc, lane);
+            if (symbol < 0 || mh_chan_tx_symbol(sc, pol, symbol, tx_i, tx_q) == 0) continue;
+            index = sc * 8 + pol * 4 + lane;
+            level_i = gray_level(seen.hard[index][3:2]);
+            level_q = gray_level(seen.hard[index][1:0]);
+            count++;
+            for (int turn = 0; turn < 4; turn++) begin
+              if (level_i == tx_i && level_q == tx_q) matches[turn]++;
+              rotated_i = -tx_q;
+              rotated_q = tx_i;
+              tx_i = rotated_i;
+              tx_q = rotated_q;
+            end
+          end
+          if (count == 0) continue;
+          symbols[sc] += count;
+          symbol_errors[sc] += count - matches[0];
+          if (out_word <= excuse_until[sc]) continue;
+          judged[sc]++;
+          best = 0;
+          for (int turn = 1; turn < 4; turn++) if (matches[turn] > matches[best]) best = turn;
+          if (best != 0) begin
+            wrong[sc]++;
+            env.error($sformatf("sc %0d pol %0d output word %0d: decisions sit %0d quarter turns off the transmitted symbols (%0d of %0d right)",
+                                sc, pol, out_word, best, matches[0], count));
+          end
+        end
+      end
+    endfunction
+
+    function real error_rate(int sc);
+      return symbols[sc] == 0 ? 0.0 : real'(symbol_errors[sc]) / real'(symbols[sc]);
+    endfunction
+  endclass
+
+  // weight sum, zero weights and the common phase against the channel across drops and restores
+  class mh_invariants;
+    mh_env env;
+    int true_phase[RING];
+    int nco_phase[RING];
+    int deviation[RING];
+    bit deviation_valid[RING];
+    bit [WEIGHT_W-1:0] last_weight[8];
+    bit last_failed[8];
+    int last_reference;
+    int zero_clocks[8];
+    int window_end;
+    int baseline;
+    bit baseline_valid;
+    int largest_step;
+    int events;
+    int wraps;
+    int last_lane3;
+    longint weight_checks;
+    longint phase_checks;
+    longint failed_clocks[8];
+    longint unsynced_clocks[8];
+
+    function new(mh_env env);
+      this.env = env;
+      restart();
+    endfunction
+
+    function void restart();
+      window_end = -1;
+      baseline_valid = 0;
+      last_reference = -1;
+      last_lane3 = -1;
+      foreach (deviation_valid[n]) deviation_valid[n] = 0;
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        last_weight[sc] = '0;
+        last_failed[sc] = 0;
+        zero_clocks[sc] = 0;
+      end
+    endfunction
+
+    // mean deviation over the last interval of aligned words, relative to a reference value
+    function bit interval_mean(int word, output int mean);
+      int sum = 0;
+      int anchor = deviation[word%RING];
+      for (int n = word - PILOT_PERIOD_WORDS + 1; n <= word; n++) begin
+        if (n < 0 || !deviation_valid[n%RING]) return 0;
+        sum += quarter_distance(deviation[n%RING] - anchor);
+      end
+      mean = anchor + sum / PILOT_PERIOD_WORDS;
+      return 1;
+    endfunction
+
+    function void check(int word);
+      int aligned = word - PROBE_WAVG_CLOCK;
+      int nco_word = word - PROBE_NCO_CLOCK;
+      int symbol;
+      int source_word;
+      int lane;
+      int sum;
+      int expected;
+      int mean;
+      int step;
+      bit event_seen;
+      bit [WEIGHT_W-1:0] weight;
+
+      true_phase[word%RING] = phase_word(mh_chan_true_phase_at(0, 4 * word));
+      if (nco_word >= 0) nco_phase[nco_word%RING] = int'(env.vif.nco_phase[0]);
+      if (aligned < 0) return;
+
+      // probes against the model
+      if (env.vif.common_valid !== 1'(mh_model_probe("common_valid", aligned, 0, 0, 0)))
+        env.error($sformatf("aligned word %0d: common phase valid %0b, model %0d", aligned,
+                            env.vif.common_valid, mh_model_probe("common_valid", aligned, 0, 0, 0)));
+      if (env.vif.reference_sc !== 3'(mh_model_probe("reference", aligned, 0, 0, 0)))
+        env.error($sformatf("aligned word %0d: reference %0d, model %0d", aligned, env.vif.reference_sc,
+                            mh_model_probe("reference", aligned, 0, 0, 0)));
+      for (int l = 0; l < NUM_LANES; l++) begin
+        expected = mh_model_probe("common_phase", aligned, 0, 0, l);
+        if (env.vif.common_valid && int'(env.vif.common_phase[l]) != expected)
+          env.error($sformatf("aligned word %0d lane %0d: common phase %0d, model %0d", aligned, l,
+                              env.vif.common_phase[l], expected));
+      end
+
+      // crossings of plus or minus pi
+      if (env.vif.common_valid) begin
+        if (last_lane3 >= 0 && (last_lane3 < 2048) != (env.vif.common_phase[NUM_LANES-1] < 2048) &&
+            last_lane3 >= 1024 && last_lane3 < 3072)
+          wraps++;
+        last_lane3 = int'(env.vif.common_phase[NUM_LANES-1]);
+      end
+
+      // weights
+      sum = 0;
+      event_seen = 0;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        weight = env.vif.weight[sc];
+        sum += int'(weight);
+        expected = mh_model_probe("weight", aligned, sc, 0, 0);
+        if (int'(weight) != expected)
+          env.error($sformatf("aligned word %0d sc %0d: weight %0d, model %0d", aligned, sc, weight, expected));
+        if (env.vif.failed[sc] !== 1'(mh_model_probe("failed", aligned, sc, 0, 0)))
+          env.error($sformatf("aligned word %0d sc %0d: failed %0b, model %0d", aligned, sc, env.vif.failed[sc],
+                              mh_model_probe("failed", aligned, sc, 0, 0)));
+        if (env.vif.failed[sc]) failed_clocks[sc]++;
+        if (env.vif.failed[sc] || !env.predictor.enabled(aligned, sc)) zero_clocks[sc]++;
+        else zero_clocks[sc] = 0;
+        if (zero_clocks[sc] > ZERO_WEIGHT_GRACE && weight != 0)
+          env.error($sformatf("sc %0d: weight %0d while %s for %0d clocks", sc, weight,
+                              env.vif.failed[sc] ? "failed" : "disabled", zero_clocks[sc]));
+        if ((weight == 0) != (last_weight[sc] == 0) || env.vif.failed[sc] != last_failed[sc]) event_seen = 1;
+        last_weight[sc] = weight;
+        last_failed[sc] = env.vif.failed[sc];
+      end
+      weight_checks++;
+      if (sum != 0 && (sum < WEIGHT_ONE - 1 || sum > WEIGHT_ONE + 1))
+        env.error($sformatf("aligned word %0d: active weights sum to %0d", aligned, sum));
+      if (int'(env.vif.reference_sc) != last_reference && last_reference >= 0) event_seen = 1;
+      last_reference = int'(env.vif.reference_sc);
+
+      // pilot state after the pilots of an output word
+      if (word - PROBE_PILOT_CLOCK >= 0) begin
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          for (int pol = 0; pol < NUM_POL; pol++) begin
+            expected = mh_model_probe("kc", word - PROBE_PILOT_CLOCK, sc, pol, 0);
+            if (int'(env.vif.correction[sc][pol]) != expected)
+              env.error($sformatf("output word %0d sc %0d pol %0d: quadrant correction %0d, model %0d",
+                                  word - PROBE_PILOT_CLOCK, sc, pol, env.vif.correction[sc][pol], expected));
+            expected = mh_model_probe("sync", word - PROBE_PILOT_CLOCK, sc, pol, 0);
+            if (int'(env.vif.pilot_sync[sc][pol]) != expected)
+              env.error($sformatf("output word %0d sc %0d pol %0d: pilot sync %0b, model %0d",
+                                  word - PROBE_PILOT_CLOCK, sc, pol, env.vif.pilot_sync[sc][pol], expected));
+          end
+          if (env.vif.pilot_sync[sc] != '1) unsynced_clocks[sc]++;
+        end
+      end
+
+      // common phase against the channel of subcarrier 0, on the lane that holds a word's first symbol
+      deviation_valid[aligned%RING] = 0;
+      lane = -1;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        symbol = env.predictor.source_symbol(aligned, 0, l);
+        if (symbol >= 0 && symbol % 4 == 0) lane = l;
+      end
+      if (lane >= 0 && env.vif.common_valid) begin
+        source_word = env.predictor.source_symbol(aligned, 0, lane) / 4;
+        deviation[aligned%RING] = quarter_distance(int'(env.vif.common_phase[lane]) -
+                                                   (true_phase[source_word%RING] - nco_phase[source_word%RING]));
+        deviation_valid[aligned%RING] = 1;
+      end
+
+      // drops, restores and handovers
+      if (event_seen) begin
+        if (aligned > window_end) begin
+          baseline_valid = interval_mean(aligned - 1, baseline);
+          if (baseline_valid) events++;
+        end
+        window_end = aligned + PHASE_STEP_WINDOW;
+      end
+      if (aligned <= window_end && baseline_valid && interval_mean(aligned, mean)) begin
+        step = quarter_distance(mean - baseline);
+        if (step < 0) step = -step;
+        phase_checks++;
+        if (step > largest_step) largest_step = step;
+        if (step > PHASE_STEP_LIMIT)
+          env.error($sformatf("aligned word %0d: common phase moved %0d LSB from before the drop or restore", aligned, step));
+      end
     endfunction
   endclass
 
@@ -459,6 +765,8 @@ package mh_tb_pkg;
     mh_lane_predictor predictor;
     mh_word drive_word;
     mh_outputs seen;
+    mh_symbol_checker symbols;
+    mh_invariants invariants;
 
     // controls applied from the next clock
     bit rst_n_ctl;
@@ -493,6 +801,8 @@ package mh_tb_pkg;
     // results
     int errors;
     int errors_shown;
+    bit stop_on_error;
+    bit reported;
     longint compared;
     longint valid_lanes_seen;
     longint invalid_lanes_seen;
@@ -503,6 +813,7 @@ package mh_tb_pkg;
       max_cycles = 400_000;
       errors_shown = 20;
       void'($value$plusargs("ERRORS=%d", errors_shown));
+      stop_on_error = $test$plusargs("STOP_ON_ERROR");
       word = -1;
       apb_phase = APB_IDLE;
       first_lock_word = -1;
@@ -510,6 +821,8 @@ package mh_tb_pkg;
       seen = new();
       regs = new(num_sc);
       predictor = new(num_sc);
+      symbols = new(this);
+      invariants = new(this);
     endfunction
 
     function void start(string test_name, int seed);
@@ -529,6 +842,7 @@ package mh_tb_pkg;
       errors++;
       if (errors <= errors_shown) $display("ERROR clock %0d word %0d: %s", cycle, word, message);
       else if (errors == errors_shown + 1) $display("further errors not shown");
+      if (stop_on_error) report();
     endfunction
 
     function void note(string message);
@@ -627,6 +941,8 @@ package mh_tb_pkg;
         if (word % SUPERFRAME_CLOCKS == 0) take_commit();
         model.step(word, drive_word);
         predictor.record(word, drive_word);
+        if (word == 0) invariants.restart();
+        if (vif.checks_on) invariants.check(word);
       end else begin
         reset_run++;
       end
@@ -714,6 +1030,7 @@ package mh_tb_pkg;
       int freq;
       int relative;
       int sc;
+      int modelled;
       bit in_reset = !rst_n_ctl;
       bit commit_clock = word >= 0 && word % SUPERFRAME_CLOCKS == 0;
       value = '0;
@@ -731,21 +1048,29 @@ package mh_tb_pkg;
           if (addr == ADDR_ID) begin
             value = {16'h4D48, 8'(num_sc), 8'h01};
           end else if (addr == ADDR_STATUS) begin
-            check_mask = ~(PHASE_VALID_BIT | REFERENCE_FIELD);
             if (in_reset || commit_clock) check_mask &= ~COMMIT_PENDING_BIT;
-            if (!in_reset) value = {30'h0, pending, locked[0]};
+            if (!in_reset) begin
+              value = {30'h0, pending, locked[0]};
+              modelled = mh_model_read(addr, word);
+              if (modelled < 0) check_mask &= ~(PHASE_VALID_BIT | REFERENCE_FIELD);
+              else value |= 32'(modelled) & (PHASE_VALID_BIT | REFERENCE_FIELD);
+            end
           end else if (addr == ADDR_FO_FREQ) begin
             if (!in_reset) value = {8'h0, freq[23:0]};
           end else if (addr < ADDR_TAP_BASE) begin
             relative = (addr - ADDR_SC_BASE) % SC_STRIDE;
-            if (!in_reset && !(relative inside {SC_SLIPS, SC_RESEEDS, SC_OFFSET})) check_mask = '0;
+            modelled = in_reset ? -1 : mh_model_read(addr, word);
+            if (modelled >= 0) value = modelled;
+            else if (!in_reset && !(relative inside {SC_SLIPS, SC_RESEEDS, SC_OFFSET})) check_mask = '0;
           end else begin
             relative = addr - ADDR_ADAPTED_BASE;
             sc = relative / 'h80;
             relative = relative % 'h80;
+            modelled = in_reset ? -1 : mh_model_read(addr, word);
             if (in_reset) value = identity_tap(relative / 'h20, (relative % 'h20) / 4);
+            else if (modelled >= 0) value = modelled;
             else value = active_coef[sc][(relative/'h20)*NUM_TAPS+(relative%'h20)/4];
-            if (!in_reset && last_commit_load[sc] && word - last_commit_word < 8) check_mask = '0;
+            if (modelled < 0 && !in_reset && last_commit_load[sc] && word - last_commit_word < 8) check_mask = '0;
           end
         end
         default: ;
@@ -835,6 +1160,7 @@ package mh_tb_pkg;
           end
         end
       end
+      symbols.judge(out_word, seen);
     endfunction
 
     function void assertion_failed(string name);
@@ -842,8 +1168,13 @@ package mh_tb_pkg;
     endfunction
 
     function void report();
+      if (reported) return;
+      reported = 1;
       $display("%s: %0d symbols compared, %0d valid and %0d invalid lanes, %0d commits, %0d clocks",
                test_name, compared, valid_lanes_seen, invalid_lanes_seen, commits_taken, cycle);
+      $display("%s: %0d weight checks, %0d drops, restores or handovers, largest common phase step %0d LSB",
+               test_name, invariants.weight_checks, invariants.events, invariants.largest_step);
+      if (invariants.weight_checks == 0) error("the invariant checks never ran");
       if (errors == 0) $display("%s PASSED", test_name);
       else $display("%s FAILED with %0d errors", test_name, errors);
       $finish;

@@ -8,7 +8,10 @@ package mh_tb_tests_pkg;
     string name;
     int seed;
     int words;
+    int min_sc;
     longint min_compared;
+    int watch_list[$];
+    int watch_next;
 
     function new(mh_env env, string name);
       this.env = env;
@@ -16,6 +19,7 @@ package mh_tb_tests_pkg;
       seed = 1;
       void'($value$plusargs("SEED=%d", seed));
       words = 16_384;
+      min_sc = 1;
       min_compared = -1;
     endfunction
 
@@ -25,6 +29,10 @@ package mh_tb_tests_pkg;
     task run();
       env.start(name, seed);
       env.note($sformatf("seed %0d, %0d subcarriers", seed, env.num_sc));
+      if (env.num_sc < min_sc) begin
+        env.error($sformatf("%s needs at least %0d subcarriers", name, min_sc));
+        env.report();
+      end
       if (min_compared < 0) min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
       body();
       env.source.silent = '1;
@@ -136,6 +144,54 @@ package mh_tb_tests_pkg;
           frequency = !frequency;
         end
         env.clock();
+      end
+    endtask
+
+    // keep one read of the status registers in flight, every one checked against the model
+    task watch(int count);
+      if (watch_list.size() == 0) begin
+        watch_list.push_back(ADDR_STATUS);
+        for (int sc = 0; sc < env.num_sc; sc++)
+          for (int offset = SC_STATE; offset <= SC_OFFSET; offset += 4) watch_list.push_back(sc_addr(sc, offset));
+      end
+      repeat (count) begin
+        if (env.apb_queue.size() == 0 && env.apb_phase == APB_IDLE) begin
+          void'(post(0, watch_list[watch_next]));
+          watch_next = (watch_next + 1) % watch_list.size();
+        end
+        env.clock();
+      end
+    endtask
+
+    task watch_to(int word);
+      while (env.word < word) watch(1);
+    endtask
+
+    task read_slips(int sc, output int slips);
+      bit [31:0] data;
+      read(sc_addr(sc, SC_SLIPS), data);
+      slips = int'(data[COUNT_W-1:0]);
+    endtask
+
+    // a skew change takes the subcarrier's pilots out of sync, and they sync again
+    task expect_sync_restart(bit [7:0] mask, int commit_word);
+      bit [7:0] dropped = '0;
+      bit [7:0] back = '0;
+      while (env.word < commit_word + 800) begin
+        watch(1);
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          if (!mask[sc]) continue;
+          if (env.vif.pilot_sync[sc] != '1 && env.word <= commit_word + LAT_TOTAL + MAX_SKEW_WORDS + 2)
+            dropped[sc] = 1;
+          if (dropped[sc] && env.vif.pilot_sync[sc] == '1) back[sc] = 1;
+        end
+      end
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (!mask[sc]) continue;
+        if (!dropped[sc])
+          env.error($sformatf("sc %0d: pilot sync did not restart at the skew change of word %0d", sc, commit_word));
+        else if (!back[sc])
+          env.error($sformatf("sc %0d: no pilot sync within 800 words of the skew change of word %0d", sc, commit_word));
       end
     endtask
 
@@ -310,6 +366,9 @@ package mh_tb_tests_pkg;
     task body();
       int reference_skews[6] = '{2, 63, 0, 3, 40, 39};
       int normal_skews[6] = '{30, 5, 6, 6, 47, 0};
+      int previous[8];
+      bit [7:0] changed;
+      int slips;
       mh_chan_set("snr_db", 20.0);
       mh_chan_set("linewidth_hz", 150e3);
       power_up();
@@ -319,12 +378,20 @@ package mh_tb_tests_pkg;
       foreach (reference_skews[k]) begin
         set_sc_cfg(0, reference_skews[k], 'h20);
         set_sc_cfg(3 % env.num_sc, normal_skews[k], k == 3 ? 'h28 : 'h20);
+        previous = env.active_skew;
         commit(8'h0);
         env.note($sformatf("skews %0d and %0d committed on word %0d", reference_skews[k],
                            normal_skews[k], env.last_commit_word));
-        clocks(env.rng.range(300, 700));
+        changed = '0;
+        for (int sc = 0; sc < env.num_sc; sc++) changed[sc] = previous[sc] != env.active_skew[sc];
+        expect_sync_restart(changed, env.last_commit_word);
+        watch(env.rng.range(0, 400));
       end
-      clocks(words - env.word);
+      watch_to(words);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_slips(sc, slips);
+        if (slips != 0) env.error($sformatf("sc %0d counted %0d slips across skew changes", sc, slips));
+      end
     endtask
   endclass
 
@@ -693,6 +760,383 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  class t_sc_dies extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_sc_dies");
+      min_sc = 2;
+    endfunction
+
+    // symbol error rate of the other subcarriers since the last snapshot
+    function real others_rate(int skip, ref longint symbols[8], ref longint errors[8]);
+      longint count = 0;
+      longint wrong = 0;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (sc == skip) continue;
+        count += env.symbols.symbols[sc] - symbols[sc];
+        wrong += env.symbols.symbol_errors[sc] - errors[sc];
+        symbols[sc] = env.symbols.symbols[sc];
+        errors[sc] = env.symbols.symbol_errors[sc];
+      end
+      return count == 0 ? 1.0 : real'(wrong) / real'(count);
+    endfunction
+
+    task body();
+      int victim = 1;
+      int noisy = env.num_sc - 1;
+      longint symbols[8];
+      longint errors[8];
+      longint failed_before;
+      real rate_before;
+      real rate_during;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      mh_chan_schedule(victim, "valid", 4000, 0.0);
+      mh_chan_schedule(victim, "valid", 7000, 1.0);
+      mh_chan_schedule(noisy, "noise_only", 10000, 1.0);
+      mh_chan_schedule(noisy, "noise_only", 13000, 0.0);
+      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 7 / 10;
+      power_up();
+
+      // noise-only blocks sit near a window sum of 10,000 and clean ones near 3,000
+      write(ADDR_FAIL_CFG, 32'h33_1800);
+      release_datapath();
+      env.symbols.active = 1;
+      env.symbols.start_word = 2000;
+      watch_to(2000);
+      void'(others_rate(victim, symbols, errors));
+
+      // loss of valid
+      watch_to(4000);
+      rate_before = others_rate(victim, symbols, errors);
+      failed_before = env.invariants.failed_clocks[victim];
+      watch_to(7000);
+      rate_during = others_rate(victim, symbols, errors);
+      if (env.invariants.failed_clocks[victim] == failed_before)
+        env.error($sformatf("sc %0d never failed without valid data", victim));
+      if (rate_during > 2.0 * rate_before + 1e-3)
+        env.error($sformatf("other subcarriers' symbol error rate rose from %0.2e to %0.2e", rate_before, rate_during));
+      env.note($sformatf("valid lost on sc %0d: others' symbol error rate %0.2e before, %0.2e during", victim,
+                         rate_before, rate_during));
+      watch_to(9500);
+      if (env.vif.failed[victim]) env.error($sformatf("sc %0d not restored after its valid returned", victim));
+
+      // signal turns to noise
+      void'(others_rate(noisy, symbols, errors));
+      watch_to(10000);
+      rate_before = others_rate(noisy, symbols, errors);
+      failed_before = env.invariants.failed_clocks[noisy];
+      watch_to(13000);
+      rate_during = others_rate(noisy, symbols, errors);
+      if (env.invariants.failed_clocks[noisy] == failed_before)
+        env.error($sformatf("sc %0d never failed while it carried noise", noisy));
+      if (rate_during > 2.0 * rate_before + 1e-3)
+        env.error($sformatf("other subcarriers' symbol error rate rose from %0.2e to %0.2e", rate_before, rate_during));
+      env.note($sformatf("noise on sc %0d: others' symbol error rate %0.2e before, %0.2e during", noisy,
+                         rate_before, rate_during));
+      watch_to(words - 200);
+      if (env.vif.failed[noisy]) env.error($sformatf("sc %0d not restored after the noise ended", noisy));
+      watch_to(words);
+    endtask
+  endclass
+
+  class t_quadrant_disagree extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_quadrant_disagree");
+      min_sc = 2;
+    endfunction
+
+    task body();
+      int slips;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      for (int sc = 1; sc < env.num_sc; sc++) mh_chan_set_sc(sc, "quadrant", real'(1 + (sc - 1) % 3));
+      power_up();
+      release_datapath();
+      env.symbols.active = 1;
+      env.symbols.start_word = 600;
+      watch_to(words);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_slips(sc, slips);
+        if (slips != 0) env.error($sformatf("sc %0d counted %0d slips from its start-up quadrant", sc, slips));
+      end
+    endtask
+  endclass
+
+  class t_phase_wrap extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_phase_wrap");
+    endfunction
+
+    // The slowest loop gains leave most of a 300 kHz offset on the common phase for the whole
+    // run, about one turn in 1,500 words at first.
+    task body();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      mh_chan_set("freq_offset_hz", 300e3);
+      power_up();
+      write(ADDR_FO_GAIN, 32'hFFFF);
+      release_datapath();
+      env.symbols.active = 1;
+      env.symbols.start_word = 600;
+      watch_to(words);
+      env.note($sformatf("common phase crossed plus or minus pi %0d times", env.invariants.wraps));
+      if (env.invariants.wraps < 2)
+        env.error($sformatf("common phase crossed plus or minus pi only %0d times", env.invariants.wraps));
+    endtask
+  endclass
+
+  class t_slip_one extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_slip_one");
+    endfunction
+
+    // one slip, two in one direction, then a slip and its reverse, each a whole pilot interval apart
+    task body();
+      int victim = 1 % env.num_sc;
+      int at_word[5] = '{4000, 7000, 7100, 10000, 10100};
+      int turns[5] = '{1, 1, 1, 1, -1};
+      int slips;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      foreach (at_word[k]) begin
+        mh_chan_schedule(victim, "slip", 4 * at_word[k] + 1 + k, real'(turns[k]));
+        env.symbols.excuse(victim, at_word[k] + PILOT_PERIOD_WORDS + 1);
+      end
+      power_up();
+      release_datapath();
+      env.symbols.active = 1;
+      env.symbols.start_word = 600;
+      watch_to(words);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_slips(sc, slips);
+        if (slips != (sc == victim ? at_word.size() : 0))
+          env.error($sformatf("sc %0d: SC_SLIPS %0d, %0d slips injected", sc, slips, sc == victim ? at_word.size() : 0));
+      end
+    endtask
+  endclass
+
+  class t_max_skew_tilt extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_max_skew_tilt");
+    endfunction
+
+    task body();
+      bit [31:0] weak;
+      bit [31:0] strong;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("tilt_db", 6.0);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      program_channel_taps();
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        mh_chan_set_sc(sc, "skew_symbols", 63.0);
+        set_sc_cfg(sc, 63, 'h20);
+      end
+      release_datapath();
+      env.symbols.active = 1;
+      env.symbols.start_word = 800;
+      watch_to(words - 100);
+      if (env.num_sc > 1) begin
+        read(sc_addr(0, SC_WEIGHT), weak);
+        read(sc_addr(env.num_sc - 1, SC_WEIGHT), strong);
+        env.note($sformatf("weights %0d at -3 dB and %0d at +3 dB", weak, strong));
+        if (weak >= strong) env.error("the weakest subcarrier does not have the smallest weight");
+      end
+      watch_to(words);
+    endtask
+  endclass
+
+  class t_reference_dies extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_reference_dies");
+      min_sc = 2;
+    endfunction
+
+    task body();
+      bit handed_over = 0;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      mh_chan_schedule(0, "valid", 5000, 0.0);
+      mh_chan_schedule(0, "valid", 9000, 1.0);
+      power_up();
+      release_datapath();
+      env.symbols.active = 1;
+      env.symbols.start_word = 800;
+      watch_to(4900);
+      if (env.vif.reference_sc != 0) env.error($sformatf("reference %0d before the outage", env.vif.reference_sc));
+      while (env.word < 9000) begin
+        watch(1);
+        if (env.vif.reference_sc != 0) handed_over = 1;
+      end
+      if (!handed_over) env.error("the reference was never handed over while it had no valid data");
+      watch_to(words - 100);
+      if (env.vif.reference_sc != 0)
+        env.error($sformatf("reference %0d after the preferred subcarrier recovered", env.vif.reference_sc));
+      watch_to(words);
+    endtask
+  endclass
+
+  class t_handover extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_handover");
+      min_sc = 2;
+    endfunction
+
+    task body();
+      int target = env.num_sc - 1;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      mh_chan_set_sc(0, "pilot_phase", 5.0);
+      mh_chan_set_sc(target, "pilot_phase", 37.0);
+      power_up();
+      release_datapath();
+      env.symbols.active = 1;
+      env.symbols.start_word = 800;
+      watch_to(4000);
+      write(ADDR_REF_CFG, target);
+      commit(8'h0);
+      watch_to(8000);
+      if (env.vif.reference_sc != target)
+        env.error($sformatf("reference %0d, preferred %0d", env.vif.reference_sc, target));
+      write(ADDR_REF_CFG, 0);
+      commit(8'h0);
+      watch_to(12000);
+      if (env.vif.reference_sc != 0) env.error($sformatf("reference %0d, preferred 0", env.vif.reference_sc));
+      watch_to(words);
+    endtask
+  endclass
+
+  class t_all_fail extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_all_fail");
+    endfunction
+
+    task body();
+      bit all_failed = 0;
+      bit phase_dropped = 0;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        mh_chan_schedule(sc, "valid", 4000, 0.0);
+        mh_chan_schedule(sc, "valid", 6000, 1.0);
+        mh_chan_schedule(sc, "noise_only", 9000, 1.0);
+        mh_chan_schedule(sc, "noise_only", 11000, 0.0);
+      end
+      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 6 / 10;
+      power_up();
+      write(ADDR_FAIL_CFG, 32'h33_1800);
+      release_datapath();
+      watch_to(3900);
+      if (!env.vif.common_valid) env.error("no common phase before the outage");
+      while (env.word < 6000) begin
+        watch(1);
+        if (env.vif.failed[env.num_sc-1:0] == all_sc()) all_failed = 1;
+        if (!env.vif.common_valid) phase_dropped = 1;
+      end
+      if (!all_failed) env.error("the subcarriers never all failed without valid data");
+      if (!phase_dropped) env.error("the common phase stayed valid with every subcarrier failed");
+      watch_to(8900);
+      if (env.vif.failed[env.num_sc-1:0] != '0) env.error("not every subcarrier restored after the outage");
+      watch_to(words - 100);
+      if (env.vif.failed[env.num_sc-1:0] != '0) env.error("not every subcarrier restored after the noise");
+      if (!env.vif.common_valid) env.error("no common phase after the noise");
+      watch_to(words);
+    endtask
+  endclass
+
+  class t_restore extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_restore");
+      min_sc = 2;
+    endfunction
+
+    task body();
+      int victim = 1;
+      real degrees = 43.0 + 4.0 * env.rng.uniform();
+      int truth = phase_word(degrees / 360.0 * TWO_PI);
+      bit [31:0] before;
+      bit [31:0] after;
+      int miss;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      mh_chan_schedule(victim, "valid", 4000, 0.0);
+      mh_chan_schedule(victim, "valid", 6000, 1.0);
+      mh_chan_schedule(victim, "valid", 9000, 0.0);
+      mh_chan_schedule(victim, "phase_step_rad", 4 * 10000, degrees / 360.0 * TWO_PI);
+      mh_chan_schedule(victim, "valid", 11000, 1.0);
+      power_up();
+      release_datapath();
+      env.symbols.active = 1;
+      env.symbols.start_word = 800;
+      watch_to(8900);
+      read(sc_addr(victim, SC_OFFSET), before);
+      watch_to(12500);
+      read(sc_addr(victim, SC_OFFSET), after);
+      miss = quarter_distance(int'(after[PHASE_W-1:0]) - int'(before[PHASE_W-1:0]) - truth);
+      env.note($sformatf("phase step of %0.2f degrees, offset %0d before and %0d after, %0d LSB off modulo a quarter turn",
+                         degrees, before[PHASE_W-1:0], after[PHASE_W-1:0], miss));
+      if (miss > PHASE_STEP_LIMIT || miss < -PHASE_STEP_LIMIT)
+        env.error($sformatf("restored offset %0d LSB off the true step modulo a quarter turn", miss));
+      watch_to(words);
+    endtask
+  endclass
+
+  class t_skew_reference extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_skew_reference");
+    endfunction
+
+    task body();
+      int skews[4] = '{20, 5, 63, 0};
+      int slips;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      power_up();
+      release_datapath();
+      env.symbols.active = 1;
+      env.symbols.start_word = 800;
+      watch_to(2500);
+      foreach (skews[k]) begin
+        set_sc_cfg(0, skews[k], 'h20);
+        commit(8'h0);
+        expect_sync_restart(8'h01, env.last_commit_word);
+        watch_to(env.last_commit_word + 3000);
+      end
+      watch_to(words);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_slips(sc, slips);
+        if (slips != 0) env.error($sformatf("sc %0d counted %0d slips across skew changes", sc, slips));
+      end
+    endtask
+  endclass
+
+  class t_quadrant_start extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_quadrant_start");
+    endfunction
+
+    task body();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      mh_chan_set("freq_offset_hz", 50e6);
+      power_up();
+      release_datapath();
+      env.clear_lock_tracking();
+      env.symbols.active = 1;
+      env.symbols.start_word = words;
+      while (env.first_lock_word < 0 && env.word < 9000) watch(1);
+      if (env.first_lock_word < 0) env.error("no frequency lock within 9000 words");
+      else env.symbols.start_word = env.first_lock_word + 300;
+      watch_to(words);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        env.note($sformatf("sc %0d: %0d polarization words judged, %0d in another quadrant", sc,
+                           env.symbols.judged[sc], env.symbols.wrong[sc]));
+        if (env.symbols.judged[sc] < longint'(words) / 2)
+          env.error($sformatf("sc %0d: only %0d polarization words judged", sc, env.symbols.judged[sc]));
+      end
+    endtask
+  endclass
+
   function automatic mh_test create_test(string name, mh_env env);
     t_smoke smoke;
     t_channel channel;
@@ -706,6 +1150,17 @@ package mh_tb_tests_pkg;
     t_reacquire reacquire;
     t_resets resets;
     t_apb apb;
+    t_sc_dies sc_dies;
+    t_quadrant_disagree quadrant_disagree;
+    t_phase_wrap phase_wrap;
+    t_slip_one slip_one;
+    t_max_skew_tilt max_skew_tilt;
+    t_reference_dies reference_dies;
+    t_handover handover;
+    t_all_fail all_fail;
+    t_restore restore;
+    t_skew_reference skew_reference;
+    t_quadrant_start quadrant_start;
     case (name)
       "t_smoke": begin smoke = new(env); return smoke; end
       "t_channel": begin channel = new(env); return channel; end
@@ -719,6 +1174,17 @@ package mh_tb_tests_pkg;
       "t_reacquire": begin reacquire = new(env); return reacquire; end
       "t_resets": begin resets = new(env); return resets; end
       "t_apb": begin apb = new(env); return apb; end
+      "t_sc_dies": begin sc_dies = new(env); return sc_dies; end
+      "t_quadrant_disagree": begin quadrant_disagree = new(env); return quadrant_disagree; end
+      "t_phase_wrap": begin phase_wrap = new(env); return phase_wrap; end
+      "t_slip_one": begin slip_one = new(env); return slip_one; end
+      "t_max_skew_tilt": begin max_skew_tilt = new(env); return max_skew_tilt; end
+      "t_reference_dies": begin reference_dies = new(env); return reference_dies; end
+      "t_handover": begin handover = new(env); return handover; end
+      "t_all_fail": begin all_fail = new(env); return all_fail; end
+      "t_restore": begin restore = new(env); return restore; end
+      "t_skew_reference": begin skew_reference = new(env); return skew_reference; end
+      "t_quadrant_start": begin quadrant_start = new(env); return quadrant_start; end
       default: return null;
     endcase
   endfunction
