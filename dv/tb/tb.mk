@@ -9,6 +9,7 @@ TB_CHECKERS := $(if $(wildcard $(CHECKERS_F)),-f $(CHECKERS_F))
 TB_RUN_FLAGS := +verilator+rand+reset+2
 TB_MODEL_LIB := $(TB_DIR)/libmh_model.a
 TB_C_SRCS := dv/tb/mh_tb_dpi.c
+include dv/tb/adapt.mk
 
 # Warnings stay visible but do not stop the build, because a mutant can add a width warning
 # and would then count as not built. The lint target checks the RTL with -Wall.

@@ -2,6 +2,7 @@ module tb_top
   import mh_pkg::*;
   import mh_tb_pkg::*;
   import mh_tb_tests_pkg::*;
+  import mh_tb_adapt_pkg::*;
 #(
     parameter int NUM_SC = NUM_SC_MAX
 );
@@ -69,6 +70,7 @@ module tb_top
     env = new(bus, NUM_SC);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "t_smoke";
     test = create_test(test_name, env);
+    if (test == null) test = create_adapt_test(test_name, env);
     if (test == null) begin
       $display("%s FAILED: unknown test", test_name);
       $finish;
