@@ -44,6 +44,7 @@ package mh_tb_pkg;
   localparam int PHASE_STEP_LIMIT = 64;
   localparam int PHASE_STEP_WINDOW = 4 * PILOT_PERIOD_WORDS;
   localparam int ZERO_WEIGHT_GRACE = 2 * PILOT_PERIOD_WORDS + 16;
+  localparam int REACQUIRE_WORDS = 400;
 
   // register map
   localparam int ADDR_ID = 'h000;
@@ -499,39 +500,39 @@ package mh_tb_pkg;
 
   typedef class mh_env;
 
-  // decisions against the transmitted symbols, judged per output word and polarization
+  // Decisions against the transmitted symbols, judged per output word and polarization. A word
+  // whose decisions fit a rotated copy better sits in another quadrant. Such a run must end within
+  // one pilot interval (64 symbols), because a slip is corrected at the first pilot after it.
   class mh_symbol_checker;
     mh_env env;
     bit active;
     int start_word;
-    int excuse_until[8];
+    int run[8][NUM_POL];
     longint judged[8];
     longint wrong[8];
+    longint runs[8];
     longint symbols[8];
     longint symbol_errors[8];
+    int ignore_first[8][$];
+    int ignore_last[8][$];
 
     function new(mh_env env);
       this.env = env;
-      clear();
     endfunction
 
-    function void clear();
-      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
-        excuse_until[sc] = -1;
-        judged[sc] = 0;
-        wrong[sc] = 0;
-        symbols[sc] = 0;
-        symbol_errors[sc] = 0;
-      end
+    // input words that carry no signal, and the reacquisition after them
+    function void ignore(int sc, int first_word, int last_word);
+      ignore_first[sc].push_back(first_word);
+      ignore_last[sc].push_back(last_word);
     endfunction
 
-    // output words up to this one may sit in another quadrant, for example after an injected slip
-    function void excuse(int sc, int out_word);
-      if (out_word > excuse_until[sc]) excuse_until[sc] = out_word;
+    function bit ignored(int sc, int word);
+      foreach (ignore_first[sc][k]) if (word >= ignore_first[sc][k] && word <= ignore_last[sc][k]) return 1;
+      return 0;
     endfunction
 
     function void judge(int out_word, mh_outputs seen);
-      int matches[4];
+      int hits[4];
       int count;
       int symbol;
       int tx_i;
@@ -545,18 +546,18 @@ package mh_tb_pkg;
       if (!active || out_word < start_word) return;
       for (int sc = 0; sc < env.num_sc; sc++) begin
         for (int pol = 0; pol < NUM_POL; pol++) begin
-          matches = '{default: 0};
+          hits = '{default: 0};
           count = 0;
           for (int lane = 0; lane < NUM_LANES; lane++) begin
             if (!seen.valid[sc][lane]) continue;
             symbol = env.predictor.source_symbol(out_word, sc, lane);
-            if (symbol < 0 || mh_chan_tx_symbol(sc, pol, symbol, tx_i, tx_q) == 0) continue;
+            if (symbol < 0 || ignored(sc, symbol / 4) || mh_chan_tx_symbol(sc, pol, symbol, tx_i, tx_q) == 0) continue;
             index = sc * 8 + pol * 4 + lane;
             level_i = gray_level(seen.hard[index][3:2]);
             level_q = gray_level(seen.hard[index][1:0]);
             count++;
             for (int turn = 0; turn < 4; turn++) begin
-              if (level_i == tx_i && level_q == tx_q) matches[turn]++;
+              if (level_i == tx_i && level_q == tx_q) hits[turn]++;
               rotated_i = -tx_q;
               rotated_q = tx_i;
               tx_i = rotated_i;
@@ -565,16 +566,19 @@ package mh_tb_pkg;
           end
           if (count == 0) continue;
           symbols[sc] += count;
-          symbol_errors[sc] += count - matches[0];
-          if (out_word <= excuse_until[sc]) continue;
+          symbol_errors[sc] += count - hits[0];
           judged[sc]++;
           best = 0;
-          for (int turn = 1; turn < 4; turn++) if (matches[turn] > matches[best]) best = turn;
-          if (best != 0) begin
-            wrong[sc]++;
-            env.error($sformatf("sc %0d pol %0d output word %0d: decisions sit %0d quarter turns off the transmitted symbols (%0d of %0d right)",
-                                sc, pol, out_word, best, matches[0], count));
+          for (int turn = 1; turn < 4; turn++) if (hits[turn] > hits[best]) best = turn;
+          if (best == 0) begin
+            if (run[sc][pol] > 0) runs[sc]++;
+            run[sc][pol] = 0;
+            continue;
           end
+          wrong[sc]++;
+          if (++run[sc][pol] == PILOT_PERIOD_WORDS + 2)
+            env.error($sformatf("sc %0d pol %0d: decisions %0d quarter turns off for more than %0d words, up to output word %0d",
+                                sc, pol, best, PILOT_PERIOD_WORDS + 1, out_word));
         end
       end
     endfunction
@@ -1007,8 +1011,8 @@ package mh_tb_pkg;
       mh_model_shadow_write(item.addr, int'(item.data), int'(item.strb));
       if (item.addr != ADDR_COMMIT) return;
       request = item.strb[0] && item.data[0];
-      if (item.strb[1] && !pending) commit_load = item.data[15:8];
-      else if (item.strb[1]) commit_load |= item.data[15:8];
+      if (item.strb[1] && !pending) commit_load = item.data[15:8] & 8'((1 << num_sc) - 1);
+      else if (item.strb[1]) commit_load |= item.data[15:8] & 8'((1 << num_sc) - 1);
       if (request) pending = 1;
     endfunction
 
@@ -1174,6 +1178,10 @@ package mh_tb_pkg;
                test_name, compared, valid_lanes_seen, invalid_lanes_seen, commits_taken, cycle);
       $display("%s: %0d weight checks, %0d drops, restores or handovers, largest common phase step %0d LSB",
                test_name, invariants.weight_checks, invariants.events, invariants.largest_step);
+      if (symbols.active)
+        for (int sc = 0; sc < num_sc; sc++)
+          $display("%s: sc %0d symbol error rate %0.2e, %0d of %0d polarization words in another quadrant in %0d runs",
+                   test_name, sc, symbols.error_rate(sc), symbols.wrong[sc], symbols.judged[sc], symbols.runs[sc]);
       if (invariants.weight_checks == 0) error("the invariant checks never ran");
       if (errors == 0) $display("%s PASSED", test_name);
       else $display("%s FAILED with %0d errors", test_name, errors);

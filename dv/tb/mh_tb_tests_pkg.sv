@@ -794,6 +794,7 @@ package mh_tb_tests_pkg;
       mh_chan_schedule(victim, "valid", 7000, 1.0);
       mh_chan_schedule(noisy, "noise_only", 10000, 1.0);
       mh_chan_schedule(noisy, "noise_only", 13000, 0.0);
+      env.symbols.ignore(noisy, 10000, 13000 + REACQUIRE_WORDS);
       min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 7 / 10;
       power_up();
 
@@ -898,10 +899,7 @@ package mh_tb_tests_pkg;
       int slips;
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("snr_db", 20.0);
-      foreach (at_word[k]) begin
-        mh_chan_schedule(victim, "slip", 4 * at_word[k] + 1 + k, real'(turns[k]));
-        env.symbols.excuse(victim, at_word[k] + PILOT_PERIOD_WORDS + 1);
-      end
+      foreach (at_word[k]) mh_chan_schedule(victim, "slip", 4 * at_word[k] + 1 + k, real'(turns[k]));
       power_up();
       release_datapath();
       env.symbols.active = 1;
@@ -909,8 +907,8 @@ package mh_tb_tests_pkg;
       watch_to(words);
       for (int sc = 0; sc < env.num_sc; sc++) begin
         read_slips(sc, slips);
-        if (slips != (sc == victim ? at_word.size() : 0))
-          env.error($sformatf("sc %0d: SC_SLIPS %0d, %0d slips injected", sc, slips, sc == victim ? at_word.size() : 0));
+        if (slips != (sc == victim ? $size(at_word) : 0))
+          env.error($sformatf("sc %0d: SC_SLIPS %0d, %0d slips injected", sc, slips, sc == victim ? $size(at_word) : 0));
       end
     endtask
   endclass
@@ -921,8 +919,8 @@ package mh_tb_tests_pkg;
     endfunction
 
     task body();
-      bit [31:0] weak;
-      bit [31:0] strong;
+      bit [31:0] weak_weight;
+      bit [31:0] strong_weight;
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("tilt_db", 6.0);
       mh_chan_set("snr_db", 18.0);
@@ -937,10 +935,10 @@ package mh_tb_tests_pkg;
       env.symbols.start_word = 800;
       watch_to(words - 100);
       if (env.num_sc > 1) begin
-        read(sc_addr(0, SC_WEIGHT), weak);
-        read(sc_addr(env.num_sc - 1, SC_WEIGHT), strong);
-        env.note($sformatf("weights %0d at -3 dB and %0d at +3 dB", weak, strong));
-        if (weak >= strong) env.error("the weakest subcarrier does not have the smallest weight");
+        read(sc_addr(0, SC_WEIGHT), weak_weight);
+        read(sc_addr(env.num_sc - 1, SC_WEIGHT), strong_weight);
+        env.note($sformatf("weights %0d at -3 dB and %0d at +3 dB", weak_weight, strong_weight));
+        if (weak_weight >= strong_weight) env.error("the weakest subcarrier does not have the smallest weight");
       end
       watch_to(words);
     endtask
@@ -1021,24 +1019,27 @@ package mh_tb_tests_pkg;
         mh_chan_schedule(sc, "valid", 6000, 1.0);
         mh_chan_schedule(sc, "noise_only", 9000, 1.0);
         mh_chan_schedule(sc, "noise_only", 11000, 0.0);
+        env.symbols.ignore(sc, 9000, 11000 + REACQUIRE_WORDS);
       end
       min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 6 / 10;
       power_up();
       write(ADDR_FAIL_CFG, 32'h33_1800);
       release_datapath();
+      env.symbols.active = 1;
+      env.symbols.start_word = 800;
       watch_to(3900);
       if (!env.vif.common_valid) env.error("no common phase before the outage");
       while (env.word < 6000) begin
         watch(1);
-        if (env.vif.failed[env.num_sc-1:0] == all_sc()) all_failed = 1;
+        if ((env.vif.failed & all_sc()) == all_sc()) all_failed = 1;
         if (!env.vif.common_valid) phase_dropped = 1;
       end
       if (!all_failed) env.error("the subcarriers never all failed without valid data");
       if (!phase_dropped) env.error("the common phase stayed valid with every subcarrier failed");
       watch_to(8900);
-      if (env.vif.failed[env.num_sc-1:0] != '0) env.error("not every subcarrier restored after the outage");
+      if ((env.vif.failed & all_sc()) != 0) env.error("not every subcarrier restored after the outage");
       watch_to(words - 100);
-      if (env.vif.failed[env.num_sc-1:0] != '0) env.error("not every subcarrier restored after the noise");
+      if ((env.vif.failed & all_sc()) != 0) env.error("not every subcarrier restored after the noise");
       if (!env.vif.common_valid) env.error("no common phase after the noise");
       watch_to(words);
     endtask
@@ -1054,8 +1055,8 @@ package mh_tb_tests_pkg;
       int victim = 1;
       real degrees = 43.0 + 4.0 * env.rng.uniform();
       int truth = phase_word(degrees / 360.0 * TWO_PI);
-      bit [31:0] before;
-      bit [31:0] after;
+      bit [31:0] offset_before;
+      bit [31:0] offset_after;
       int miss;
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("snr_db", 18.0);
@@ -1069,12 +1070,12 @@ package mh_tb_tests_pkg;
       env.symbols.active = 1;
       env.symbols.start_word = 800;
       watch_to(8900);
-      read(sc_addr(victim, SC_OFFSET), before);
+      read(sc_addr(victim, SC_OFFSET), offset_before);
       watch_to(12500);
-      read(sc_addr(victim, SC_OFFSET), after);
-      miss = quarter_distance(int'(after[PHASE_W-1:0]) - int'(before[PHASE_W-1:0]) - truth);
+      read(sc_addr(victim, SC_OFFSET), offset_after);
+      miss = quarter_distance(int'(offset_after[PHASE_W-1:0]) - int'(offset_before[PHASE_W-1:0]) - truth);
       env.note($sformatf("phase step of %0.2f degrees, offset %0d before and %0d after, %0d LSB off modulo a quarter turn",
-                         degrees, before[PHASE_W-1:0], after[PHASE_W-1:0], miss));
+                         degrees, offset_before[PHASE_W-1:0], offset_after[PHASE_W-1:0], miss));
       if (miss > PHASE_STEP_LIMIT || miss < -PHASE_STEP_LIMIT)
         env.error($sformatf("restored offset %0d LSB off the true step modulo a quarter turn", miss));
       watch_to(words);
@@ -1129,8 +1130,6 @@ package mh_tb_tests_pkg;
       else env.symbols.start_word = env.first_lock_word + 300;
       watch_to(words);
       for (int sc = 0; sc < env.num_sc; sc++) begin
-        env.note($sformatf("sc %0d: %0d polarization words judged, %0d in another quadrant", sc,
-                           env.symbols.judged[sc], env.symbols.wrong[sc]));
         if (env.symbols.judged[sc] < longint'(words) / 2)
           env.error($sformatf("sc %0d: only %0d polarization words judged", sc, env.symbols.judged[sc]));
       end

@@ -1,5 +1,7 @@
 TESTS := t_smoke t_channel t_random t_valid_gaps t_latency t_commit_skew t_coef_load \
-         t_fo_lock t_fo_delay t_reacquire t_resets t_apb
+         t_fo_lock t_fo_delay t_reacquire t_resets t_apb \
+         t_quadrant_start t_quadrant_disagree t_phase_wrap t_slip_one t_max_skew_tilt t_sc_dies \
+         t_reference_dies t_handover t_all_fail t_restore t_skew_reference
 
 TB_F := dv/tb/tb.f
 TB_DIR := $(BUILD)/tb
@@ -52,7 +54,10 @@ $(TB_DIR)/model_selftest.result: $(BUILD)/model/mh_model_test tb-always
 	  echo "model_selftest failed" > $@; echo "model_selftest FAILED: $$(grep -m 1 '^FAIL ' $(TB_DIR)/model_selftest.log || tail -n 1 $(TB_DIR)/model_selftest.log)"; \
 	fi
 
-test: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TESTS)))
+include dv/unit/unit.mk
+
+test: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TESTS))) \
+      $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS)))
 	@passed=$$(cat $^ | grep -c ' passed$$'); failed=$$(cat $^ | grep -c ' failed$$'); \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 

@@ -66,6 +66,26 @@ module tb_top
 
   assign bus.nco_phase = dut.nco_bus.phase;
 
+  // averaging probes
+  assign bus.common_phase = '0;
+  assign bus.common_valid = 1'b0;
+  assign bus.weight = '0;
+  assign bus.failed = '0;
+  assign bus.reference_sc = '0;
+
+  // pilot probes
+  for (genvar sc = 0; sc < NUM_SC_MAX; sc++) begin : g_pilot_probe
+    for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
+      if (sc < NUM_SC) begin : g_used
+        assign bus.correction[sc][pol] = dut.u_slice.g_sc[sc].u_sc.g_pol[pol].u_pilot.correction;
+        assign bus.pilot_sync[sc][pol] = dut.u_slice.g_sc[sc].u_sc.g_pol[pol].u_pilot.in_sync;
+      end else begin : g_unused
+        assign bus.correction[sc][pol] = '0;
+        assign bus.pilot_sync[sc][pol] = 1'b0;
+      end
+    end
+  end
+
   initial begin
     env = new(bus, NUM_SC);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "t_smoke";

@@ -1,0 +1,1 @@
+dv/unit/slice/tb_slice.sv
