@@ -862,10 +862,13 @@ and, for each hypothesis h, a history H_h (15 bits) and a hit count N_h
    8, F increments and N_h stays zero.
 3. H_h is advanced by d_h.
 
-Sync is declared at a pilot where F was 8 and at least one hypothesis matched
-with ``N_h + 1 >= max(SYNC_COUNT, 1)``, N_h taken before the pilot. The
-lowest-numbered such h becomes k_c, s is set to the new H_h, and the
-polarization is in sync from this pilot on. A failed prediction restarts only
+Sync is declared at a pilot where F was 8 and exactly one hypothesis matched
+with ``N_h + 1 >= max(SYNC_COUNT, 1)``, N_h taken before the pilot. That h
+becomes k_c, s is set to the new H_h, and the polarization is in sync from
+this pilot on. When two or more hypotheses qualify at one pilot, none is
+taken and their counts go on, because a hypothesis a quarter turn off
+matches about one pilot in four and would otherwise often win a tie with the
+true one. A failed prediction restarts only
 that hypothesis's count. Its history keeps shifting, so it is reloaded from
 the 8 most recent pilots. The earliest sync is therefore at pilot
 ``8 + max(SYNC_COUNT, 1)`` after a restart. Acquisition changes k_c only at
@@ -911,7 +914,10 @@ polarizations. A pilot is checked in the fourth clock after its word enters
 mh_slice. With T the clock in which that word is at the output ports and B
 the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the check is made in
 clock T - B - 3, and the state after it, the sync flags and the slip pulse
-are new in clock T - B - 2. The datapath
+are new in clock T - B - 2. Through the status register of mh_csr, a read
+that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS as they stand
+after the pilots of output words up to t - 34 (output word o is at the
+output ports in clock o + 40). The datapath
 reset takes every polarization out of sync and clears k_c, s, every H_h, F,
 every N_h, E and the slip pulse.
 

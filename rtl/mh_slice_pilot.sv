@@ -85,11 +85,15 @@ module mh_slice_pilot
     end
   end
 
+  // a wrong hypothesis a quarter turn off matches about one pilot in four, so a tie waits
   quadrant_t winner;
+  logic declare;
+
+  assign declare = ready != '0 && (ready & (ready - 1'b1)) == '0;
 
   always_comb begin
     winner = '0;
-    for (int h = NUM_HYPOTHESES - 1; h >= 0; h--) begin
+    for (int h = 0; h < NUM_HYPOTHESES; h++) begin
       if (ready[h]) winner = QUADRANT_W'(h);
     end
   end
@@ -107,7 +111,7 @@ module mh_slice_pilot
   always_comb begin
     next_correction = correction;
     if (check && sync_now) next_correction = tracked;
-    else if (check && |ready) next_correction = winner;
+    else if (check && declare) next_correction = winner;
   end
 
   // pilot state
@@ -141,7 +145,7 @@ module mh_slice_pilot
         end
         if (!fill_done) fill <= fill_now + 1'b1;
         hits <= hits_next;
-        if (|ready) begin
+        if (declare) begin
           in_sync <= 1'b1;
           lfsr <= advance(history[winner], decoded[winner]);
         end
