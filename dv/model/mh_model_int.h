@@ -70,6 +70,7 @@ typedef struct {
   int v[MH_NUM_SC][MH_NUM_LANES];
   int psi;
   int usable[MH_NUM_SC][MH_NUM_LANES];
+  int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];
   int delta[MH_NUM_SC][MH_NUM_LANES];
   int phi[MH_NUM_LANES];
@@ -153,6 +154,7 @@ typedef struct {
   double v[MH_NUM_SC][MH_NUM_LANES];
   double psi;
   int usable[MH_NUM_SC][MH_NUM_LANES];
+  int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];
   double delta[MH_NUM_SC][MH_NUM_LANES];
   double phi[MH_NUM_LANES];

@@ -51,14 +51,16 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
   /* acquisition under the four hypotheses */
   {
     int full = p->fill == 8;
-    int found = -1;
+    int found = -1, qualified = 0;
 
     for (int h = 0; h < 4; h++) {
       int decode = quadrant_bits[mh_mod(g - h, 4)];
       if (full) {
         if (decode == predict(p->history[h])) {
-          if (found < 0 && p->hits[h] + 1 >= sync_need)
+          if (p->hits[h] + 1 >= sync_need) {
             found = h;
+            qualified++;
+          }
           p->hits[h] = p->hits[h] < 15 ? p->hits[h] + 1 : 15;
         } else {
           p->hits[h] = 0;
@@ -68,7 +70,7 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
     }
     if (!full)
       p->fill++;
-    if (found >= 0) {
+    if (qualified == 1) {
       p->kc = found;
       p->s = p->history[found];
       p->sync = 1;

@@ -96,7 +96,10 @@ static void average(mh_wavg_t *a, int n)
     int64_t sum = 0;
     int contributes = 0;
     int average_phase;
+    int ref = a->reference, test = a->ref_live && w->ok[ref][lane];
     for (int sc = 0; sc < a->num_sc; sc++) {
+      int spread = w->delta[sc][lane] - w->delta[ref][lane];
+      w->keep[sc][lane] = w->ok[sc][lane] && (!test || (spread < 0 ? -spread : spread) <= 4 * w->cfg.outlier_phase);
       if (!w->keep[sc][lane])
         continue;
       sum += gain[sc] * w->delta[sc][lane];
@@ -362,13 +365,10 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
     for (int sc = 0; sc < a->num_sc; sc++) {
       requests[sc] |= w->restart[sc];
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
-        int delta = wrap_quarter(w->v[sc][lane] - w->psi);
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
-        int magnitude = delta < 0 ? -delta : delta;
         w->usable[sc][lane] = usable;
-        w->keep[sc][lane] =
-            usable && magnitude <= 4 * w->cfg.outlier_phase && w->quality[sc][lane] <= w->cfg.outlier_quality;
-        w->delta[sc][lane] = w->keep[sc][lane] ? delta : 0;
+        w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality;
+        w->delta[sc][lane] = wrap_quarter(w->v[sc][lane] - w->psi);
       }
     }
   }

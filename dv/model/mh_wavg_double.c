@@ -44,7 +44,10 @@ static void average(mh_dwavg_t *a, int n)
   for (int lane = 0; lane < MH_NUM_LANES; lane++) {
     double sum = 0.0;
     int contributes = 0;
+    int ref = a->reference, test = a->ref_live && w->ok[ref][lane];
     for (int sc = 0; sc < a->num_sc; sc++) {
+      w->keep[sc][lane] =
+          w->ok[sc][lane] && (!test || fabs(w->delta[sc][lane] - w->delta[ref][lane]) <= 4 * w->cfg.outlier_phase);
       if (!w->keep[sc][lane])
         continue;
       sum += gain[sc] * w->delta[sc][lane];
@@ -237,12 +240,10 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
     w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0.0;
     for (int sc = 0; sc < a->num_sc; sc++)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
-        double delta = wrap_quarter(w->v[sc][lane] - w->psi);
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
-        w->keep[sc][lane] =
-            usable && fabs(delta) <= 4 * w->cfg.outlier_phase && w->quality[sc][lane] <= w->cfg.outlier_quality;
-        w->delta[sc][lane] = w->keep[sc][lane] ? delta : 0.0;
+        w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality;
+        w->delta[sc][lane] = wrap_quarter(w->v[sc][lane] - w->psi);
       }
   }
 
