@@ -153,9 +153,9 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
       continue;
 
     mh_model_step(valid, pilot, in_i, in_q, out_valid, out_pilot, out_i, out_q, out_hard, &locked, &freq);
-    if (n >= 1)
+    if (n >= 11)
       for (int lane = 0; lane < MH_NUM_LANES; lane++)
-        nco[(n - 1) % 64][lane] = mh_model_probe("nco_phase", n - 1, 0, 0, lane);
+        nco[(n - 11) % 64][lane] = mh_model_probe("nco_phase", n - 11, 0, 0, lane);
     if (w < 0)
       continue;
     mh_model_output_state(w, phase, kc, unused);

@@ -5,6 +5,7 @@
 #define RING 64
 #define HALF_RING 32
 #define LAG MH_MODEL_LAG
+#define FO_BEHIND 11
 
 typedef struct {
   int valid[MH_NUM_SC];
@@ -327,19 +328,39 @@ static void phase_search(int m)
   }
 }
 
-/* adaptation state at the mh_wavg input */
-static int wavg_acquiring(int word, int sc)
+/* adaptation state at the mh_wavg input in a clock */
+static int wavg_acquiring(int clock, int sc)
 {
-  (void)word;
+#ifdef MH_ADAPT_H
+  return mh_adapt_acquiring(clock, sc) > 0;
+#else
+  (void)clock;
   (void)sc;
   return 0;
+#endif
 }
 
-static int wavg_restore(int word, int sc)
+static int wavg_restore(int clock, int sc)
 {
-  (void)word;
+#ifdef MH_ADAPT_H
+  return mh_adapt_restore(clock, sc) > 0;
+#else
+  (void)clock;
   (void)sc;
   return 0;
+#endif
+}
+
+static void io_failed(void *context, int clock, int sc, int failed)
+{
+  (void)context;
+#ifdef MH_ADAPT_H
+  mh_adapt_failed(clock, sc, failed);
+#else
+  (void)clock;
+  (void)sc;
+  (void)failed;
+#endif
 }
 
 /* The lock flag that mh_wavg reads in clock t is the one after word t - 18. */
@@ -352,16 +373,16 @@ static int io_locked(void *context, int clock)
 static int io_acquiring(void *context, int clock, int sc)
 {
   (void)context;
-  return wavg_acquiring(clock - 22, sc);
+  return wavg_acquiring(clock, sc);
 }
 
 static int io_restore(void *context, int clock, int sc)
 {
   (void)context;
-  return wavg_restore(clock - 22, sc);
+  return wavg_restore(clock, sc);
 }
 
-static const mh_wavg_io_t chain_io = {0, io_locked, io_acquiring, io_restore};
+static const mh_wavg_io_t chain_io = {0, io_locked, io_acquiring, io_restore, io_failed};
 
 /* mh_slice of output word w */
 static void slice_word(int w, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
@@ -450,26 +471,32 @@ static void align_word(int w)
 }
 
 /*
- * Output word w needs mh_wavg up to clock w + 28, which needs aligned words up to
- * w + 7, which need phase-search blocks up to w + 7 and input words up to w + 12.
+ * One step is one clock T in which input word T is accepted. mh_wavg runs up to
+ * clock T because its acquiring and restore inputs in a clock depend on the commit
+ * loads up to that clock. The frequency detector of word m needs the failed flags
+ * of clock m + 12, so it runs 11 words behind, and the output word that needs
+ * mh_wavg up to clock T is word T - 28.
  */
 void mh_model_step(const int *valid, const int *pilot, const int *in_i, const int *in_q, int *out_valid,
                    int *out_pilot, int *out_i, int *out_q, int *out_hard, int *fo_locked, int *fo_freq)
 {
   int n = next_word++;
-  int aligned = n - 5;
+  int detected = n - FO_BEHIND;
   int w = n - LAG;
 
   accept_word(n, valid, pilot, in_i, in_q);
-  if (n >= 1) {
+#ifdef MH_ADAPT_H
+  mh_adapt_run(n);
+#endif
+  if (n >= 1)
     equalize(n - 1);
-    frequency_loop(n - 1);
-    phase_search(n - 1);
+  mh_wavg_run(&wavg, n, &chain_io);
+  if (detected >= 0) {
+    frequency_loop(detected);
+    phase_search(detected);
   }
-  if (aligned >= 0) {
-    align_word(aligned);
-    mh_wavg_run(&wavg, aligned + 21, &chain_io);
-  }
+  if (detected - 4 >= 0)
+    align_word(detected - 4);
 
   mh_clear_outputs(out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = 0;
@@ -543,6 +570,10 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
 {
   word_state_t *w;
 
+#ifdef MH_ADAPT_H
+  if (!strncmp(name, "adapt_", 6))
+    return mh_adapt_probe(name, word, sc, pol, lane);
+#endif
   if (word < 0 || word >= next_word - 1 || word < next_word - RING + 2)
     return 0;
   w = at(word);
@@ -551,6 +582,8 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
   lane &= 3;
   if (!strcmp(name, "y_re")) return w->y_re[sc][pol][lane];
   if (!strcmp(name, "y_im")) return w->y_im[sc][pol][lane];
+  if (word > next_word - 1 - FO_BEHIND)
+    return 0;
   if (!strcmp(name, "z_re")) return w->z_re[sc][pol][lane];
   if (!strcmp(name, "z_im")) return w->z_im[sc][pol][lane];
   if (!strcmp(name, "nco_phase")) return w->nco_phase[lane];
@@ -587,7 +620,7 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
     if (!strcmp(name, "slip")) return w->out_slip[sc];
     if (!strcmp(name, "slips")) return w->out_slips[sc];
   }
-  if (word > next_word - 2 - 4)
+  if (word > next_word - 1 - FO_BEHIND - 4)
     return 0;
   if (!strcmp(name, "bps_index")) return w->bps_index[sc];
   if (!strcmp(name, "bps_quality")) return w->bps_quality[sc];

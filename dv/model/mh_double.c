@@ -193,7 +193,7 @@ static int io_none(void *context, int clock, int sc)
   return 0;
 }
 
-static const mh_wavg_io_t double_io = {0, io_locked, io_none, io_none};
+static const mh_wavg_io_t double_io = {0, io_locked, io_none, io_none, 0};
 
 /* skew of output word a, which is fixed at its value when the model was started */
 static void align_word(int a)

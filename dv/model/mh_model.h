@@ -8,12 +8,11 @@ extern "C" {
 /*
  * mh_model_step consumes input word n and returns output word n - MH_MODEL_LAG
  * (all zero while that is negative), with the loop filter state after the same
- * word. The lag is needed because output word w depends on input words up to
- * w + 12 (equalizer look-ahead, the phase search window and the common-phase
- * pipeline), so the testbench compares the returned word with the ports in
- * clock n - MH_MODEL_LAG + 40.
+ * word. The lag is needed because output word w depends on mh_wavg up to clock
+ * w + 28, and mh_wavg in a clock depends on the commits up to that clock, so the
+ * testbench compares the returned word with the ports in clock n - MH_MODEL_LAG + 40.
  */
-#define MH_MODEL_LAG 13
+#define MH_MODEL_LAG 28
 
 /* channel model */
 void mh_chan_init(int num_sc, int seed);
@@ -71,7 +70,9 @@ int mh_model_word(void);
  * "y_re", "y_im", "z_re", "z_im" (mh_eq and mh_fo outputs), "nco_phase",
  * "freq" (f used by the word), "included", "sum_re", "sum_im", "residual" (e),
  * "loop_f", "loop_r", "smooth", "locked" (after the word), and per block
- * "bps_index", "bps_quality", "u". Returns 0 outside the held range.
+ * "bps_index", "bps_quality", "u". Returns 0 outside the held range, which
+ * ends 1 word (y), 11 words (mh_fo values), 15 words (blocks) and MH_MODEL_LAG
+ * words (output word values) behind the newest input word, and reaches 60 words back.
  */
 int mh_model_probe(const char *name, int word, int sc, int pol, int lane);
 

@@ -109,6 +109,7 @@ typedef struct {
   int (*locked)(void *context, int clock);
   int (*acquiring)(void *context, int clock, int sc);
   int (*restore)(void *context, int clock, int sc);
+  void (*failed)(void *context, int clock, int sc, int failed);
 } mh_wavg_io_t;
 
 typedef struct {

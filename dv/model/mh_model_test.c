@@ -326,10 +326,10 @@ static void check_loop_delay(int last_word)
 {
   int errors = 0;
 
-  for (int m = last_word - 40; m <= last_word; m++)
+  for (int m = last_word - 30; m <= last_word; m++)
     errors += mh_model_probe("freq", m, 0, 0, 0) != mh_model_probe("loop_f", m - 14, 0, 0, 0) >> 8;
   CHECK(errors == 0, "frequency loop delay: %d words differ", errors);
-  CHECK(mh_model_probe("freq", last_word, 0, 0, 0) != mh_model_probe("freq", last_word - 40, 0, 0, 0),
+  CHECK(mh_model_probe("freq", last_word, 0, 0, 0) != mh_model_probe("freq", last_word - 30, 0, 0, 0),
         "frequency word did not move");
 }
 
@@ -403,7 +403,7 @@ static void test_slips(void)
 /* the mh_align and mh_wavg unit entry point against the chain on one noisy channel with skews */
 static void test_unit_wavg(void)
 {
-  enum { WORDS = 3000, BEHIND = 20 };
+  enum { WORDS = 3000, BEHIND = 32 };
   static int index[WORDS][NUM_SC], quality[WORDS][NUM_SC], valid[WORDS][NUM_SC], pilot[WORDS][NUM_SC];
   static int locked[WORDS], phase[WORDS][NUM_SC * 4], weight[WORDS][NUM_SC];
   io_t io;
@@ -640,7 +640,7 @@ static void test_lock(int fo_gain)
     for (int k = 0; k < 5; k++) {
       run_result_t r;
       run_chains(snr[channel], linewidth[channel], offsets[k], fo_gain, LOCK_HOLD_WORDS, 0, 100 + k, &r);
-      check_loop_delay(mh_model_word() - 2);
+      check_loop_delay(mh_model_word() - 12);
       printf("  %10.0f  %9d  %6d  %14.3f  %14.3f\n", offsets[k] / 1e6, r.lock_word[0], r.losses[0], r.freq_mean[0],
              r.freq_rms[0]);
       CHECK(r.lock_word[0] >= 0 && r.lock_word[0] < LOCK_DEADLINE,

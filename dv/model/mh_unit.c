@@ -75,7 +75,7 @@ static int unit_restore(void *context, int clock, int sc)
   return clock >= 0 ? unit_clocks[clock % UNIT_RING].restore[sc] : 0;
 }
 
-static const mh_wavg_io_t unit_io = {0, unit_locked, unit_acquiring, unit_restore};
+static const mh_wavg_io_t unit_io = {0, unit_locked, unit_acquiring, unit_restore, 0};
 
 void mh_unit_wavg_init(int num_sc)
 {

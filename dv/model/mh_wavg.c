@@ -395,9 +395,12 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
     a->restore_pending[sc] |= requests[sc] || io->restore(io->context, t, sc);
 
   {
-    int failed = 0;
-    for (int sc = 0; sc < a->num_sc; sc++)
+    int failed = 0, before = a->failed_at[mh_mod(t, MH_WAVG_RING)];
+    for (int sc = 0; sc < a->num_sc; sc++) {
       failed |= (a->state[sc] == FAILED) << sc;
+      if (io->failed && ((failed ^ before) >> sc & 1))
+        io->failed(io->context, t + 1, sc, (failed >> sc) & 1);
+    }
     a->failed_at[mh_mod(t + 1, MH_WAVG_RING)] = failed;
   }
 }
