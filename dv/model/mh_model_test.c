@@ -158,6 +158,29 @@ static void pilot_quadrants(uint32_t state, int count, int *quadrant)
   }
 }
 
+/* pilot bit pairs of the channel from LFSR state 0x4B3D, worked out by hand (I bit first, 1 for negative) */
+static void test_lfsr(void)
+{
+  const int expect[8] = {2, 3, 2, 2, 2, 0, 3, 1};
+  int pairs[8], ok = 1;
+
+  mh_chan_init(1, 1);
+  mh_chan_set_sc(0, "pilot_phase", 9);
+  mh_chan_set_sc(0, "lfsr_x", 0x4B3D);
+  for (int n = 0; n < 140; n++) {
+    io_t io;
+    mh_chan_word(0, &io.valid[0], &io.pilot[0], io.in_i, io.in_q);
+  }
+  for (int k = 0; k < 8; k++) {
+    int li, lq;
+    ok &= mh_chan_tx_symbol(0, 0, 64 * k + 9, &li, &lq);
+    pairs[k] = (li < 0) << 1 | (lq < 0);
+    ok &= (li == 3 || li == -3) && (lq == 3 || lq == -3);
+    CHECK(pairs[k] == expect[k], "pilot %d carries bits %d, expected %d", k, pairs[k], expect[k]);
+  }
+  CHECK(ok, "pilots not at the corner levels");
+}
+
 /* acquisition under each hypothesis, then slips while in sync */
 static void test_pilot_tracker(void)
 {
@@ -361,7 +384,8 @@ static void test_clean(void)
 /*
  * Quarter and half-turn slips on single subcarriers of a clean channel, each 44
  * symbols ahead of a pilot: exactly the 44 symbols up to the pilot are wrong in
- * both polarizations, and each slip is counted once.
+ * both polarizations, and each slip is counted once. Three subcarriers start in
+ * other quadrants than the reference, and acquisition must find every one.
  */
 static void test_slips(void)
 {
@@ -372,7 +396,9 @@ static void test_slips(void)
   mh_chan_init(NUM_SC, 11);
   for (int sc = 0; sc < NUM_SC; sc++)
     mh_chan_set_sc(sc, "pilot_phase", 5);
+  mh_chan_set_sc(5, "quadrant", 1);
   mh_chan_set_sc(6, "quadrant", 3);
+  mh_chan_set_sc(7, "quadrant", 2);
   mh_chan_schedule(1, "slip", first, 1);
   mh_chan_schedule(2, "slip", first, 1);
   mh_chan_schedule(2, "slip", first + 3 * 64, 1);
@@ -716,6 +742,7 @@ int main(int argc, char **argv)
     test_lock(argc > 2 ? (int)strtol(argv[2], NULL, 0) : -1);
   } else {
     test_units();
+    test_lfsr();
     test_pilot_tracker();
     test_weights();
     test_registers();
