@@ -23,4 +23,5 @@ $(BUILD)/model/mh_accuracy: $(MODEL_SRCS) $(MODEL_DIR)/mh_accuracy.c $(MODEL_HDR
 
 # The full run takes several minutes, so it is not part of make test.
 accuracy: $(BUILD)/model/mh_accuracy
-	$(BUILD)/model/mh_accuracy $(ACCURACY_ARGS) | tee $(BUILD)/model/accuracy.log; test $${PIPESTATUS[0]} -eq 0
+	@$(BUILD)/model/mh_accuracy $(ACCURACY_ARGS) > $(BUILD)/model/accuracy.log 2>&1; status=$$?; \
+	cat $(BUILD)/model/accuracy.log; exit $$status
