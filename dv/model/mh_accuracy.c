@@ -20,7 +20,7 @@ typedef struct {
   int estimate;
   int output;
   int run_start;
-  int events, corrected, uncorrected, longest;
+  int events, corrected, late, uncorrected, longest;
 } slip_track_t;
 
 typedef struct {
@@ -74,10 +74,8 @@ static void track_close(slip_track_t *t, int symbol)
 {
   int length = symbol - t->run_start;
 
-  if (length > SLIP_LIMIT_SYMBOLS)
-    t->uncorrected++;
-  else
-    t->corrected++;
+  t->corrected++;
+  t->late += length > SLIP_LIMIT_SYMBOLS;
   if (length > t->longest)
     t->longest = length;
   t->run_start = -1;
@@ -87,8 +85,9 @@ static void track_close(slip_track_t *t, int symbol)
  * e_estimate is the channel phase of z less the phase sent to mh_slice, e_output
  * also less the quadrant correction. A quadrant changes only once its error has
  * moved more than 67.5 degrees from the held one, so noise does not count as slips.
- * A run of output symbols in a wrong quadrant is one slip, corrected if it ends
- * within 64 symbols.
+ * A run of output symbols in a wrong quadrant is one slip of the output. It is
+ * corrected when the run ends, late when it ends after more than 64 symbols, and
+ * uncorrected when it is still open at the end.
  */
 static void track_symbol(slip_track_t *t, int symbol, double e_estimate, double e_output)
 {
@@ -187,7 +186,7 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
     double s, e, b;
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       if (with_fixed && result->track[sc][pol].run_start >= 0)
-        track_close(&result->track[sc][pol], 4 * (WARMUP_WORDS + words) - skew_reg[sc]);
+        result->track[sc][pol].uncorrected++;
     result->slip_counter[sc] = with_fixed ? mh_model_probe("slips", WARMUP_WORDS + words - 1, sc, 0, 0) : 0;
     mh_score_result(0, sc, &s, &e, &b);
     result->ber[0] += b;
@@ -227,7 +226,7 @@ int main(int argc, char **argv)
   int words = argc > 1 ? atoi(argv[1]) : RUN_WORDS;
   double snr = argc > 2 ? atof(argv[2]) : 0.0;
   int seed = argc > 3 ? atoi(argv[3]) : 21;
-  int failures = 0, uncorrected = 0, longest = 0, events = 0, corrected = 0;
+  int failures = 0, uncorrected = 0, longest = 0, events = 0, corrected = 0, late = 0;
   double ratio;
   run_t r;
 
@@ -253,25 +252,30 @@ int main(int argc, char **argv)
 
   ratio = r.ber[0] / r.ber[1];
   printf("BER fixed %.4e double %.4e ratio %.4f (limit 1 +- %.2f)\n", r.ber[0], r.ber[1], ratio, BER_TOLERANCE);
-  printf("  sc  pol  slips against true phase  corrected  uncorrected  longest run  slip counter\n");
+  printf("  sc  pol  slips against true phase  corrected  late  uncorrected  longest run  slip counter\n");
   for (int sc = 0; sc < NUM_SC; sc++)
     for (int pol = 0; pol < MH_NUM_POL; pol++) {
       slip_track_t *t = &r.track[sc][pol];
-      printf("  %2d  %3s  %24d  %9d  %11d  %11d  %12d\n", sc, pol ? "Y" : "X", t->events, t->corrected,
+      printf("  %2d  %3s  %24d  %9d  %4d  %11d  %11d  %12d\n", sc, pol ? "Y" : "X", t->events, t->corrected, t->late,
              t->uncorrected, t->longest, r.slip_counter[sc]);
       events += t->events;
       corrected += t->corrected;
+      late += t->late;
       uncorrected += t->uncorrected;
       if (t->longest > longest)
         longest = t->longest;
       if (t->uncorrected > SLIP_LIMIT_COUNT) {
-        printf("FAIL sc %d pol %d: %d slips not corrected within %d symbols, at most %d allowed\n", sc, pol,
-               t->uncorrected, SLIP_LIMIT_SYMBOLS, SLIP_LIMIT_COUNT);
+        printf("FAIL sc %d pol %d: %d uncorrected slips, at most %d allowed\n", sc, pol, t->uncorrected,
+               SLIP_LIMIT_COUNT);
         failures++;
       }
     }
-  printf("slips %d, corrected %d, uncorrected %d, longest wrong-quadrant run %d symbols\n", events, corrected,
-         uncorrected, longest);
+  printf("slips %d, corrected %d, corrected late %d, uncorrected %d, longest wrong-quadrant run %d symbols\n", events,
+         corrected, late, uncorrected, longest);
+  if (late) {
+    printf("FAIL %d slips corrected after more than %d symbols\n", late, SLIP_LIMIT_SYMBOLS);
+    failures++;
+  }
   if (fabs(ratio - 1.0) > BER_TOLERANCE) {
     printf("FAIL fixed-point BER not within %.0f%% of double precision\n", 100.0 * BER_TOLERANCE);
     failures++;
