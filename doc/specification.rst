@@ -800,6 +800,9 @@ SC_WEIGHT          floor(W_k / 16), 1.0 = 65536
 SC_OFFSET          c_k
 =================  ==========================================================================
 
+The register port reads these values through one status register, so a read
+that completes in clock t returns the values mh_wavg held in clock t - 1.
+
 mh_slice
 --------
 
