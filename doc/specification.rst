@@ -644,7 +644,7 @@ The counts are normalized by a constant table of 16 entries,
     m_k = ((M_k + 512) mod 1024) - 512                           mean deviation modulo a quarter turn
 
 An interval of subcarrier k is low when ``n_k < max(MIN_VALID, 1)`` and high
-when ``V_k > VAR_THRESHOLD``. With ``lock`` the lock flag of mh_fo as it
+when ``V_k > VAR_THRESHOLD``, both evaluated in the decision clock B + 3. With ``lock`` the lock flag of mh_fo as it
 stands in clock B + 3, which is the flag after word B - 15, the interval is bad when it is
 low, or high while ``lock`` is set, and good when ``lock`` is set and it is
 neither low nor high. While the loop is unlocked an interval that is not low

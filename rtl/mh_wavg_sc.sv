@@ -243,8 +243,6 @@ module mh_wavg_sc
   logic [QUAL_MEAN_W-1:0] quality_mean;
   logic [VAR_W-1:0] variance_next;
   logic signed [DEV_W-1:0] mean_deviation;
-  logic low;
-  logic high;
 
   always_comb begin
     quality_mean = QUAL_MEAN_W'((quality_product + QUAL_PRODUCT_W'(ROUND_HALF)) >> COUNT_RECIP_SHIFT);
@@ -262,8 +260,6 @@ module mh_wavg_sc
     variance <= variance_next;
     mean_deviation <= snap_blocks == '0 ? '0
         : DEV_W'((deviation_product + DEV_PRODUCT_W'(ROUND_HALF)) >>> COUNT_RECIP_SHIFT);
-    low <= snap_blocks == '0 || snap_blocks < min_valid;
-    high <= variance_next > VAR_W'(var_threshold);
   end
 
   assign has_blocks = snap_blocks != '0;
@@ -279,6 +275,8 @@ module mh_wavg_sc
   logic was_tracking;
   logic became_tracking;
 
+  logic low;
+  logic high;
   logic bad;
   logic good;
   logic [HEALTH_COUNT_W-1:0] fail_limit;
@@ -286,6 +284,8 @@ module mh_wavg_sc
   logic [HEALTH_COUNT_W-1:0] fail_run_up;
   logic [HEALTH_COUNT_W-1:0] restore_run_up;
 
+  assign low = snap_blocks == '0 || snap_blocks < min_valid;
+  assign high = variance > VAR_W'(var_threshold);
   assign bad = low || (locked && high);
   assign good = locked && !low && !high;
   assign fail_limit = fail_count == '0 ? HEALTH_COUNT_W'(1) : fail_count;
