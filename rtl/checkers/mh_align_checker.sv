@@ -16,6 +16,7 @@ module mh_align_checker
 
     input logic [NUM_LANES-1:0]            phase_valid,
     input logic [NUM_LANES-1:0][TAG_W-1:0] phase_tag,
+    input logic [NUM_LANES-1:0]            phase_pilot,
 
     input logic      [NUM_LANES-1:0]            out_valid,
     input logic      [NUM_LANES-1:0]            out_pilot,
@@ -91,6 +92,7 @@ module mh_align_checker
   count_t phase_symbol[NUM_LANES];
   logic [NUM_LANES-1:0] phase_expected;
   logic [NUM_LANES-1:0] phase_tag_ok;
+  logic [NUM_LANES-1:0] phase_pilot_ok;
   count_t phase_last;
   logic phase_order_ok;
 
@@ -105,6 +107,8 @@ module mh_align_checker
       phase_expected[lane] = position_allowed(4 * phase_word + lane) &&
           block_history[HISTORY_W'(phase_symbol[lane]>>>2)];
       phase_tag_ok[lane] = phase_tag[lane] == TAG_W'(phase_symbol[lane] >>> 2);
+      phase_pilot_ok[lane] = phase_pilot[lane]
+          == pilot_history[HISTORY_W'(phase_symbol[lane]>>>2)][phase_symbol[lane][1:0]];
       if (phase_valid[lane]) begin
         if (phase_symbol[lane] <= last) phase_order_ok = 1'b0;
         last = phase_symbol[lane];
@@ -183,6 +187,10 @@ module mh_align_checker
   a_phase_tag :
   assert property (@(posedge clk) disable iff (!rst_n) (phase_valid & ~phase_tag_ok) == '0);
 
+  // each lane of the phase carries the pilot strobe of its own symbol
+  a_phase_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n) (phase_valid & ~phase_pilot_ok) == '0);
+
   a_data_valid :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == data_expected);
 
@@ -211,6 +219,7 @@ bind mh_align_sc mh_align_checker u_align_checker (
     .in_data     (in_data),
     .phase_valid (phase_valid),
     .phase_tag   (phase_tag),
+    .phase_pilot (phase_pilot),
     .out_valid   (out_valid),
     .out_pilot   (out_pilot),
     .out_tag     (out_tag),
