@@ -83,7 +83,8 @@ Offset   Name          Type  Reset      Fields
 =======  ============  ====  =========  ============================================================================
 0x000    ID            RO    see text   [31:16] 0x4D48, [15:8] NUM_SC, [7:0] revision 0x01 (0x4D480801 for 8)
 0x004    COMMIT        RW    0x0        [0] REQ: write 1 to request a commit, reads 1 while pending.
-                                        [15:8] LOAD: coefficient load mask of the pending request
+                                        [15:8] LOAD: coefficient load mask of the pending request,
+                                        one bit per subcarrier below NUM_SC, the others read zero
 0x008    STATUS        RO    0x0        [0] FO_LOCK, [1] COMMIT_PENDING, [2] PHASE_VALID, [6:4] REFERENCE
 0x00C    SC_ENABLE     RW    0xFF       [7:0] subcarrier enable, one bit per subcarrier below NUM_SC,
                                         reset with all those bits set
@@ -98,7 +99,8 @@ Offset   Name          Type  Reset      Fields
 0x02C    PILOT_CFG     RW    0x43       [3:0] SYNC_COUNT, [7:4] LOSS_COUNT
 0x030    ADAPT_STEP    RW    0xEAC      [3:0] MU_CMA, [7:4] MU_DD, [11:8] LEAK_SHIFT (0 is no leakage)
 0x034    CMA_RADIUS    RW    0x34D      [15:0] CMA_RADIUS, the 16QAM ratio E|z|^4 / E|z|^2 divided by 64
-0x038    CMA_SWITCH    RW    0x80100    [15:0] CMA_THRESHOLD, [23:16] CMA_INTERVALS
+0x038    CMA_SWITCH    RW    0x801A0    [15:0] CMA_THRESHOLD, interval mean of | |y|^2 - R2 | in units
+                                        of 64, [23:16] CMA_INTERVALS
 0x03C    DEGEN_CFG     RW    0x100      [11:0] DEGEN_THRESHOLD in 2^-12 of the row-norm product
 0x040    COUNT_CLEAR   WO    0x0        [7:0] clear slip counters, [15:8] clear re-seed counters, reads zero
 =======  ============  ====  =========  ============================================================================

@@ -282,7 +282,9 @@ accumulates, over both polarizations of its lane-0 y:
 
 The interval is good when, in its boundary clock, the frequency loop is
 locked, N is 16 and ``D >>> 11`` (the mean over 32 terms in units of 64) is
-below CMA_THRESHOLD.
+below CMA_THRESHOLD. The lock flag in clock B is the one after the loop filter
+update of word B - 18 (see `mh_fo`_), and the failed flag that the automatic
+mode reads in clock B is the one that mh_wavg presents in clock B.
 
 Automatic mode
 ~~~~~~~~~~~~~~
@@ -374,11 +376,25 @@ Adaptation state
 ~~~~~~~~~~~~~~~~
 
 mh_eq_adapt tells mh_wavg through two signals per subcarrier. ``acquiring``
-is high while the mode in use is CMA. ``restore`` is high for one clock after
-the automatic change from CMA to DD-LMS, after a load and after a re-seed, and
-not after the load at the end of a datapath reset. mh_wavg treats a restored
+is high in every clock in which the mode in use is CMA. ``restore`` is high
+in clock t + 1 when the automatic change from CMA to DD-LMS, a load or a
+re-seed took effect at the end of clock t. The load at the end of a datapath
+reset raises no ``restore``. mh_wavg treats a restored
 subcarrier as described there (weight zero, offset re-initialized, not
 eligible as reference until that is done).
+
+Status
+~~~~~~
+
+==============================  ==============================================================
+Register field                  Value seen by a read that completes in clock t
+==============================  ==============================================================
+SC_STATE MODE, ACQUIRING,       the mode in use in clock t - 1
+TRACKING
+Adapted taps (0x800 region)     the coefficients c that mh_eq uses in clock t, that is after
+                                the updates up to the end of clock t - 1
+SC_RESEEDS                      the re-seeds made at boundaries up to clock t - 2
+==============================  ==============================================================
 
 mh_fo
 -----

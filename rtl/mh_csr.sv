@@ -129,7 +129,7 @@ module mh_csr
       PILOT_CFG_WORD: return 32'h0000_0043;
       ADAPT_STEP_WORD: return 32'h0000_0EAC;
       CMA_RADIUS_WORD: return 32'h0000_034D;
-      CMA_SWITCH_WORD: return 32'h0008_0100;
+      CMA_SWITCH_WORD: return 32'h0008_01A0;
       DEGEN_CFG_WORD: return 32'h0000_0100;
       default: return '0;
     endcase
