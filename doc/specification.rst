@@ -307,7 +307,8 @@ Row alignment
 ~~~~~~~~~~~~~
 
 An alignment starts at a boundary, either at the automatic change to DD-LMS
-or at the first boundary after a re-seed. Its angle is
+or at the first boundary after a re-seed. A start that falls while an
+alignment runs is dropped, and the running one completes. Its angle is
 ``alpha = round(angle(X), 6) mod 4096``, where angle(X) is the CORDIC angle of
 the interval's cross sum in units of 2^-16 turn exactly as in `mh_fo`_, so
 alpha is a quarter of it in phase units. With B the boundary clock, the
@@ -341,7 +342,8 @@ boundary of the same interval if the mode in use in that clock is DD-LMS, no
 alignment is waiting or running in that clock, and the subcarrier has had no load from the
 checked clock to the boundary. The re-seed writes rows YX and YY from the
 state of rows XY and XX in that clock,
-``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and ``h_YY[i] = conj(h_XX[6 - i])``,
+``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
+``h_YY[i] = sat_20(conj(h_XX[6 - i]))``,
 while rows XX and XY take their ordinary update. An alignment then waits for
 the next boundary and uses the cross sum of the interval in between. A re-seed
 raises the subcarrier's re-seed pulse for one clock after the boundary, and
