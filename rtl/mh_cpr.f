@@ -16,6 +16,13 @@ rtl/mh_eq_mult.sv
 rtl/mh_eq_sum.sv
 rtl/mh_eq_sc.sv
 rtl/mh_eq.sv
+rtl/mh_eq_adapt_delay.sv
+rtl/mh_eq_adapt_error.sv
+rtl/mh_eq_adapt_stats.sv
+rtl/mh_eq_adapt_control.sv
+rtl/mh_eq_adapt_align.sv
+rtl/mh_eq_adapt_coef.sv
+rtl/mh_eq_adapt_degen.sv
 rtl/mh_eq_adapt_sc.sv
 rtl/mh_eq_adapt.sv
 rtl/mh_fo_derotator.sv

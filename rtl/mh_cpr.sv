@@ -69,6 +69,11 @@ module mh_cpr
       .clk      (clk),
       .rst_n    (rst_n),
       .in_if    (sample_bus),
+      .y_if     (y_bus),
+      .z_if     (z_bus),
+      .nco_if   (nco_bus),
+      .bps_if   (bps_bus),
+      .health_if(health_bus),
       .cfg_if   (cfg_bus),
       .coef_if  (coef_bus),
       .status_if(status_bus),
@@ -138,8 +143,6 @@ module mh_cpr
   assign health_bus.offset = '0;
   assign status_bus.phase_valid = 1'b0;
   assign status_bus.reference_sc = '0;
-  assign status_bus.acquiring = '0;
-  assign status_bus.tracking = '0;
   assign status_bus.failed = '0;
   assign status_bus.snr = '0;
   assign status_bus.weight = '0;

@@ -7,14 +7,27 @@ module mh_eq_adapt
     input logic rst_n,
 
     mh_sample_if.sink  in_if,
+    mh_sym_if.sink     y_if,
+    mh_sym_if.sink     z_if,
+    mh_nco_if.sink     nco_if,
+    mh_bps_if.sink     bps_if,
+    mh_health_if.sink  health_if,
     mh_cfg_if.sink     cfg_if,
     mh_coef_if.source  coef_if,
     mh_status_if.adapt status_if,
     mh_adapt_if.source adapt_if
 );
 
+  localparam int INTERVAL_W = $clog2(ADAPT_INTERVAL);
+
   logic input_marker;
-  logic [NUM_SC-1:0] restore;
+  logic started;
+  logic [INTERVAL_W-1:0] interval_count;
+  logic boundary;
+  logic check_valid;
+  logic [2:0] check_sc;
+  logic degenerate;
+  logic [NUM_SC-1:0][MODE_W-1:0] mode;
 
   // commit marker in the equalizer input register
   always_ff @(posedge clk) begin
@@ -25,34 +38,84 @@ module mh_eq_adapt
     end
   end
 
-  // coefficient state per subcarrier
-  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
-    mh_eq_adapt_sc u_sc (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .commit   (input_marker),
-        .load     (input_marker && cfg_if.load[sc]),
-        .load_coef(cfg_if.coef[sc]),
-        .cfg_mode (cfg_if.sc[sc].adapt_mode),
-        .coef     (coef_if.coef[sc]),
-        .pair     (coef_if.pair[sc]),
-        .mode     (status_if.mode[sc])
-    );
-  end
-
-  // restore follows a commit load by one clock
+  // the load that ends a datapath reset raises no restore
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      restore <= '0;
-    end else begin
-      restore <= input_marker ? cfg_if.load : '0;
+      started <= 1'b0;
+    end else if (input_marker) begin
+      started <= 1'b1;
     end
   end
 
-  assign adapt_if.acquiring = '0;
-  assign adapt_if.restore = restore;
+  // own pilot intervals from the end of datapath reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      interval_count <= '0;
+    end else begin
+      interval_count <= interval_count + 1'b1;
+    end
+  end
 
-  assign status_if.reseed = '0;
+  assign boundary = interval_count == '1;
+
+  // degenerate-solution check shared by all subcarriers
+  mh_eq_adapt_degen #(
+      .NUM_SC(NUM_SC)
+  ) u_degen (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .coef          (coef_if.coef),
+      .interval_count(interval_count),
+      .threshold     (cfg_if.adapt.degen_threshold),
+      .result_valid  (check_valid),
+      .result_sc     (check_sc),
+      .degenerate    (degenerate)
+  );
+
+  // per subcarrier
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
+    sym_t [NUM_POL-1:0] y;
+    sym_t [NUM_POL-1:0] z;
+
+    for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
+      assign y[pol] = y_if.data[sc][pol][0];
+      assign z[pol] = z_if.data[sc][pol][0];
+    end
+
+    mh_eq_adapt_sc u_sc (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (in_if.valid[sc]),
+        .in_samples  (in_if.samples[sc]),
+        .y_valid     (y_if.lane_valid[sc][0]),
+        .y           (y),
+        .z           (z),
+        .z_phase     (nco_if.phase[0]),
+        .index       (bps_if.index[sc]),
+        .cfg_mode    (cfg_if.sc[sc].adapt_mode),
+        .cfg         (cfg_if.adapt),
+        .boundary    (boundary),
+        .locked      (nco_if.locked),
+        .failed      (health_if.failed[sc]),
+        .load        (input_marker && cfg_if.load[sc]),
+        .load_restore(started),
+        .load_coef   (cfg_if.coef[sc]),
+        .check_sample(32'(interval_count) == sc),
+        .check_result(check_valid && 32'(check_sc) == sc),
+        .degenerate  (degenerate),
+        .coef        (coef_if.coef[sc]),
+        .pair        (coef_if.pair[sc]),
+        .mode        (mode[sc]),
+        .restore     (adapt_if.restore[sc]),
+        .reseed_pulse(status_if.reseed[sc])
+    );
+
+    assign adapt_if.acquiring[sc]  = mode[sc] == MODE_CMA;
+    assign status_if.acquiring[sc] = mode[sc] == MODE_CMA;
+    assign status_if.tracking[sc]  = mode[sc] == MODE_DD;
+  end
+
+  assign status_if.mode = mode;
   assign status_if.coef = coef_if.coef;
 
 endmodule

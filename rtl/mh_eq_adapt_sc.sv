@@ -4,98 +4,151 @@ module mh_eq_adapt_sc
     input logic clk,
     input logic rst_n,
 
-    input logic                   commit,
-    input logic                   load,
-    input coef_set_t              load_coef,
-    input logic      [MODE_W-1:0] cfg_mode,
+    input logic                       in_valid,
+    input sample_pair_t               in_samples,
+    input logic                       y_valid,
+    input sym_t         [NUM_POL-1:0] y,
+    input sym_t         [NUM_POL-1:0] z,
+    input phase_t                     z_phase,
+    input logic         [INDEX_W-1:0] index,
 
-    output coef_set_t              coef,
-    output coef_pair_set_t         pair,
-    output logic      [MODE_W-1:0] mode
+    input logic       [MODE_W-1:0] cfg_mode,
+    // the degenerate threshold is read by the shared check
+    /* verilator lint_off UNUSEDSIGNAL */
+    input adapt_cfg_t              cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    boundary,
+    input logic                    locked,
+    input logic                    failed,
+    input logic                    load,
+    input logic                    load_restore,
+    input coef_set_t               load_coef,
+    input logic                    check_sample,
+    input logic                    check_result,
+    input logic                    degenerate,
+
+    output coef_set_t                   coef,
+    output coef_pair_set_t              pair,
+    output logic           [MODE_W-1:0] mode,
+    output logic                        restore,
+    output logic                        reseed_pulse
 );
 
-  localparam int EXTRA_FRAC = 8;
-  localparam int STATE_W = COEF_W + EXTRA_FRAC;
+  sample_t [NUM_POL-1:0][ADAPT_WINDOW-1:0] window;
+  logic update;
+  logic [NUM_POL-1:0][1:0][ADAPT_ERR_W-1:0] error;
+  logic [GAIN_W-1:0] mu;
+  logic [GAIN_W-1:0] leak;
+  logic settled;
+  logic signed [ADAPT_CROSS_W-1:0] cross_re;
+  logic signed [ADAPT_CROSS_W-1:0] cross_im;
+  logic hold;
+  logic reseed;
+  logic align_start;
+  logic align_write;
+  tap_state_set_t state;
+  tap_state_pair_t held;
+  tap_state_pair_t rotated;
 
-  typedef struct packed {
-    logic signed [STATE_W-1:0] re;
-    logic signed [STATE_W-1:0] im;
-  } state_t;
+  // lane-0 sample windows
+  mh_eq_adapt_delay u_delay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (in_valid),
+      .in_samples(in_samples),
+      .window    (window)
+  );
 
-  typedef state_t [NUM_ROWS-1:0][NUM_TAPS-1:0] state_set_t;
+  // error per mode
+  mh_eq_adapt_error u_error (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .y_valid   (y_valid),
+      .y         (y),
+      .z         (z),
+      .z_phase   (z_phase),
+      .index     (index),
+      .mode      (mode),
+      .cma_radius(cfg.cma_radius),
+      .mu_cma    (cfg.mu_cma),
+      .mu_dd     (cfg.mu_dd),
+      .leak_shift(cfg.leak_shift),
+      .update    (update),
+      .error     (error),
+      .mu        (mu),
+      .leak      (leak)
+  );
 
-  function automatic state_set_t identity_state();
-    state_set_t value = '0;
-    value[ROW_XX][CENTER_TAP].re = STATE_W'(COEF_ONE << EXTRA_FRAC);
-    value[ROW_YY][CENTER_TAP].re = STATE_W'(COEF_ONE << EXTRA_FRAC);
-    return value;
-  endfunction
+  // interval statistics
+  mh_eq_adapt_stats u_stats (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .y_valid      (y_valid),
+      .y            (y),
+      .cma_radius   (cfg.cma_radius),
+      .cma_threshold(cfg.cma_threshold),
+      .boundary     (boundary),
+      .settled      (settled),
+      .cross_re     (cross_re),
+      .cross_im     (cross_im)
+  );
 
-  function automatic logic signed [COEF_W-1:0] round_state(input logic signed [STATE_W-1:0] value);
-    logic signed [STATE_W:0] biased;
-    logic signed [STATE_W-EXTRA_FRAC:0] shifted;
-    biased  = (STATE_W + 1)'(value) + (STATE_W + 1)'(1 << (EXTRA_FRAC - 1));
-    shifted = (STATE_W - EXTRA_FRAC + 1)'(biased >>> EXTRA_FRAC);
-    if (shifted > (2 ** (COEF_W - 1)) - 1) return COEF_W'((2 ** (COEF_W - 1)) - 1);
-    if (shifted < -(2 ** (COEF_W - 1))) return COEF_W'(-(2 ** (COEF_W - 1)));
-    return shifted[COEF_W-1:0];
-  endfunction
+  // mode, alignment and re-seed control
+  mh_eq_adapt_control u_control (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_mode     (cfg_mode),
+      .cma_intervals(cfg.cma_intervals),
+      .boundary     (boundary),
+      .settled      (settled),
+      .locked       (locked),
+      .failed       (failed),
+      .load         (load),
+      .load_restore (load_restore),
+      .check_sample (check_sample),
+      .check_result (check_result),
+      .degenerate   (degenerate),
+      .mode         (mode),
+      .hold         (hold),
+      .reseed       (reseed),
+      .align_start  (align_start),
+      .align_write  (align_write),
+      .restore      (restore),
+      .reseed_pulse (reseed_pulse)
+  );
 
-  state_set_t     state;
-  state_set_t     state_next;
-  coef_set_t      coef_next;
-  coef_pair_set_t pair_next;
+  // second row rotation
+  assign held[0] = state[ROW_YX];
+  assign held[1] = state[ROW_YY];
 
-  // next coefficient state
-  always_comb begin
-    state_next = state;
-    if (load) begin
-      for (int row = 0; row < NUM_ROWS; row++) begin
-        for (int tap = 0; tap < NUM_TAPS; tap++) begin
-          state_next[row][tap].re = STATE_W'(load_coef[row][tap].re) <<< EXTRA_FRAC;
-          state_next[row][tap].im = STATE_W'(load_coef[row][tap].im) <<< EXTRA_FRAC;
-        end
-      end
-    end
-  end
+  mh_eq_adapt_align u_align (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (align_start),
+      .cross_re(cross_re),
+      .cross_im(cross_im),
+      .held    (held),
+      .rotated (rotated)
+  );
 
-  // the rounded copy is registered with the state to keep the rounding out of the multiplier path
-  always_comb begin
-    for (int row = 0; row < NUM_ROWS; row++) begin
-      for (int tap = 0; tap < NUM_TAPS; tap++) begin
-        coef_next[row][tap].re = round_state(state_next[row][tap].re);
-        coef_next[row][tap].im = round_state(state_next[row][tap].im);
-        pair_next[row][tap].sum = (COEF_W + 1)'(coef_next[row][tap].re) + (COEF_W + 1)'(coef_next[row][tap].im);
-        pair_next[row][tap].diff = (COEF_W + 1)'(coef_next[row][tap].im) - (COEF_W + 1)'(coef_next[row][tap].re);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= identity_state();
-      coef <= '0;
-      coef[ROW_XX][CENTER_TAP].re <= COEF_W'(COEF_ONE);
-      coef[ROW_YY][CENTER_TAP].re <= COEF_W'(COEF_ONE);
-      pair <= '0;
-      pair[ROW_XX][CENTER_TAP].sum <= (COEF_W + 1)'(COEF_ONE);
-      pair[ROW_XX][CENTER_TAP].diff <= -(COEF_W + 1)'(COEF_ONE);
-      pair[ROW_YY][CENTER_TAP].sum <= (COEF_W + 1)'(COEF_ONE);
-      pair[ROW_YY][CENTER_TAP].diff <= -(COEF_W + 1)'(COEF_ONE);
-    end else begin
-      state <= state_next;
-      coef  <= coef_next;
-      pair  <= pair_next;
-    end
-  end
-
-  // adaptation mode in use, taken at every commit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mode <= MODE_FROZEN;
-    end else if (commit) begin
-      mode <= cfg_mode;
-    end
-  end
+  // coefficient state
+  mh_eq_adapt_coef u_coef (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .window     (window),
+      .update     (update),
+      .error      (error),
+      .mu         (mu),
+      .leak       (leak),
+      .hold       (hold),
+      .reseed     (reseed),
+      .align_write(align_write),
+      .rotated    (rotated),
+      .load       (load),
+      .load_coef  (load_coef),
+      .state      (state),
+      .coef       (coef),
+      .pair       (pair)
+  );
 
 endmodule

@@ -90,6 +90,26 @@ package mh_pkg;
   localparam int LFSR_W = 15;
   localparam int TAG_W = 4;
 
+  // adaptation
+  localparam int ADAPT_EXTRA_FRAC = 8;
+  localparam int ADAPT_STATE_W = COEF_W + ADAPT_EXTRA_FRAC;
+  localparam int ADAPT_ERR_W = 13;
+  localparam int ADAPT_PROD_W = ADAPT_ERR_W + SAMPLE_W;
+  localparam int ADAPT_WINDOW = NUM_TAPS;
+  localparam int ADAPT_DELAY_DEPTH = 32;
+  localparam int ADAPT_INTERVAL = 16;
+  localparam int ADAPT_COUNT_W = 8;
+  localparam int ADAPT_ALIGN_CLOCKS = 32;
+  localparam int ADAPT_CROSS_W = 20;
+  localparam int ADAPT_DISP_W = 29;
+  localparam int ADAPT_DISP_SHIFT = 11;
+  localparam int ADAPT_CMA_SHIFT = 8;
+  localparam int ADAPT_CMA_ROUND = 6;
+  localparam int ADAPT_ANGLE_ROUND = 6;
+  localparam int DEGEN_SUM_SHIFT = 6;
+  localparam int DEGEN_PIPE = 7;
+  localparam int ADAPT_LOOP_DELAY = 24;
+
   // adaptation modes
   localparam logic [MODE_W-1:0] MODE_FROZEN = 2'd0;
   localparam logic [MODE_W-1:0] MODE_CMA = 2'd1;
@@ -148,6 +168,16 @@ package mh_pkg;
     logic signed [COEF_W:0] sum;
     logic signed [COEF_W:0] diff;
   } coef_pair_t;
+
+  // adaptation state of one tap, 8 fraction bits below the coefficient
+  typedef struct packed {
+    logic signed [ADAPT_STATE_W-1:0] re;
+    logic signed [ADAPT_STATE_W-1:0] im;
+  } tap_state_t;
+
+  typedef tap_state_t [NUM_TAPS-1:0] tap_state_row_t;
+  typedef tap_state_row_t [NUM_ROWS-1:0] tap_state_set_t;
+  typedef tap_state_row_t [NUM_POL-1:0] tap_state_pair_t;
 
   typedef coef_pair_t [NUM_TAPS-1:0] coef_pair_row_t;
   typedef coef_pair_row_t [NUM_ROWS-1:0] coef_pair_set_t;

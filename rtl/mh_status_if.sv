@@ -24,15 +24,13 @@ interface mh_status_if
   modport wavg(
       output phase_valid,
       output reference_sc,
-      output acquiring,
-      output tracking,
       output failed,
       output snr,
       output weight,
       output offset
   );
   modport slice(output pilot_sync, output slip);
-  modport adapt(output mode, output reseed, output coef);
+  modport adapt(output mode, output acquiring, output tracking, output reseed, output coef);
   modport csr(
       input fo_locked,
       input fo_freq,

@@ -1,0 +1,191 @@
+module mh_eq_adapt_coef
+  import mh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input sample_t [NUM_POL-1:0][ADAPT_WINDOW-1:0] window,
+    input logic update,
+    input logic [NUM_POL-1:0][1:0][ADAPT_ERR_W-1:0] error,
+    input logic [GAIN_W-1:0] mu,
+    input logic [GAIN_W-1:0] leak,
+
+    input logic            hold,
+    input logic            reseed,
+    input logic            align_write,
+    input tap_state_pair_t rotated,
+    input logic            load,
+    input coef_set_t       load_coef,
+
+    output tap_state_set_t state,
+    output coef_set_t      coef,
+    output coef_pair_set_t pair
+);
+
+  localparam int RE = 0;
+  localparam int IM = 1;
+  localparam int SUM_W = ADAPT_PROD_W + 2;
+  localparam int PAIR_W = COEF_W + 1;
+  localparam int STATE_MAX = (2 ** (ADAPT_STATE_W - 1)) - 1;
+  localparam int STATE_MIN = -(2 ** (ADAPT_STATE_W - 1));
+
+  function automatic logic signed [ADAPT_STATE_W-1:0] sat_state(
+      input logic signed [SUM_W-1:0] value);
+    if (value > SUM_W'(STATE_MAX)) return ADAPT_STATE_W'(STATE_MAX);
+    if (value < SUM_W'(STATE_MIN)) return ADAPT_STATE_W'(STATE_MIN);
+    return value[ADAPT_STATE_W-1:0];
+  endfunction
+
+  function automatic tap_state_set_t identity_state();
+    tap_state_set_t value = '0;
+    value[ROW_XX][CENTER_TAP].re = ADAPT_STATE_W'(COEF_ONE << ADAPT_EXTRA_FRAC);
+    value[ROW_YY][CENTER_TAP].re = ADAPT_STATE_W'(COEF_ONE << ADAPT_EXTRA_FRAC);
+    return value;
+  endfunction
+
+  function automatic coef_set_t identity_coef();
+    coef_set_t value = '0;
+    value[ROW_XX][CENTER_TAP].re = COEF_W'(COEF_ONE);
+    value[ROW_YY][CENTER_TAP].re = COEF_W'(COEF_ONE);
+    return value;
+  endfunction
+
+  // gradient products, one complex product per output polarization, input polarization and sample
+  logic signed [ADAPT_PROD_W-1:0] product_rr[NUM_POL][NUM_POL][ADAPT_WINDOW];
+  logic signed [ADAPT_PROD_W-1:0] product_ii[NUM_POL][NUM_POL][ADAPT_WINDOW];
+  logic signed [ADAPT_PROD_W-1:0] product_ir[NUM_POL][NUM_POL][ADAPT_WINDOW];
+  logic signed [ADAPT_PROD_W-1:0] product_ri[NUM_POL][NUM_POL][ADAPT_WINDOW];
+  logic update_q;
+  logic [GAIN_W-1:0] mu_q;
+  logic [GAIN_W-1:0] leak_q;
+
+  always_ff @(posedge clk) begin
+    logic signed [ADAPT_ERR_W-1:0] error_re;
+    logic signed [ADAPT_ERR_W-1:0] error_im;
+    for (int out_pol = 0; out_pol < NUM_POL; out_pol++) begin
+      error_re = signed'(error[out_pol][RE]);
+      error_im = signed'(error[out_pol][IM]);
+      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
+        for (int index = 0; index < ADAPT_WINDOW; index++) begin
+          product_rr[out_pol][in_pol][index] <= ADAPT_PROD_W'(error_re * window[in_pol][index].re);
+          product_ii[out_pol][in_pol][index] <= ADAPT_PROD_W'(error_im * window[in_pol][index].im);
+          product_ir[out_pol][in_pol][index] <= ADAPT_PROD_W'(error_im * window[in_pol][index].re);
+          product_ri[out_pol][in_pol][index] <= ADAPT_PROD_W'(error_re * window[in_pol][index].im);
+        end
+      end
+    end
+    mu_q   <= mu;
+    leak_q <= leak;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_q <= 1'b0;
+    end else begin
+      update_q <= update;
+    end
+  end
+
+  // next state
+  tap_state_set_t adapted;
+  tap_state_set_t state_next;
+  coef_set_t coef_next;
+  coef_pair_set_t pair_next;
+
+  always_comb begin
+    for (int out_pol = 0; out_pol < NUM_POL; out_pol++) begin
+      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          tap_state_t current;
+          logic signed [SUM_W-1:0] leak_re;
+          logic signed [SUM_W-1:0] leak_im;
+          logic signed [SUM_W-1:0] gradient_re;
+          logic signed [SUM_W-1:0] gradient_im;
+          current = state[NUM_POL*out_pol+in_pol][tap];
+          leak_re = leak_q == '0 ? '0 : SUM_W'(current.re >>> leak_q);
+          leak_im = leak_q == '0 ? '0 : SUM_W'(current.im >>> leak_q);
+          gradient_re = SUM_W'(product_rr[out_pol][in_pol][NUM_TAPS-1-tap] >>> mu_q) +
+              SUM_W'(product_ii[out_pol][in_pol][NUM_TAPS-1-tap] >>> mu_q);
+          gradient_im = SUM_W'(product_ir[out_pol][in_pol][NUM_TAPS-1-tap] >>> mu_q) -
+              SUM_W'(product_ri[out_pol][in_pol][NUM_TAPS-1-tap] >>> mu_q);
+          adapted[NUM_POL*out_pol+in_pol][tap].re =
+              sat_state(SUM_W'(current.re) + gradient_re - leak_re);
+          adapted[NUM_POL*out_pol+in_pol][tap].im =
+              sat_state(SUM_W'(current.im) + gradient_im - leak_im);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    state_next = state;
+
+    if (update_q) begin
+      state_next[ROW_XX] = adapted[ROW_XX];
+      state_next[ROW_XY] = adapted[ROW_XY];
+      if (!hold) begin
+        state_next[ROW_YX] = adapted[ROW_YX];
+        state_next[ROW_YY] = adapted[ROW_YY];
+      end
+    end
+
+    if (reseed) begin
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        state_next[ROW_YX][tap].re = sat_state(-SUM_W'(state[ROW_XY][NUM_TAPS-1-tap].re));
+        state_next[ROW_YX][tap].im = state[ROW_XY][NUM_TAPS-1-tap].im;
+        state_next[ROW_YY][tap].re = state[ROW_XX][NUM_TAPS-1-tap].re;
+        state_next[ROW_YY][tap].im = sat_state(-SUM_W'(state[ROW_XX][NUM_TAPS-1-tap].im));
+      end
+    end
+
+    if (align_write) begin
+      state_next[ROW_YX] = rotated[0];
+      state_next[ROW_YY] = rotated[1];
+    end
+
+    if (load) begin
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          state_next[row][tap].re = ADAPT_STATE_W'(load_coef[row][tap].re) <<< ADAPT_EXTRA_FRAC;
+          state_next[row][tap].im = ADAPT_STATE_W'(load_coef[row][tap].im) <<< ADAPT_EXTRA_FRAC;
+        end
+      end
+    end
+  end
+
+  // coefficients and their sums, registered with the state
+  function automatic coef_pair_set_t pairs_of(input coef_set_t value);
+    coef_pair_set_t result;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        result[row][tap].sum  = PAIR_W'(value[row][tap].re) + PAIR_W'(value[row][tap].im);
+        result[row][tap].diff = PAIR_W'(value[row][tap].im) - PAIR_W'(value[row][tap].re);
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        coef_next[row][tap].re = state_next[row][tap].re[ADAPT_STATE_W-1-:COEF_W];
+        coef_next[row][tap].im = state_next[row][tap].im[ADAPT_STATE_W-1-:COEF_W];
+      end
+    end
+  end
+
+  assign pair_next = pairs_of(coef_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= identity_state();
+      coef  <= identity_coef();
+      pair  <= pairs_of(identity_coef());
+    end else begin
+      state <= state_next;
+      coef  <= coef_next;
+      pair  <= pair_next;
+    end
+  end
+
+endmodule

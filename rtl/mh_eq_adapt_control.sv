@@ -1,0 +1,135 @@
+module mh_eq_adapt_control
+  import mh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [       MODE_W-1:0] cfg_mode,
+    input logic [ADAPT_COUNT_W-1:0] cma_intervals,
+    input logic                     boundary,
+    input logic                     settled,
+    input logic                     locked,
+    input logic                     failed,
+    input logic                     load,
+    input logic                     load_restore,
+    input logic                     check_sample,
+    input logic                     check_result,
+    input logic                     degenerate,
+
+    output logic [MODE_W-1:0] mode,
+    output logic              hold,
+    output logic              reseed,
+    output logic              align_start,
+    output logic              align_write,
+    output logic              restore,
+    output logic              reseed_pulse
+);
+
+  localparam int TIMER_W = $clog2(ADAPT_ALIGN_CLOCKS);
+
+  typedef enum logic [1:0] {
+    ALIGN_IDLE,
+    ALIGN_WAIT,
+    ALIGN_RUN
+  } align_state_t;
+
+  align_state_t align_state;
+  logic [TIMER_W-1:0] align_timer;
+  logic dd_phase;
+  logic [ADAPT_COUNT_W-1:0] good_count;
+  logic check_armed;
+  logic reseed_pending;
+
+  logic automatic_mode;
+  logic good;
+  logic [ADAPT_COUNT_W-1:0] count_next;
+  logic [ADAPT_COUNT_W-1:0] count_target;
+  logic switch_to_dd;
+  logic fall_back;
+
+  // mode in use
+  always_comb begin
+    unique case (cfg_mode)
+      MODE_FROZEN: mode = MODE_FROZEN;
+      MODE_CMA: mode = MODE_CMA;
+      MODE_DD: mode = MODE_DD;
+      default: mode = dd_phase ? MODE_DD : MODE_CMA;
+    endcase
+  end
+
+  // automatic switch and fall-back
+  assign automatic_mode = cfg_mode == MODE_AUTO;
+  assign good = settled && locked;
+  assign count_next = !good ? '0 : (good_count == '1) ? good_count : good_count + 1'b1;
+  assign count_target = cma_intervals == '0 ? ADAPT_COUNT_W'(1) : cma_intervals;
+  assign switch_to_dd = boundary && automatic_mode && !dd_phase && good && count_next >= count_target;
+  assign fall_back = boundary && automatic_mode && dd_phase && failed;
+
+  // alignment and re-seed requests
+  assign hold = align_state == ALIGN_RUN;
+  assign align_write = hold && align_timer == TIMER_W'(ADAPT_ALIGN_CLOCKS - 1);
+  assign align_start = boundary && !load && !hold && (switch_to_dd || align_state == ALIGN_WAIT);
+  assign reseed = boundary && !load && reseed_pending && mode == MODE_DD && align_state == ALIGN_IDLE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dd_phase   <= 1'b0;
+      good_count <= '0;
+    end else if (load || !automatic_mode || fall_back) begin
+      dd_phase   <= 1'b0;
+      good_count <= '0;
+    end else if (switch_to_dd) begin
+      dd_phase   <= 1'b1;
+      good_count <= '0;
+    end else if (boundary && !dd_phase) begin
+      good_count <= count_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      align_state <= ALIGN_IDLE;
+      align_timer <= '0;
+    end else if (load) begin
+      align_state <= ALIGN_IDLE;
+      align_timer <= '0;
+    end else if (align_start) begin
+      align_state <= ALIGN_RUN;
+      align_timer <= '0;
+    end else if (reseed) begin
+      align_state <= ALIGN_WAIT;
+    end else if (align_write) begin
+      align_state <= ALIGN_IDLE;
+      align_timer <= '0;
+    end else if (hold) begin
+      align_timer <= align_timer + 1'b1;
+    end
+  end
+
+  // A check result belongs to the coefficients of its sample clock, so a load
+  // after that clock voids it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_armed <= 1'b0;
+      reseed_pending <= 1'b0;
+    end else if (load || boundary) begin
+      check_armed <= 1'b0;
+      reseed_pending <= 1'b0;
+    end else begin
+      if (check_sample) check_armed <= 1'b1;
+      if (check_result && check_armed && degenerate) reseed_pending <= 1'b1;
+    end
+  end
+
+  // pulses to the averaging and the counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restore <= 1'b0;
+      reseed_pulse <= 1'b0;
+    end else begin
+      restore <= (load && load_restore) || (!load && (switch_to_dd || reseed));
+      reseed_pulse <= reseed;
+    end
+  end
+
+endmodule
