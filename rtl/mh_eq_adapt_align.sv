@@ -14,7 +14,7 @@ module mh_eq_adapt_align
 
   localparam int NUM_STEPS = NUM_POL * NUM_TAPS;
   localparam int FIRST_STEP = 5;
-  localparam int LAST_STEP = FIRST_STEP + NUM_STEPS;
+  localparam int LAST_STEP = FIRST_STEP + NUM_STEPS + 1;
   localparam int STEP_W = $clog2(LAST_STEP + 1);
   localparam int PROD_W = ADAPT_STATE_W + PHASOR_W;
   localparam int SUM_W = PROD_W + 1;
@@ -80,22 +80,27 @@ module mh_eq_adapt_align
   );
 
   // one tap per clock, row YX first
+  localparam int SLOT_W = $clog2(NUM_STEPS);
+
   logic [STEP_W-1:0] tap_step;
   tap_state_t tap_in;
+  logic [SLOT_W-1:0] tap_index;
+  logic tap_valid;
   logic signed [PROD_W-1:0] re_cos;
   logic signed [PROD_W-1:0] im_sin;
   logic signed [PROD_W-1:0] im_cos;
   logic signed [PROD_W-1:0] re_sin;
   logic product_valid;
-  logic [$clog2(NUM_STEPS)-1:0] product_index;
+  logic [SLOT_W-1:0] product_index;
 
   assign tap_step = step - STEP_W'(FIRST_STEP);
 
-  always_comb begin
-    tap_in = '0;
+  always_ff @(posedge clk) begin
+    tap_in <= '0;
     for (int index = 0; index < NUM_STEPS; index++) begin
-      if (tap_step == STEP_W'(index)) tap_in = held[index/NUM_TAPS][index%NUM_TAPS];
+      if (tap_step == STEP_W'(index)) tap_in <= held[index/NUM_TAPS][index%NUM_TAPS];
     end
+    tap_index <= tap_step[SLOT_W-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -103,14 +108,16 @@ module mh_eq_adapt_align
     im_sin <= PROD_W'(tap_in.im * phasor.im);
     im_cos <= PROD_W'(tap_in.im * phasor.re);
     re_sin <= PROD_W'(tap_in.re * phasor.im);
-    product_index <= tap_step[$clog2(NUM_STEPS)-1:0];
+    product_index <= tap_index;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      tap_valid <= 1'b0;
       product_valid <= 1'b0;
     end else begin
-      product_valid <= running && step >= STEP_W'(FIRST_STEP) && step < STEP_W'(LAST_STEP);
+      tap_valid <= running && step >= STEP_W'(FIRST_STEP) && step < STEP_W'(FIRST_STEP + NUM_STEPS);
+      product_valid <= tap_valid;
     end
   end
 
@@ -121,7 +128,7 @@ module mh_eq_adapt_align
     sum_im = SUM_W'(im_cos) - SUM_W'(re_sin) + SUM_W'(1 << (PHASOR_FRAC - 1));
     if (product_valid) begin
       for (int index = 0; index < NUM_STEPS; index++) begin
-        if (product_index == 4'(index)) begin
+        if (product_index == SLOT_W'(index)) begin
           rotated[index/NUM_TAPS][index%NUM_TAPS].re <= sat_state(
               ROUNDED_W'(sum_re >>> PHASOR_FRAC)
           );

@@ -36,6 +36,14 @@ module mh_eq_adapt_coef
     return value[ADAPT_STATE_W-1:0];
   endfunction
 
+  function automatic logic signed [ADAPT_PROD_W-1:0] shifted(
+      input logic signed [ADAPT_ERR_W-1:0] error_part,
+      input logic signed [SAMPLE_W-1:0] sample_part, input logic [GAIN_W-1:0] shift);
+    logic signed [ADAPT_PROD_W-1:0] product;
+    product = ADAPT_PROD_W'(error_part * sample_part);
+    return product >>> shift;
+  endfunction
+
   function automatic tap_state_set_t identity_state();
     tap_state_set_t value = '0;
     value[ROW_XX][CENTER_TAP].re = ADAPT_STATE_W'(COEF_ONE << ADAPT_EXTRA_FRAC);
@@ -50,13 +58,13 @@ module mh_eq_adapt_coef
     return value;
   endfunction
 
-  // gradient products, one complex product per output polarization, input polarization and sample
+  // Gradient products, one complex product per output polarization, input polarization and
+  // sample. The step shift is applied before the register to keep the update clock to one add.
   logic signed [ADAPT_PROD_W-1:0] product_rr[NUM_POL][NUM_POL][ADAPT_WINDOW];
   logic signed [ADAPT_PROD_W-1:0] product_ii[NUM_POL][NUM_POL][ADAPT_WINDOW];
   logic signed [ADAPT_PROD_W-1:0] product_ir[NUM_POL][NUM_POL][ADAPT_WINDOW];
   logic signed [ADAPT_PROD_W-1:0] product_ri[NUM_POL][NUM_POL][ADAPT_WINDOW];
   logic update_q;
-  logic [GAIN_W-1:0] mu_q;
   logic [GAIN_W-1:0] leak_q;
 
   always_ff @(posedge clk) begin
@@ -67,14 +75,13 @@ module mh_eq_adapt_coef
       error_im = signed'(error[out_pol][IM]);
       for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
         for (int index = 0; index < ADAPT_WINDOW; index++) begin
-          product_rr[out_pol][in_pol][index] <= ADAPT_PROD_W'(error_re * window[in_pol][index].re);
-          product_ii[out_pol][in_pol][index] <= ADAPT_PROD_W'(error_im * window[in_pol][index].im);
-          product_ir[out_pol][in_pol][index] <= ADAPT_PROD_W'(error_im * window[in_pol][index].re);
-          product_ri[out_pol][in_pol][index] <= ADAPT_PROD_W'(error_re * window[in_pol][index].im);
+          product_rr[out_pol][in_pol][index] <= shifted(error_re, window[in_pol][index].re, mu);
+          product_ii[out_pol][in_pol][index] <= shifted(error_im, window[in_pol][index].im, mu);
+          product_ir[out_pol][in_pol][index] <= shifted(error_im, window[in_pol][index].re, mu);
+          product_ri[out_pol][in_pol][index] <= shifted(error_re, window[in_pol][index].im, mu);
         end
       end
     end
-    mu_q   <= mu;
     leak_q <= leak;
   end
 
@@ -104,10 +111,10 @@ module mh_eq_adapt_coef
           current = state[NUM_POL*out_pol+in_pol][tap];
           leak_re = leak_q == '0 ? '0 : SUM_W'(current.re >>> leak_q);
           leak_im = leak_q == '0 ? '0 : SUM_W'(current.im >>> leak_q);
-          gradient_re = SUM_W'(product_rr[out_pol][in_pol][NUM_TAPS-1-tap] >>> mu_q) +
-              SUM_W'(product_ii[out_pol][in_pol][NUM_TAPS-1-tap] >>> mu_q);
-          gradient_im = SUM_W'(product_ir[out_pol][in_pol][NUM_TAPS-1-tap] >>> mu_q) -
-              SUM_W'(product_ri[out_pol][in_pol][NUM_TAPS-1-tap] >>> mu_q);
+          gradient_re = SUM_W'(product_rr[out_pol][in_pol][NUM_TAPS-1-tap] ) +
+              SUM_W'(product_ii[out_pol][in_pol][NUM_TAPS-1-tap] );
+          gradient_im = SUM_W'(product_ir[out_pol][in_pol][NUM_TAPS-1-tap] ) -
+              SUM_W'(product_ri[out_pol][in_pol][NUM_TAPS-1-tap] );
           adapted[NUM_POL*out_pol+in_pol][tap].re =
               sat_state(SUM_W'(current.re) + gradient_re - leak_re);
           adapted[NUM_POL*out_pol+in_pol][tap].im =

@@ -1,98 +1,113 @@
 module mh_eq_adapt_checker
   import mh_pkg::*;
-#(
-    parameter int NUM_SC = NUM_SC_MAX
-) (
+(
     input logic clk,
     input logic rst_n,
 
-    // same modports as the unit, read only
-    mh_sample_if.sink  in_if,
-    mh_cfg_if.sink     cfg_if,
-    mh_coef_if.source  coef_if,
-    mh_status_if.adapt status_if
+    input logic           [MODE_W-1:0] cfg_mode,
+    input logic                        load,
+    input coef_set_t                   load_coef,
+    input logic                        update,
+    input logic                        hold,
+    input logic                        reseed,
+    input logic                        align_write,
+    input coef_set_t                   coef,
+    input coef_pair_set_t              pair,
+    input logic           [MODE_W-1:0] mode,
+    input logic                        reseed_pulse
 );
 
-  logic marker_at_input;
-  logic load_done;
+  localparam int PAIR_W = COEF_W + 1;
+
   logic was_running;
-  logic [NUM_SC-1:0] load_previous;
-  coef_set_t [NUM_SC-1:0] cfg_coef_previous;
-  coef_set_t [NUM_SC-1:0] coef_previous;
-  logic [NUM_SC-1:0][MODE_W-1:0] cfg_mode_previous;
-  logic [NUM_SC-1:0][MODE_W-1:0] mode_previous;
-  coef_set_t identity;
-
-  always_comb begin
-    identity = '0;
-    identity[ROW_XX][CENTER_TAP].re = COEF_W'(COEF_ONE);
-    identity[ROW_YY][CENTER_TAP].re = COEF_W'(COEF_ONE);
-  end
-
-  // load_done is high in the clock after a load edge
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      marker_at_input <= 1'b0;
-      load_done <= 1'b0;
-    end else begin
-      marker_at_input <= in_if.marker;
-      load_done <= marker_at_input;
-    end
-  end
+  logic update_q;
+  logic update_qq;
+  logic load_q;
+  logic hold_q;
+  logic reseed_q;
+  logic align_write_q;
+  logic [MODE_W-1:0] mode_q;
+  coef_set_t load_coef_q;
+  coef_set_t coef_q;
 
   // values of the previous clock, used only when rst_n was high in it
   always_ff @(posedge clk) begin
     was_running <= rst_n;
-    load_previous <= cfg_if.load;
-    cfg_coef_previous <= cfg_if.coef;
-    coef_previous <= coef_if.coef;
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      cfg_mode_previous[sc] <= cfg_if.sc[sc].adapt_mode;
+    update_q <= update;
+    update_qq <= update_q;
+    load_q <= load;
+    hold_q <= hold;
+    reseed_q <= reseed;
+    align_write_q <= align_write;
+    mode_q <= mode;
+    load_coef_q <= load_coef;
+    coef_q <= coef;
+  end
+
+  // coefficient sums for the three-multiply product
+  for (genvar row = 0; row < NUM_ROWS; row++) begin : g_row
+    for (genvar tap = 0; tap < NUM_TAPS; tap++) begin : g_tap
+      a_pair_sum :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pair[row][tap].sum == PAIR_W'(coef[row][tap].re) + PAIR_W'(coef[row][tap].im));
+
+      a_pair_diff :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pair[row][tap].diff == PAIR_W'(coef[row][tap].im) - PAIR_W'(coef[row][tap].re));
     end
-    mode_previous <= status_if.mode;
   end
 
-  a_reseed_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) status_if.reseed == '0);
+  // load wins over update, re-seed and rotation
+  a_load_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_running && load_q |-> coef == load_coef_q);
 
-  a_status_coef :
-  assert property (@(posedge clk) disable iff (!rst_n) status_if.coef == coef_if.coef);
+  // the taps move only for a reason
+  a_no_change_without_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_running && !load_q && !update_qq && !reseed_q && !align_write_q |-> coef == coef_q);
 
-  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
-    a_reset_identity :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !was_running |-> coef_if.coef[sc] == identity);
+  a_second_row_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_running && hold_q && !load_q && !align_write_q |->
+      coef[ROW_YX] == coef_q[ROW_YX] && coef[ROW_YY] == coef_q[ROW_YY]);
 
-    a_reset_mode :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !was_running |-> status_if.mode[sc] == MODE_FROZEN);
+  // re-seeds only in decision-directed operation
+  a_reseed_in_dd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reseed |-> mode == MODE_DD && (cfg_mode == MODE_DD || cfg_mode == MODE_AUTO));
 
-    a_load :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        load_done && load_previous[sc] |-> coef_if.coef[sc] == cfg_coef_previous[sc]);
+  a_reseed_not_with_load :
+  assert property (@(posedge clk) disable iff (!rst_n) reseed |-> !load);
 
-    a_frozen :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        was_running && !(load_done && load_previous[sc]) |-> coef_if.coef[sc] == coef_previous[sc]);
+  a_reseed_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) was_running |-> reseed_pulse == reseed_q);
 
-    a_mode_latched :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        load_done |-> status_if.mode[sc] == cfg_mode_previous[sc]);
+  // mode in use
+  a_mode_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) mode != MODE_AUTO);
 
-    a_mode_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        was_running && !load_done |-> status_if.mode[sc] == mode_previous[sc]);
-  end
+  a_mode_configured :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_mode != MODE_AUTO |-> mode == cfg_mode);
+
+  a_update_needs_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_running && update |-> mode_q == MODE_CMA || mode_q == MODE_DD);
 
 endmodule
 
-bind mh_eq_adapt mh_eq_adapt_checker #(
-    .NUM_SC(NUM_SC)
-) u_eq_adapt_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_if    (in_if),
-    .cfg_if   (cfg_if),
-    .coef_if  (coef_if),
-    .status_if(status_if)
+bind mh_eq_adapt_sc mh_eq_adapt_checker u_eq_adapt_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_mode    (cfg_mode),
+    .load        (load),
+    .load_coef   (load_coef),
+    .update      (update),
+    .hold        (hold),
+    .reseed      (reseed),
+    .align_write (align_write),
+    .coef        (coef),
+    .pair        (pair),
+    .mode        (mode),
+    .reseed_pulse(reseed_pulse)
 );
