@@ -31,6 +31,16 @@ package mh_tb_adapt_pkg;
   import "DPI-C" function int mh_hdr_coef_word(input int re, input int im);
   import "DPI-C" function int mh_hdr_sc_cfg_word(input int skew, input int soft_scale, input int mode);
 
+  // error counting against the transmitted symbols
+  import "DPI-C" function void mh_score_reset(input int id);
+  import "DPI-C" function void mh_score_word(input int id, input int word, input int skew[8], input int out_valid[8],
+                                             input int out_hard[64]);
+  import "DPI-C" function void mh_score_result(input int id, input int sc, output real symbols,
+                                               output real symbol_errors, output real bit_errors);
+
+  localparam int SCORE_ID = 3;
+  localparam int ADAPT_INTERVAL_WORDS = PILOT_PERIOD_WORDS;
+
   // access kinds and placements of the header table
   localparam int HDR_RW = 1;
   localparam int HDR_RO = 2;
@@ -116,6 +126,129 @@ package mh_tb_adapt_pkg;
 
     task write_coef(int sc, int row, int tap, int re, int im);
       write(mh_hdr_coef_prog_addr(sc, row, tap), mh_hdr_coef_word(re, im));
+    endtask
+
+    function int reg_addr_of(string name);
+      for (int index = 0; index < mh_hdr_reg_count(); index++)
+        if (mh_hdr_reg_name(index) == name) return mh_hdr_reg_addr(index, 0, 0, 0);
+      env.error($sformatf("register %s missing from the header", name));
+      return 'hFFC;
+    endfunction
+
+    task set_mode(int sc, int mode, int soft_scale = 'h20);
+      write_sc_cfg(sc, 0, soft_scale, mode);
+    endtask
+
+    task set_all_modes(int mode);
+      for (int sc = 0; sc < env.num_sc; sc++) set_mode(sc, mode);
+    endtask
+
+    // clocks with the output words counted against the transmitted symbols
+    task run_scored(int count);
+      int zero_skew[8] = '{default: 0};
+      repeat (count) begin
+        env.clock();
+        if (env.word >= LAT_TOTAL)
+          mh_score_word(SCORE_ID, env.word - LAT_TOTAL, zero_skew, env.seen.valid, env.seen.hard);
+      end
+    endtask
+
+    task start_score();
+      mh_score_reset(SCORE_ID);
+    endtask
+
+    function real bit_error_rate(int sc);
+      real symbols;
+      real symbol_errors;
+      real bit_errors;
+      mh_score_result(SCORE_ID, sc, symbols, symbol_errors, bit_errors);
+      return symbols > 0 ? bit_errors / (4.0 * symbols) : 1.0;
+    endfunction
+
+    task check_ber(string label, real limit);
+      real ber;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        ber = bit_error_rate(sc);
+        env.note($sformatf("%s: sc %0d BER %0.2e", label, sc, ber));
+        if (ber > limit) env.error($sformatf("%s: sc %0d BER %0.2e above %0.1e", label, sc, ber, limit));
+      end
+    endtask
+
+    // adapted taps through the header, summed per row as the response at DC
+    task read_row_sums(int sc, output real sum_re[NUM_ROWS], output real sum_im[NUM_ROWS],
+                       output bit [31:0] taps[NUM_COEF]);
+      bit [31:0] data;
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        sum_re[row] = 0.0;
+        sum_im[row] = 0.0;
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          read_value(mh_hdr_coef_adapt_addr(sc, row, tap), data);
+          taps[row*NUM_TAPS+tap] = data;
+          sum_re[row] += real'(sext(data & 32'hFFF, COEF_W)) / COEF_ONE;
+          sum_im[row] += real'(sext((data >> 16) & 32'hFFF, COEF_W)) / COEF_ONE;
+        end
+      end
+    endtask
+
+    // Crosstalk of the adapted equalizer against the channel's Jones matrix
+    // [[cos(t) e^(j p), -sin(t)], [sin(t), cos(t) e^(-j p)]], whichever output order fits better.
+    task check_separation(string label, real pol_theta, real pol_phi, real limit);
+      real sum_re[NUM_ROWS];
+      real sum_im[NUM_ROWS];
+      bit [31:0] taps[NUM_COEF];
+      real j_re[4];
+      real j_im[4];
+      real g_re[4];
+      real g_im[4];
+      real power[4];
+      real ratio;
+      j_re = '{$cos(pol_theta) * $cos(pol_phi), -$sin(pol_theta), $sin(pol_theta), $cos(pol_theta) * $cos(pol_phi)};
+      j_im = '{$cos(pol_theta) * $sin(pol_phi), 0.0, 0.0, -$cos(pol_theta) * $sin(pol_phi)};
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        for (int out = 0; out < 2; out++)
+          for (int in = 0; in < 2; in++) begin
+            g_re[out*2+in] = 0.0;
+            g_im[out*2+in] = 0.0;
+            for (int k = 0; k < 2; k++) begin
+              g_re[out*2+in] += sum_re[out*2+k] * j_re[k*2+in] - sum_im[out*2+k] * j_im[k*2+in];
+              g_im[out*2+in] += sum_re[out*2+k] * j_im[k*2+in] + sum_im[out*2+k] * j_re[k*2+in];
+            end
+          end
+        foreach (power[k]) power[k] = g_re[k] * g_re[k] + g_im[k] * g_im[k];
+        ratio = (power[1] + power[2]) / (power[0] + power[3] + 1e-9);
+        if (ratio > 1.0) ratio = (power[0] + power[3]) / (power[1] + power[2] + 1e-9);
+        env.note($sformatf("%s: sc %0d crosstalk %0.3f, output powers %0.2f %0.2f %0.2f %0.2f", label, sc, ratio,
+                           power[0], power[1], power[2], power[3]));
+        if (ratio > limit) env.error($sformatf("%s: sc %0d crosstalk %0.3f above %0.3f", label, sc, ratio, limit));
+      end
+    endtask
+
+    task read_state(int sc, output int mode, output bit acquiring, output bit tracking);
+      bit [31:0] data;
+      read_value(mh_hdr_sc_state_addr(sc), data);
+      mode = int'(data[1:0]);
+      acquiring = data[2];
+      tracking = data[3];
+    endtask
+
+    task read_reseeds(int sc, output int count);
+      bit [31:0] data;
+      read_value(mh_hdr_sc_reseeds_addr(sc), data);
+      count = int'(data[15:0]);
+    endtask
+
+    task check_mode(string label, int expected);
+      int mode;
+      bit acquiring;
+      bit tracking;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_state(sc, mode, acquiring, tracking);
+        env.note($sformatf("%s: sc %0d mode in use %0d, acquiring %0b", label, sc, mode, acquiring));
+        if (mode != expected) env.error($sformatf("%s: sc %0d mode in use %0d, expected %0d", label, sc, mode, expected));
+        if (acquiring != (mode == int'(MODE_CMA)))
+          env.error($sformatf("%s: sc %0d ACQUIRING %0b in mode %0d", label, sc, acquiring, mode));
+      end
     endtask
 
     task read_value(int addr, output bit [31:0] data);
@@ -394,13 +527,364 @@ package mh_tb_adapt_pkg;
     endtask
   endclass
 
+  // CMA from identity taps under a random polarization rotation
+  class t_cma extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_cma");
+    endfunction
+
+    task body();
+      real theta = 0.3 + 0.9 * env.rng.uniform();
+      real phi = 1.5 * env.rng.uniform();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 30e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      env.note($sformatf("polarization angle %0.3f rad, phase %0.3f rad", theta, phi));
+      power_up();
+      set_all_modes(int'(MODE_CMA));
+      release_datapath();
+      clocks(words - 2000);
+      check_mode("after CMA", int'(MODE_CMA));
+      check_separation("after CMA", theta, phi, 0.1);
+      clocks(words - env.word);
+    endtask
+  endclass
+
+  // automatic switch from CMA to DD-LMS with a 45 degree X/Y phase difference
+  class t_auto_switch extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_auto_switch");
+    endfunction
+
+    task body();
+      real theta = 0.3 + 0.9 * env.rng.uniform();
+      real phi = 3.14159265 / 8.0;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", -20e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      set_all_modes(int'(MODE_AUTO));
+      release_datapath();
+      clocks(words - 4000);
+      check_mode("after the switch", int'(MODE_DD));
+      start_score();
+      run_scored(3000);
+      check_ber("DD-LMS after the switch", 1e-2);
+      check_separation("DD-LMS after the switch", theta, phi, 0.05);
+      clocks(words - env.word);
+    endtask
+  endclass
+
+  // DD-LMS tracking a slowly turning polarization at 50 MHz and more
+  class t_dd_offset extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_dd_offset");
+    endfunction
+
+    task body();
+      real offsets[2] = '{50e6, 90e6};
+      int segment = words / 2;
+      real theta;
+      power_up();
+      foreach (offsets[k]) begin
+        theta = 0.5 + 0.2 * k;
+        mh_chan_init(env.num_sc, seed + k);
+        mh_chan_set("linewidth_hz", 150e3);
+        mh_chan_set("freq_offset_hz", offsets[k]);
+        mh_chan_set("pol_theta", theta);
+        mh_chan_set("pol_phi", 0.4);
+        mh_chan_set("pol_rate", 2e-6);
+        mh_chan_set("snr_db", 18.0);
+        program_channel_taps();
+        set_all_modes(int'(MODE_DD));
+        if (k > 0) datapath_reset(4);
+        else release_datapath();
+        clocks(segment - 4000);
+        start_score();
+        run_scored(3000);
+        check_ber($sformatf("DD-LMS at %0.0f MHz", offsets[k] / 1e6), 1e-2);
+        check_separation($sformatf("DD-LMS at %0.0f MHz", offsets[k] / 1e6),
+                         theta + 2e-6 * 4.0 * env.word, 0.4, 0.05);
+        check_mode($sformatf("DD-LMS at %0.0f MHz", offsets[k] / 1e6), int'(MODE_DD));
+        while (env.word < segment - 4) env.clock();
+      end
+      min_compared = longint'(2 * segment - 100) * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
+    endtask
+  endclass
+
+  // a degenerate solution detected, re-seeded, counted and recovered
+  class t_degenerate extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_degenerate");
+    endfunction
+
+    // both outputs on the X input: row YX copies row XX and row YY copies row XY
+    task write_degenerate_taps(int sc);
+      for (int row = 0; row < NUM_ROWS; row++)
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          if (tap != CENTER_TAP) write_coef(sc, row, tap, 0, 0);
+          else if (row == ROW_XX || row == ROW_YX) write_coef(sc, row, tap, 900, 120);
+          else write_coef(sc, row, tap, 0, 0);
+        end
+    endtask
+
+    task body();
+      real theta = 0.6;
+      real phi = 0.3;
+      int count;
+      int first_count[8];
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 10e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      for (int sc = 0; sc < env.num_sc; sc++) write_degenerate_taps(sc);
+      set_all_modes(int'(MODE_AUTO));
+      release_datapath();
+      clocks(words / 2);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_reseeds(sc, first_count[sc]);
+        env.note($sformatf("sc %0d: %0d re-seeds from degenerate taps", sc, first_count[sc]));
+        if (first_count[sc] == 0) env.error($sformatf("sc %0d: degenerate taps never re-seeded", sc));
+      end
+      check_mode("after the re-seed", int'(MODE_DD));
+      check_separation("after the re-seed", theta, phi, 0.05);
+
+      // counters cleared, then a degenerate load on one subcarrier mid-traffic
+      write(reg_addr_of("COUNT_CLEAR"), 32'hFF00);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_reseeds(sc, count);
+        if (count != 0) env.error($sformatf("sc %0d: SC_RESEEDS %0d after the clear", sc, count));
+      end
+      write_degenerate_taps(env.num_sc - 1);
+      commit(8'(1 << (env.num_sc - 1)));
+      clocks(words / 4);
+      read_reseeds(env.num_sc - 1, count);
+      if (count == 0) env.error("degenerate load mid-traffic never re-seeded");
+      start_score();
+      run_scored(words - env.word - 200);
+      check_ber("after the second re-seed", 1e-2);
+      clocks(words - env.word);
+    endtask
+  endclass
+
+  // leakage pulls weakly adapted taps towards zero
+  class t_leakage extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_leakage");
+    endfunction
+
+    task body();
+      real sum_re[NUM_ROWS];
+      real sum_im[NUM_ROWS];
+      bit [31:0] taps[NUM_COEF];
+      real before_gain[8];
+      real gain;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("pol_theta", 0.5);
+      mh_chan_set("snr_db", 20.0);
+      power_up();
+      program_channel_taps();
+      write(ADDR_ADAPT_STEP, 32'h0FF);
+      set_all_modes(int'(MODE_DD));
+      release_datapath();
+      clocks(3000);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        before_gain[sc] = sum_re[ROW_XX] * sum_re[ROW_XX] + sum_im[ROW_XX] * sum_im[ROW_XX];
+      end
+
+      // strong leakage against a tiny step
+      write(ADDR_ADAPT_STEP, 32'h6FF);
+      commit(8'h0);
+      clocks(6000);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        gain = sum_re[ROW_XX] * sum_re[ROW_XX] + sum_im[ROW_XX] * sum_im[ROW_XX];
+        env.note($sformatf("sc %0d: row XX gain %0.3f without and %0.3f with leakage", sc, before_gain[sc], gain));
+        if (gain > 0.5 * before_gain[sc]) env.error($sformatf("sc %0d: leakage did not shrink the taps", sc));
+      end
+
+      // moderate leakage with the normal steps still converges
+      write(ADDR_ADAPT_STEP, 32'hCAC);
+      program_channel_taps();
+      commit(all_sc());
+      clocks(words - env.word - 3200);
+      start_score();
+      run_scored(3000);
+      check_ber("moderate leakage", 1e-2);
+      clocks(words - env.word);
+    endtask
+  endclass
+
+  // commits against converged coefficients
+  class t_coef_load_adapt extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_coef_load_adapt");
+    endfunction
+
+    function int tap_distance(bit [31:0] a, bit [31:0] b);
+      int re = sext(a & 32'hFFF, COEF_W) - sext(b & 32'hFFF, COEF_W);
+      int im = sext((a >> 16) & 32'hFFF, COEF_W) - sext((b >> 16) & 32'hFFF, COEF_W);
+      return (re < 0 ? -re : re) + (im < 0 ? -im : im);
+    endfunction
+
+    task body();
+      real theta = 0.7;
+      real phi = 0.35;
+      real sum_re[NUM_ROWS];
+      real sum_im[NUM_ROWS];
+      bit [31:0] converged[8][NUM_COEF];
+      bit [31:0] taps[NUM_COEF];
+      real ber_before[8];
+      int loaded = env.num_sc - 1;
+      int distance;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 25e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      set_all_modes(int'(MODE_AUTO));
+      release_datapath();
+      clocks(words / 2 - 3000);
+      start_score();
+      run_scored(2500);
+      for (int sc = 0; sc < env.num_sc; sc++) ber_before[sc] = bit_error_rate(sc);
+      check_ber("converged", 1e-2);
+
+      // an unrelated change committed, the programmed taps still the identity
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        converged[sc] = taps;
+      end
+      set_mode(0, int'(MODE_AUTO), 'h28);
+      commit(8'h0);
+      clocks(20);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        distance = 0;
+        foreach (taps[c]) distance += tap_distance(taps[c], converged[sc][c]);
+        if (distance > 8 * NUM_COEF)
+          env.error($sformatf("sc %0d: taps moved by %0d LSB in all over an unrelated commit", sc, distance));
+      end
+      start_score();
+      run_scored(2500);
+      for (int sc = 0; sc < env.num_sc; sc++)
+        if (bit_error_rate(sc) > 2.0 * ber_before[sc] + 1e-3)
+          env.error($sformatf("sc %0d: BER %0.2e after an unrelated commit, %0.2e before", sc, bit_error_rate(sc),
+                              ber_before[sc]));
+
+      // one load bit reloads the identity on that subcarrier only
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        converged[sc] = taps;
+      end
+      commit(8'(1 << loaded));
+      clocks(2);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        distance = 0;
+        for (int c = 0; c < NUM_COEF; c++)
+          distance += tap_distance(taps[c], sc == loaded ? identity_tap(c / NUM_TAPS, c % NUM_TAPS) : converged[sc][c]);
+        env.note($sformatf("sc %0d: %0d LSB from the %s after the load commit", sc, distance,
+                           sc == loaded ? "identity" : "converged taps"));
+        if (distance > 8 * NUM_COEF)
+          env.error($sformatf("sc %0d: taps %0d LSB from the %s after a load of sc %0d", sc, distance,
+                              sc == loaded ? "identity" : "converged taps", loaded));
+      end
+      clocks(words - env.word);
+    endtask
+  endclass
+
+  // each reset alone in mid-traffic with adaptation running
+  class t_resets_adapt extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_resets_adapt");
+    endfunction
+
+    task body();
+      mh_apb_item item;
+      int commits;
+      int release_word;
+      real theta = 0.8;
+      real phi = 0.2;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 15e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 7 / 10;
+      power_up();
+      set_all_modes(int'(MODE_AUTO));
+      write(ADDR_ADAPT_STEP, 32'hA9B);
+      release_datapath();
+      clocks(4000);
+
+      // datapath reset alone, a tap read with its access phase in the first clock after it
+      env.rst_n_ctl = 0;
+      clocks(6);
+      item = post(0, mh_hdr_coef_adapt_addr(0, ROW_XX, CENTER_TAP));
+      clocks(1);
+      env.rst_n_ctl = 1;
+      finish_item(item);
+      if (item.done_word != 0) env.error($sformatf("read after rst_n completed in word %0d", item.done_word));
+      if (item.rdata != identity_tap(ROW_XX, CENTER_TAP))
+        env.error($sformatf("adapted tap 0x%08x in word 0 after rst_n, expected the programmed identity", item.rdata));
+      item = post(0, mh_hdr_sc_state_addr(0));
+      finish_item(item);
+      clocks(4000);
+      check_separation("after rst_n", theta, phi, 0.05);
+
+      // register port reset alone, adaptation keeps running on the active configuration
+      commits = env.commits_taken;
+      env.presetn_ctl = 0;
+      clocks(5);
+      item = post(0, mh_hdr_coef_adapt_addr(0, ROW_YY, CENTER_TAP));
+      clocks(2);
+      env.presetn_ctl = 1;
+      release_word = env.word + 1;
+      finish_item(item);
+      if (item.done_word != release_word)
+        env.error($sformatf("read held over presetn completed in word %0d, first word after it %0d", item.done_word,
+                            release_word));
+      item = post(0, reg_addr_of("ADAPT_STEP"));
+      finish_item(item);
+      if (item.rdata != 32'hEAC) env.error($sformatf("ADAPT_STEP 0x%08x after presetn, reset value 0xEAC", item.rdata));
+      clocks(3000);
+      if (env.commits_taken != commits) env.error("a commit was taken around presetn");
+      check_separation("after presetn", theta, phi, 0.05);
+      check_mode("after presetn", int'(MODE_DD));
+
+      // the reset step sizes committed, adaptation continues
+      commit(8'h0);
+      clocks(words - env.word);
+    endtask
+  endclass
+
   function automatic mh_test create_adapt_test(string name, mh_env env);
     t_regs regs;
+    t_cma cma;
+    t_auto_switch auto_switch;
+    t_dd_offset dd_offset;
+    t_degenerate degenerate;
+    t_leakage leakage;
+    t_coef_load_adapt coef_load_adapt;
+    t_resets_adapt resets_adapt;
     case (name)
-      "t_regs": begin
-        regs = new(env);
-        return regs;
-      end
+      "t_regs": begin regs = new(env); return regs; end
+      "t_cma": begin cma = new(env); return cma; end
+      "t_auto_switch": begin auto_switch = new(env); return auto_switch; end
+      "t_dd_offset": begin dd_offset = new(env); return dd_offset; end
+      "t_degenerate": begin degenerate = new(env); return degenerate; end
+      "t_leakage": begin leakage = new(env); return leakage; end
+      "t_coef_load_adapt": begin coef_load_adapt = new(env); return coef_load_adapt; end
+      "t_resets_adapt": begin resets_adapt = new(env); return resets_adapt; end
       default: return null;
     endcase
   endfunction

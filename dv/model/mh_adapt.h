@@ -1,0 +1,53 @@
+#ifndef MH_ADAPT_H
+#define MH_ADAPT_H
+
+#include "mh_model_int.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* lane 0 of one word of one subcarrier as mh_eq_adapt sees it */
+typedef struct {
+  int valid;
+  int x_re[MH_NUM_POL][MH_SAMPLES];
+  int x_im[MH_NUM_POL][MH_SAMPLES];
+  int y_re[MH_NUM_POL], y_im[MH_NUM_POL];
+  int z_re[MH_NUM_POL], z_im[MH_NUM_POL];
+  int nco_phase;
+} mh_adapt_in_t;
+
+/* fixed point, called by the chain in word order */
+void mh_adapt_reset(void);
+void mh_adapt_taps(int word, int sc, int load, const mh_cfg_t *cfg, int *h_re, int *h_im);
+void mh_adapt_word(int word, int sc, const mh_adapt_in_t *in, int locked);
+void mh_adapt_block(int block, int sc, int index);
+void mh_adapt_failed(int word, int sc, int failed);
+
+/* mh_adapt_if as mh_wavg sees it with word */
+int mh_adapt_acquiring(int word, int sc);
+int mh_adapt_restore(int word, int sc);
+
+/* expected register read completing in the clock of input word, -1 where nothing is predicted */
+int mh_adapt_read(int addr, int word);
+
+/* internal values: "coef_re", "coef_im" (index row * 7 + tap, 12-bit taps used by word),
+   "state_re", "state_im" (full precision), "mode", "reseeds", "update" */
+int mh_adapt_probe(const char *name, int word, int sc, int index);
+
+/* unit entry point for the mh_eq_adapt testbench: one clock of the unit with its inputs */
+int mh_adapt_loop_delay(void);
+
+/* double precision, same call order as the fixed-point form */
+void mh_adapt_double_reset(const mh_cfg_t *cfg);
+void mh_adapt_double_taps(int word, int sc, double *h_re, double *h_im);
+void mh_adapt_double_word(int word, int sc, const double *x_re, const double *x_im, const double *y_re,
+                          const double *y_im, const double *z_re, const double *z_im, double nco_phase, int valid,
+                          int locked);
+void mh_adapt_double_block(int block, int sc, double theta);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
