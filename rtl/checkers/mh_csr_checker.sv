@@ -23,7 +23,14 @@ module mh_csr_checker
     input cpr_cfg_t cfg_cpr,
     input adapt_cfg_t cfg_adapt,
     input coef_set_t [NUM_SC-1:0] cfg_coef,
-    input logic [NUM_SC-1:0] cfg_load
+    input logic [NUM_SC-1:0] cfg_load,
+
+    input logic [NUM_SC-1:0] slip,
+    input logic [NUM_SC-1:0] reseed,
+    input logic [NUM_SC-1:0] slip_clear,
+    input logic [NUM_SC-1:0] reseed_clear,
+    input logic [NUM_SC-1:0][COUNT_W-1:0] slip_count,
+    input logic [NUM_SC-1:0][COUNT_W-1:0] reseed_count
 );
 
   localparam int FRAME_COUNT_W = $clog2(SUPERFRAME_CLOCKS);
@@ -130,6 +137,41 @@ module mh_csr_checker
   a_coef_stable_after_commit :
   assert property (@(posedge clk) rst_n && commit_q && $past(presetn) |-> $stable(cfg_coef));
 
+  // slip and re-seed counters
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
+    a_slip_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slip_clear[sc] |=> slip_count[sc] == COUNT_W'($past(
+        slip[sc]
+    )));
+
+    a_slip_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !slip_clear[sc] |=> slip_count[sc] == $past(
+        slip_count[sc]
+    ) + COUNT_W'($past(
+        slip[sc]
+    ) && $past(
+        slip_count[sc]
+    ) != '1));
+
+    a_reseed_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reseed_clear[sc] |=> reseed_count[sc] == COUNT_W'($past(
+        reseed[sc]
+    )));
+
+    a_reseed_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !reseed_clear[sc] |=> reseed_count[sc] == $past(
+        reseed_count[sc]
+    ) + COUNT_W'($past(
+        reseed[sc]
+    ) && $past(
+        reseed_count[sc]
+    ) != '1));
+  end
+
   c_held_write :
   cover property (@(posedge clk) access && pwrite && hold_window && presetn);
 
@@ -141,23 +183,29 @@ endmodule
 bind mh_csr mh_csr_checker #(
     .NUM_SC(NUM_SC)
 ) u_mh_csr_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .presetn  (presetn),
-    .paddr    (paddr),
-    .psel     (psel),
-    .penable  (penable),
-    .pwrite   (pwrite),
-    .pwdata   (pwdata),
-    .pstrb    (pstrb),
-    .prdata   (prdata),
-    .pready   (pready),
-    .pslverr  (pslverr),
-    .marker   (marker),
-    .cfg_sc   (cfg_if.sc),
-    .cfg_fo   (cfg_if.fo),
-    .cfg_cpr  (cfg_if.cpr),
-    .cfg_adapt(cfg_if.adapt),
-    .cfg_coef (cfg_if.coef),
-    .cfg_load (cfg_if.load)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .presetn     (presetn),
+    .paddr       (paddr),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .pwdata      (pwdata),
+    .pstrb       (pstrb),
+    .prdata      (prdata),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .marker      (marker),
+    .cfg_sc      (cfg_if.sc),
+    .cfg_fo      (cfg_if.fo),
+    .cfg_cpr     (cfg_if.cpr),
+    .cfg_adapt   (cfg_if.adapt),
+    .cfg_coef    (cfg_if.coef),
+    .cfg_load    (cfg_if.load),
+    .slip        (status_if.slip),
+    .reseed      (status_if.reseed),
+    .slip_clear  (slip_clear),
+    .reseed_clear(reseed_clear),
+    .slip_count  (slip_count),
+    .reseed_count(reseed_count)
 );
