@@ -282,7 +282,9 @@ accumulates, over both polarizations of its lane-0 y:
 
 The interval is good when, in its boundary clock, the frequency loop is
 locked, N is 16 and ``D >>> 11`` (the mean over 32 terms in units of 64) is
-below CMA_THRESHOLD.
+below CMA_THRESHOLD. The lock flag in clock B is the one after the loop filter
+update of word B - 18 (see `mh_fo`_), and the failed flag that the automatic
+mode reads in clock B is the one that mh_wavg presents in clock B.
 
 Automatic mode
 ~~~~~~~~~~~~~~
@@ -305,7 +307,8 @@ Row alignment
 ~~~~~~~~~~~~~
 
 An alignment starts at a boundary, either at the automatic change to DD-LMS
-or at the first boundary after a re-seed. Its angle is
+or at the first boundary after a re-seed. A start that falls while an
+alignment runs is dropped, and the running one completes. Its angle is
 ``alpha = round(angle(X), 6) mod 4096``, where angle(X) is the CORDIC angle of
 the interval's cross sum in units of 2^-16 turn exactly as in `mh_fo`_, so
 alpha is a quarter of it in phase units. With B the boundary clock, the
@@ -339,7 +342,8 @@ boundary of the same interval if the mode in use in that clock is DD-LMS, no
 alignment is waiting or running in that clock, and the subcarrier has had no load from the
 checked clock to the boundary. The re-seed writes rows YX and YY from the
 state of rows XY and XX in that clock,
-``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and ``h_YY[i] = conj(h_XX[6 - i])``,
+``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
+``h_YY[i] = sat_20(conj(h_XX[6 - i]))``,
 while rows XX and XY take their ordinary update. An alignment then waits for
 the next boundary and uses the cross sum of the interval in between. A re-seed
 raises the subcarrier's re-seed pulse for one clock after the boundary, and
@@ -374,11 +378,25 @@ Adaptation state
 ~~~~~~~~~~~~~~~~
 
 mh_eq_adapt tells mh_wavg through two signals per subcarrier. ``acquiring``
-is high while the mode in use is CMA. ``restore`` is high for one clock after
-the automatic change from CMA to DD-LMS, after a load and after a re-seed, and
-not after the load at the end of a datapath reset. mh_wavg treats a restored
+is high in every clock in which the mode in use is CMA. ``restore`` is high
+in clock t + 1 when the automatic change from CMA to DD-LMS, a load or a
+re-seed took effect at the end of clock t. The load at the end of a datapath
+reset raises no ``restore``. mh_wavg treats a restored
 subcarrier as described there (weight zero, offset re-initialized, not
 eligible as reference until that is done).
+
+Status
+~~~~~~
+
+==============================  ==============================================================
+Register field                  Value seen by a read that completes in clock t
+==============================  ==============================================================
+SC_STATE MODE, ACQUIRING,       the mode in use in clock t - 1
+TRACKING
+Adapted taps (0x800 region)     the coefficients c that mh_eq uses in clock t, that is after
+                                the updates up to the end of clock t - 1
+SC_RESEEDS                      the re-seeds made at boundaries up to clock t - 2
+==============================  ==============================================================
 
 mh_fo
 -----

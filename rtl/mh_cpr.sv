@@ -69,6 +69,11 @@ module mh_cpr
       .clk      (clk),
       .rst_n    (rst_n),
       .in_if    (sample_bus),
+      .y_if     (y_bus),
+      .z_if     (z_bus),
+      .nco_if   (nco_bus),
+      .bps_if   (bps_bus),
+      .health_if(health_bus),
       .cfg_if   (cfg_bus),
       .coef_if  (coef_bus),
       .status_if(status_bus),
@@ -137,9 +142,6 @@ module mh_cpr
       .health_if(health_bus),
       .status_if(status_bus)
   );
-
-  assign status_bus.acquiring = '0;
-  assign status_bus.tracking  = '0;
 
   // derotation, decisions and output balance
   mh_slice #(
