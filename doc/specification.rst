@@ -605,7 +605,8 @@ The common phase of every lane before word 0 is zero. The phase sent to
 mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096`` with c_k read in
 clock n + 28. The lane valid, tag, pilot strobe and restart flag of the word
 and the commit marker leave mh_wavg with the phase. The quality field of the
-output is zero.
+output is zero. Neither mh_align nor mh_wavg clears a lane valid for a
+disabled subcarrier, because mh_slice applies the enable.
 
 Intervals
 ~~~~~~~~~
