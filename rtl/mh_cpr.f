@@ -43,6 +43,7 @@ rtl/mh_wavg_recip.sv
 rtl/mh_wavg_weights.sv
 rtl/mh_wavg_sc.sv
 rtl/mh_wavg.sv
+rtl/mh_slice_pilot.sv
 rtl/mh_slice_sc.sv
 rtl/mh_slice.sv
 rtl/mh_csr.sv
