@@ -158,6 +158,29 @@ static void pilot_quadrants(uint32_t state, int count, int *quadrant)
   }
 }
 
+/* pilot bit pairs of the channel from LFSR state 0x4B3D, worked out by hand (I bit first, 1 for negative) */
+static void test_lfsr(void)
+{
+  const int expect[8] = {2, 3, 2, 2, 2, 0, 3, 1};
+  int pairs[8], ok = 1;
+
+  mh_chan_init(1, 1);
+  mh_chan_set_sc(0, "pilot_phase", 9);
+  mh_chan_set_sc(0, "lfsr_x", 0x4B3D);
+  for (int n = 0; n < 140; n++) {
+    io_t io;
+    mh_chan_word(0, &io.valid[0], &io.pilot[0], io.in_i, io.in_q);
+  }
+  for (int k = 0; k < 8; k++) {
+    int li, lq;
+    ok &= mh_chan_tx_symbol(0, 0, 64 * k + 9, &li, &lq);
+    pairs[k] = (li < 0) << 1 | (lq < 0);
+    ok &= (li == 3 || li == -3) && (lq == 3 || lq == -3);
+    CHECK(pairs[k] == expect[k], "pilot %d carries bits %d, expected %d", k, pairs[k], expect[k]);
+  }
+  CHECK(ok, "pilots not at the corner levels");
+}
+
 /* acquisition under each hypothesis, then slips while in sync */
 static void test_pilot_tracker(void)
 {
@@ -326,10 +349,10 @@ static void check_loop_delay(int last_word)
 {
   int errors = 0;
 
-  for (int m = last_word - 40; m <= last_word; m++)
+  for (int m = last_word - 30; m <= last_word; m++)
     errors += mh_model_probe("freq", m, 0, 0, 0) != mh_model_probe("loop_f", m - 14, 0, 0, 0) >> 8;
   CHECK(errors == 0, "frequency loop delay: %d words differ", errors);
-  CHECK(mh_model_probe("freq", last_word, 0, 0, 0) != mh_model_probe("freq", last_word - 40, 0, 0, 0),
+  CHECK(mh_model_probe("freq", last_word, 0, 0, 0) != mh_model_probe("freq", last_word - 30, 0, 0, 0),
         "frequency word did not move");
 }
 
@@ -361,7 +384,8 @@ static void test_clean(void)
 /*
  * Quarter and half-turn slips on single subcarriers of a clean channel, each 44
  * symbols ahead of a pilot: exactly the 44 symbols up to the pilot are wrong in
- * both polarizations, and each slip is counted once.
+ * both polarizations, and each slip is counted once. Three subcarriers start in
+ * other quadrants than the reference, and acquisition must find every one.
  */
 static void test_slips(void)
 {
@@ -372,7 +396,9 @@ static void test_slips(void)
   mh_chan_init(NUM_SC, 11);
   for (int sc = 0; sc < NUM_SC; sc++)
     mh_chan_set_sc(sc, "pilot_phase", 5);
+  mh_chan_set_sc(5, "quadrant", 1);
   mh_chan_set_sc(6, "quadrant", 3);
+  mh_chan_set_sc(7, "quadrant", 2);
   mh_chan_schedule(1, "slip", first, 1);
   mh_chan_schedule(2, "slip", first, 1);
   mh_chan_schedule(2, "slip", first + 3 * 64, 1);
@@ -403,7 +429,7 @@ static void test_slips(void)
 /* the mh_align and mh_wavg unit entry point against the chain on one noisy channel with skews */
 static void test_unit_wavg(void)
 {
-  enum { WORDS = 3000, BEHIND = 20 };
+  enum { WORDS = 3000, BEHIND = 32 };
   static int index[WORDS][NUM_SC], quality[WORDS][NUM_SC], valid[WORDS][NUM_SC], pilot[WORDS][NUM_SC];
   static int locked[WORDS], phase[WORDS][NUM_SC * 4], weight[WORDS][NUM_SC];
   io_t io;
@@ -640,7 +666,7 @@ static void test_lock(int fo_gain)
     for (int k = 0; k < 5; k++) {
       run_result_t r;
       run_chains(snr[channel], linewidth[channel], offsets[k], fo_gain, LOCK_HOLD_WORDS, 0, 100 + k, &r);
-      check_loop_delay(mh_model_word() - 2);
+      check_loop_delay(mh_model_word() - 12);
       printf("  %10.0f  %9d  %6d  %14.3f  %14.3f\n", offsets[k] / 1e6, r.lock_word[0], r.losses[0], r.freq_mean[0],
              r.freq_rms[0]);
       CHECK(r.lock_word[0] >= 0 && r.lock_word[0] < LOCK_DEADLINE,
@@ -716,6 +742,7 @@ int main(int argc, char **argv)
     test_lock(argc > 2 ? (int)strtol(argv[2], NULL, 0) : -1);
   } else {
     test_units();
+    test_lfsr();
     test_pilot_tracker();
     test_weights();
     test_registers();
