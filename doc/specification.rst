@@ -810,8 +810,8 @@ Gray code (00, 01, 11, 10 for index 0 to 3). The hard decision is the I code
 in bits 3:2 and the Q code in bits 1:0. The soft output is
 ``clamp(round(v x SOFT_SCALE, 7), -127, 127)``. The pilot flag is the input
 pilot strobe of the symbol. The results leave mh_slice 6 clocks after the
-word arrives, and a balance delay of 9 clocks brings them to the output ports
-at clock 40 plus the skew delay. A commit with marker on word M applies a new
+word arrives, and the balance delay of `Schedule`_ brings them to the output
+ports at clock 40 plus the skew delay. A commit with marker on word M applies a new
 soft scale or enable to output words M onward, counted in output clocks.
 
 Pilot check. A lane is checked as a pilot when it leaves the block with both
@@ -907,9 +907,11 @@ Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots checked in output
 word M onward when a commit has its marker on word M, as for the soft scale.
 
 Status and timing. SYNC_X and SYNC_Y show the sync state of the two
-polarizations. With T the clock in which the word that holds a pilot is at
-the output ports, the pilot is checked in clock T - 12, and the state after
-it, the sync flags and the slip pulse are new in clock T - 11. The datapath
+polarizations. A pilot is checked in the fourth clock after its word enters
+mh_slice. With T the clock in which that word is at the output ports and B
+the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the check is made in
+clock T - B - 3, and the state after it, the sync flags and the slip pulse
+are new in clock T - B - 2. The datapath
 reset takes every polarization out of sync and clears k_c, s, every H_h, F,
 every N_h, E and the slip pulse.
 

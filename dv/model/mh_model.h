@@ -9,10 +9,11 @@ extern "C" {
  * mh_model_step consumes input word n and returns output word n - MH_MODEL_LAG
  * (all zero while that is negative), with the loop filter state after the same
  * word. The lag is needed because output word w depends on input words up to
- * w + 5 (equalizer look-ahead and the phase search window), so the testbench
- * compares the returned word with the ports in clock n - MH_MODEL_LAG + 40.
+ * w + 12 (equalizer look-ahead, the phase search window and the common-phase
+ * pipeline), so the testbench compares the returned word with the ports in
+ * clock n - MH_MODEL_LAG + 40.
  */
-#define MH_MODEL_LAG 5
+#define MH_MODEL_LAG 13
 
 /* channel model */
 void mh_chan_init(int num_sc, int seed);
@@ -66,6 +67,12 @@ int mh_model_word(void);
 int mh_model_probe(const char *name, int word, int sc, int pol, int lane);
 
 /*
+ * Bulk form of the probes for long runs: phase[sc * 4 + lane] and kc[sc * 2 + pol] of
+ * output word w and nco_phase[lane] of input word w, valid for the last 40 words.
+ */
+void mh_model_output_state(int word, int *phase, int *kc, int *nco_phase);
+
+/*
  * Experimental overrides for accuracy studies: the detector shifts ("fd_sym_shift",
  * "fd_diff_shift", "fd_sq_shift", "fd_quad_shift"), "fd_round" (0 floors in place of
  * rounding) and "fo_clear_r" (1 clears R in the word in which lock sets, in both chains).
@@ -98,6 +105,27 @@ void mh_unit_slice_init(int num_sc);
 void mh_unit_slice_step(const int *lane_valid, const int *lane_pilot, const int *restart, const int *sym_re,
                         const int *sym_im, const int *phase, const int *soft_scale, int sync_count, int loss_count,
                         int *out_i, int *out_q, int *out_hard, int *kc, int *sync, int *slip);
+
+/*
+ * mh_align and mh_wavg alone. Call n gives the phase-search block of word n (valid,
+ * index, quality) with the pilot strobes of its data word, and the lock flag, acquiring
+ * levels and restore pulses that mh_wavg sees in clock n + 21. It returns the mh_wavg
+ * output of word n - 7 (lane valid, phase sc * 4 + lane, pilot, restart), which is at
+ * the mh_slice input in clock n + 22, and the status as mh_wavg holds it in clock
+ * n + 22. Configuration comes from the shadow registers (mh_model_shadow_write) at
+ * init and at each commit word.
+ */
+void mh_unit_wavg_init(int num_sc);
+void mh_unit_wavg_commit(int word);
+void mh_unit_wavg_step(const int *valid, const int *index, const int *quality, const int *pilot, int locked,
+                       const int *acquiring, const int *restore, int *lane_valid, int *phase, int *lane_pilot,
+                       int *restart, int *weight, int *failed, int *offset, int *snr, int *reference,
+                       int *phase_valid);
+
+/* mh_wavg arithmetic: y and z of the reciprocal unit, and raw weights and the new vector of one boundary */
+void mh_model_wavg_reciprocal(int x, int *y, int *z);
+void mh_model_wavg_weights(int num_sc, const int *variance, const int *active, int reference, int *raw,
+                           int *weight);
 
 /* double-precision chain, same input and output shape as mh_model_step and the same lag */
 void mh_double_init(int num_sc);

@@ -225,6 +225,38 @@ static void test_pilot_tracker(void)
   }
 }
 
+/* reciprocal unit, raw weights and the new vector of one boundary */
+static void test_weights(void)
+{
+  const int x[5] = {16, 100, 1000, 4096, 131071}, y_expect[5] = {65520, 41938, 33554, 65520, 32765};
+  const int z_expect[5] = {27, 25, 22, 19, 15};
+  const int variance[8] = {100, 200, 400, 800, 1600, 3200, 6400, 131071}, active[8] = {1, 1, 1, 1, 1, 1, 0, 1};
+  const int raw_expect[8] = {42944512, 21472256, 10736128, 5368064, 2684032, 1342016, 671008, 32765};
+  const int weight_expect[8] = {33274, 16637, 8324, 4159, 2079, 1039, 0, 24};
+  int raw[8], weight[8], none[8] = {0}, sum = 0;
+
+  CHECK(mh_wavg_reciprocal_entry(0) == 64528 && mh_wavg_reciprocal_entry(1) == 62602 &&
+            mh_wavg_reciprocal_entry(31) == 33026,
+        "reciprocal table %d %d %d", mh_wavg_reciprocal_entry(0), mh_wavg_reciprocal_entry(1),
+        mh_wavg_reciprocal_entry(31));
+  for (int k = 0; k < 5; k++) {
+    int y, z;
+    mh_model_wavg_reciprocal(x[k], &y, &z);
+    CHECK(y == y_expect[k] && z == z_expect[k], "reciprocal of %d: y %d z %d", x[k], y, z);
+  }
+
+  mh_model_wavg_weights(8, variance, active, 2, raw, weight);
+  for (int sc = 0; sc < 8; sc++) {
+    CHECK(raw[sc] == raw_expect[sc], "raw weight %d: %d", sc, raw[sc]);
+    CHECK(weight[sc] == weight_expect[sc], "weight %d: %d", sc, weight[sc]);
+    sum += weight[sc];
+  }
+  CHECK(sum == 65536, "weights sum to %d", sum);
+  mh_model_wavg_weights(8, variance, none, 2, raw, weight);
+  for (int sc = 0; sc < 8; sc++)
+    CHECK(weight[sc] == 0, "no active subcarrier, weight %d: %d", sc, weight[sc]);
+}
+
 /* frequency loop fields at their reset values */
 static void test_registers(void)
 {
@@ -366,6 +398,69 @@ static void test_slips(void)
           mh_model_probe("slips", last, sc, 0, 0), expect_slips[sc]);
     CHECK(mh_model_probe("sync", last, sc, 0, 0) && mh_model_probe("sync", last, sc, 1, 0), "sc %d not in sync", sc);
   }
+}
+
+/* the mh_align and mh_wavg unit entry point against the chain on one noisy channel with skews */
+static void test_unit_wavg(void)
+{
+  enum { WORDS = 3000, BEHIND = 20 };
+  static int index[WORDS][NUM_SC], quality[WORDS][NUM_SC], valid[WORDS][NUM_SC], pilot[WORDS][NUM_SC];
+  static int locked[WORDS], phase[WORDS][NUM_SC * 4], weight[WORDS][NUM_SC];
+  io_t io;
+  int mismatches = 0, boundaries = 0;
+
+  mh_chan_init(NUM_SC, 17);
+  mh_chan_set("snr_db", 16.0);
+  mh_chan_set("linewidth_hz", 150e3);
+  model_start(-1);
+  mh_model_shadow_write(0x020, 0x208FF, 0xF);
+  for (int sc = 0; sc < NUM_SC; sc++)
+    mh_model_shadow_write(0x100 + 0x20 * sc, 0x2000 | (5 * sc), 0xF);
+  mh_model_datapath_reset();
+  for (int n = 0; n < WORDS + BEHIND; n++) {
+    int m = n - BEHIND;
+    chan_word(&io);
+    model_step(&io);
+    if (m < 0)
+      continue;
+    locked[m] = mh_model_probe("locked", m, 0, 0, 0);
+    for (int sc = 0; sc < NUM_SC; sc++) {
+      index[m][sc] = mh_model_probe("bps_index", m, sc, 0, 0);
+      quality[m][sc] = mh_model_probe("bps_quality", m, sc, 0, 0);
+      weight[m][sc] = mh_model_probe("weight", m, sc, 0, 0);
+      for (int lane = 0; lane < 4; lane++)
+        phase[m][sc * 4 + lane] = mh_model_probe("phase", m, sc, 0, lane);
+    }
+    boundaries += mh_model_probe("boundary", m, 0, 0, 0);
+  }
+
+  mh_chan_init(NUM_SC, 17);
+  mh_chan_set("snr_db", 16.0);
+  mh_chan_set("linewidth_hz", 150e3);
+  for (int n = 0; n < WORDS; n++) {
+    chan_word(&io);
+    for (int sc = 0; sc < NUM_SC; sc++) {
+      valid[n][sc] = io.valid[sc];
+      pilot[n][sc] = io.pilot[sc];
+    }
+  }
+
+  mh_unit_wavg_init(NUM_SC);
+  for (int n = 0; n < WORDS; n++) {
+    int zero[NUM_SC] = {0}, lane_valid[NUM_SC], out_phase[32], out_pilot[NUM_SC], restart[NUM_SC];
+    int out_weight[NUM_SC], failed[NUM_SC], offset[NUM_SC], snr[NUM_SC], reference, phase_valid;
+    int lock = n + 3 < WORDS ? locked[n + 3] : 0;
+    mh_unit_wavg_step(valid[n], index[n], quality[n], pilot[n], lock, zero, zero, lane_valid, out_phase, out_pilot,
+                      restart, out_weight, failed, offset, snr, &reference, &phase_valid);
+    if (n >= 7 && n + 3 < WORDS)
+      for (int k = 0; k < NUM_SC * 4; k++)
+        mismatches += out_phase[k] != phase[n - 7][k];
+    if (n >= 1 && n + 3 < WORDS)
+      for (int sc = 0; sc < NUM_SC; sc++)
+        mismatches += out_weight[sc] != weight[n - 1][sc];
+  }
+  CHECK(boundaries >= WORDS / 16 - 2, "only %d interval boundaries", boundaries);
+  CHECK(mismatches == 0, "unit mh_wavg differs from the chain in %d values", mismatches);
 }
 
 /* skew change: gap and drop sizes and the symbol mapping on each side of the switch */
@@ -622,11 +717,13 @@ int main(int argc, char **argv)
   } else {
     test_units();
     test_pilot_tracker();
+    test_weights();
     test_registers();
     test_equalizer();
     test_clean();
     test_skew();
     test_slips();
+    test_unit_wavg();
     test_lock(-1);
     test_ber(0.0);
     test_ber(30e6);
