@@ -31,9 +31,10 @@ interface mh_tb_if;
   // probes of the applied NCO phase, the averaging and the pilot logic
   lane_phase_t nco_phase;
   lane_phase_t common_phase;
-  logic common_valid;
-  logic [NUM_SC_MAX-1:0][WEIGHT_W-1:0] weight;
+  logic [NUM_SC_MAX-1:0][WEIGHT_W+3:0] weight;
+  logic weights_zero;
   logic [NUM_SC_MAX-1:0] failed;
+  logic [NUM_SC_MAX-1:0][PHASE_W-1:0] offset;
   logic [2:0] reference_sc;
   logic [NUM_SC_MAX-1:0][NUM_POL-1:0][1:0] correction;
   logic [NUM_SC_MAX-1:0][NUM_POL-1:0] pilot_sync;

@@ -35,15 +35,17 @@ package mh_tb_pkg;
   localparam int APB_TIMEOUT = 64;
   localparam real TWO_PI = 6.283185307179586;
 
-  // clocks from a word at the input to its value on the averaging and pilot probes
-  localparam int PROBE_WAVG_CLOCK = LAT_EQ + LAT_FO + LAT_BPS + LAT_ALIGN_PHASE + LAT_WAVG;
+  // clocks from a word at the input to its value on the probes
   localparam int PROBE_NCO_CLOCK = LAT_EQ + LAT_FO;
-  localparam int PROBE_PILOT_CLOCK = LAT_TOTAL - 11;
+  localparam int PROBE_WEIGHT_CLOCK = LAT_EQ + LAT_FO + LAT_BPS + LAT_ALIGN_PHASE + 1;
+  localparam int PROBE_PHASE_CLOCK = LAT_EQ + LAT_FO + LAT_BPS + LAT_ALIGN_PHASE + LAT_WAVG - 1;
+  localparam int PROBE_PILOT_CLOCK = LAT_TOTAL - LAT_BALANCE - 2;
 
   localparam int WEIGHT_ONE = 1 << WEIGHT_FRAC;
   localparam int PHASE_STEP_LIMIT = 64;
   localparam int PHASE_STEP_WINDOW = 4 * PILOT_PERIOD_WORDS;
-  localparam int ZERO_WEIGHT_GRACE = 2 * PILOT_PERIOD_WORDS + 16;
+  localparam int WEIGHT_RAMP_BITS = 4;
+  localparam int ZERO_WEIGHT_GRACE = 2 * PILOT_PERIOD_WORDS + 49;
   localparam int REACQUIRE_WORDS = 400;
 
   // register map
@@ -588,11 +590,14 @@ package mh_tb_pkg;
     endfunction
   endclass
 
-  // weight sum, zero weights and the common phase against the channel across drops and restores
+  // Weight sum, zero weights, the pilot state and the common phase against the channel across
+  // drops, restores and handovers. Probes of aligned word m are read in clock m + 23 (weights in
+  // use, reference) and m + 28 (common phase, failed flags, offsets).
   class mh_invariants;
     mh_env env;
     int true_phase[RING];
     int nco_phase[RING];
+    bit phase_valid[RING];
     int deviation[RING];
     bit deviation_valid[RING];
     bit [WEIGHT_W-1:0] last_weight[8];
@@ -609,7 +614,6 @@ package mh_tb_pkg;
     longint weight_checks;
     longint phase_checks;
     longint failed_clocks[8];
-    longint unsynced_clocks[8];
 
     function new(mh_env env);
       this.env = env;
@@ -629,7 +633,7 @@ package mh_tb_pkg;
       end
     endfunction
 
-    // mean deviation over the last interval of aligned words, relative to a reference value
+    // mean deviation over the last interval of aligned words, relative to the latest one
     function bit interval_mean(int word, output int mean);
       int sum = 0;
       int anchor = deviation[word%RING];
@@ -642,118 +646,128 @@ package mh_tb_pkg;
     endfunction
 
     function void check(int word);
-      int aligned = word - PROBE_WAVG_CLOCK;
       int nco_word = word - PROBE_NCO_CLOCK;
+      int weight_word = word - PROBE_WEIGHT_CLOCK;
+      int phase_word_index = word - PROBE_PHASE_CLOCK;
+      int pilot_word = word - PROBE_PILOT_CLOCK;
       int symbol;
       int source_word;
       int lane;
-      int sum;
       int expected;
       int mean;
       int step;
+      longint sum;
       bit event_seen;
-      bit [WEIGHT_W-1:0] weight;
 
       true_phase[word%RING] = phase_word(mh_chan_true_phase_at(0, 4 * word));
       if (nco_word >= 0) nco_phase[nco_word%RING] = int'(env.vif.nco_phase[0]);
-      if (aligned < 0) return;
 
-      // probes against the model
-      if (env.vif.common_valid !== 1'(mh_model_probe("common_valid", aligned, 0, 0, 0)))
-        env.error($sformatf("aligned word %0d: common phase valid %0b, model %0d", aligned,
-                            env.vif.common_valid, mh_model_probe("common_valid", aligned, 0, 0, 0)));
-      if (env.vif.reference_sc !== 3'(mh_model_probe("reference", aligned, 0, 0, 0)))
-        env.error($sformatf("aligned word %0d: reference %0d, model %0d", aligned, env.vif.reference_sc,
-                            mh_model_probe("reference", aligned, 0, 0, 0)));
+      // weights in use and the reference
+      if (weight_word >= 0) begin
+        sum = 0;
+        event_seen = 0;
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          sum += longint'(env.vif.weight[sc]);
+          expected = mh_model_probe("weight", weight_word, sc, 0, 0);
+          if (int'(env.vif.weight[sc] >> WEIGHT_RAMP_BITS) != expected)
+            env.error($sformatf("aligned word %0d sc %0d: weight %0d, model %0d", weight_word, sc,
+                                env.vif.weight[sc] >> WEIGHT_RAMP_BITS, expected));
+          if ((env.vif.weight[sc] == 0) != (last_weight[sc] == 0)) event_seen = 1;
+          last_weight[sc] = env.vif.weight[sc];
+          if (env.vif.failed[sc] || !env.predictor.enabled(weight_word, sc)) zero_clocks[sc]++;
+          else zero_clocks[sc] = 0;
+          if (zero_clocks[sc] > ZERO_WEIGHT_GRACE && env.vif.weight[sc] != 0)
+            env.error($sformatf("sc %0d: weight %0d while %s for %0d clocks", sc, env.vif.weight[sc],
+                                env.vif.failed[sc] ? "failed" : "disabled", zero_clocks[sc]));
+        end
+        weight_checks++;
+        if (sum != 0 && sum != longint'(WEIGHT_ONE) << WEIGHT_RAMP_BITS)
+          env.error($sformatf("aligned word %0d: weights in use sum to %0d", weight_word, sum));
+        if (env.vif.weights_zero != (sum == 0))
+          env.error($sformatf("aligned word %0d: all-zero flag %0b with a weight sum of %0d", weight_word,
+                              env.vif.weights_zero, sum));
+        phase_valid[weight_word%RING] = sum != 0;
+        if (int'(sum != 0) != mh_model_probe("common_valid", weight_word, 0, 0, 0))
+          env.error($sformatf("aligned word %0d: weights in use %s, model disagrees", weight_word,
+                              sum != 0 ? "set" : "all zero"));
+        expected = mh_model_probe("reference", weight_word, 0, 0, 0);
+        if (int'(env.vif.reference_sc) != expected)
+          env.error($sformatf("aligned word %0d: reference %0d, model %0d", weight_word, env.vif.reference_sc, expected));
+        if (last_reference >= 0 && int'(env.vif.reference_sc) != last_reference) event_seen = 1;
+        last_reference = int'(env.vif.reference_sc);
+        if (event_seen) begin
+          if (weight_word > window_end) begin
+            baseline_valid = interval_mean(phase_word_index, baseline);
+            if (baseline_valid) events++;
+          end
+          window_end = weight_word + PHASE_STEP_WINDOW;
+        end
+      end
+
+      // pilot state after the pilots of an output word
+      if (pilot_word >= 0) begin
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          for (int pol = 0; pol < NUM_POL; pol++) begin
+            expected = mh_model_probe("kc", pilot_word, sc, pol, 0);
+            if (int'(env.vif.correction[sc][pol]) != expected)
+              env.error($sformatf("output word %0d sc %0d pol %0d: quadrant correction %0d, model %0d", pilot_word,
+                                  sc, pol, env.vif.correction[sc][pol], expected));
+            expected = mh_model_probe("sync", pilot_word, sc, pol, 0);
+            if (int'(env.vif.pilot_sync[sc][pol]) != expected)
+              env.error($sformatf("output word %0d sc %0d pol %0d: pilot sync %0b, model %0d", pilot_word, sc, pol,
+                                  env.vif.pilot_sync[sc][pol], expected));
+          end
+        end
+      end
+      if (phase_word_index < 0) return;
+
+      // common phase, failed flags and offsets
       for (int l = 0; l < NUM_LANES; l++) begin
-        expected = mh_model_probe("common_phase", aligned, 0, 0, l);
-        if (env.vif.common_valid && int'(env.vif.common_phase[l]) != expected)
-          env.error($sformatf("aligned word %0d lane %0d: common phase %0d, model %0d", aligned, l,
+        expected = mh_model_probe("common_phase", phase_word_index, 0, 0, l);
+        if (int'(env.vif.common_phase[l]) != expected)
+          env.error($sformatf("aligned word %0d lane %0d: common phase %0d, model %0d", phase_word_index, l,
                               env.vif.common_phase[l], expected));
+      end
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (int'(env.vif.failed[sc]) != mh_model_probe("failed", phase_word_index, sc, 0, 0))
+          env.error($sformatf("aligned word %0d sc %0d: failed %0b, model %0d", phase_word_index, sc,
+                              env.vif.failed[sc], mh_model_probe("failed", phase_word_index, sc, 0, 0)));
+        expected = mh_model_probe("offset", phase_word_index, sc, 0, 0);
+        if (int'(env.vif.offset[sc]) != expected)
+          env.error($sformatf("aligned word %0d sc %0d: offset %0d, model %0d", phase_word_index, sc,
+                              env.vif.offset[sc], expected));
+        if (env.vif.failed[sc]) failed_clocks[sc]++;
       end
 
       // crossings of plus or minus pi
-      if (env.vif.common_valid) begin
+      if (phase_valid[phase_word_index%RING]) begin
         if (last_lane3 >= 0 && (last_lane3 < 2048) != (env.vif.common_phase[NUM_LANES-1] < 2048) &&
             last_lane3 >= 1024 && last_lane3 < 3072)
           wraps++;
         last_lane3 = int'(env.vif.common_phase[NUM_LANES-1]);
       end
 
-      // weights
-      sum = 0;
-      event_seen = 0;
-      for (int sc = 0; sc < env.num_sc; sc++) begin
-        weight = env.vif.weight[sc];
-        sum += int'(weight);
-        expected = mh_model_probe("weight", aligned, sc, 0, 0);
-        if (int'(weight) != expected)
-          env.error($sformatf("aligned word %0d sc %0d: weight %0d, model %0d", aligned, sc, weight, expected));
-        if (env.vif.failed[sc] !== 1'(mh_model_probe("failed", aligned, sc, 0, 0)))
-          env.error($sformatf("aligned word %0d sc %0d: failed %0b, model %0d", aligned, sc, env.vif.failed[sc],
-                              mh_model_probe("failed", aligned, sc, 0, 0)));
-        if (env.vif.failed[sc]) failed_clocks[sc]++;
-        if (env.vif.failed[sc] || !env.predictor.enabled(aligned, sc)) zero_clocks[sc]++;
-        else zero_clocks[sc] = 0;
-        if (zero_clocks[sc] > ZERO_WEIGHT_GRACE && weight != 0)
-          env.error($sformatf("sc %0d: weight %0d while %s for %0d clocks", sc, weight,
-                              env.vif.failed[sc] ? "failed" : "disabled", zero_clocks[sc]));
-        if ((weight == 0) != (last_weight[sc] == 0) || env.vif.failed[sc] != last_failed[sc]) event_seen = 1;
-        last_weight[sc] = weight;
-        last_failed[sc] = env.vif.failed[sc];
-      end
-      weight_checks++;
-      if (sum != 0 && (sum < WEIGHT_ONE - 1 || sum > WEIGHT_ONE + 1))
-        env.error($sformatf("aligned word %0d: active weights sum to %0d", aligned, sum));
-      if (int'(env.vif.reference_sc) != last_reference && last_reference >= 0) event_seen = 1;
-      last_reference = int'(env.vif.reference_sc);
-
-      // pilot state after the pilots of an output word
-      if (word - PROBE_PILOT_CLOCK >= 0) begin
-        for (int sc = 0; sc < env.num_sc; sc++) begin
-          for (int pol = 0; pol < NUM_POL; pol++) begin
-            expected = mh_model_probe("kc", word - PROBE_PILOT_CLOCK, sc, pol, 0);
-            if (int'(env.vif.correction[sc][pol]) != expected)
-              env.error($sformatf("output word %0d sc %0d pol %0d: quadrant correction %0d, model %0d",
-                                  word - PROBE_PILOT_CLOCK, sc, pol, env.vif.correction[sc][pol], expected));
-            expected = mh_model_probe("sync", word - PROBE_PILOT_CLOCK, sc, pol, 0);
-            if (int'(env.vif.pilot_sync[sc][pol]) != expected)
-              env.error($sformatf("output word %0d sc %0d pol %0d: pilot sync %0b, model %0d",
-                                  word - PROBE_PILOT_CLOCK, sc, pol, env.vif.pilot_sync[sc][pol], expected));
-          end
-          if (env.vif.pilot_sync[sc] != '1) unsynced_clocks[sc]++;
-        end
-      end
-
       // common phase against the channel of subcarrier 0, on the lane that holds a word's first symbol
-      deviation_valid[aligned%RING] = 0;
+      deviation_valid[phase_word_index%RING] = 0;
       lane = -1;
       for (int l = 0; l < NUM_LANES; l++) begin
-        symbol = env.predictor.source_symbol(aligned, 0, l);
+        symbol = env.predictor.source_symbol(phase_word_index, 0, l);
         if (symbol >= 0 && symbol % 4 == 0) lane = l;
       end
-      if (lane >= 0 && env.vif.common_valid) begin
-        source_word = env.predictor.source_symbol(aligned, 0, lane) / 4;
-        deviation[aligned%RING] = quarter_distance(int'(env.vif.common_phase[lane]) -
-                                                   (true_phase[source_word%RING] - nco_phase[source_word%RING]));
-        deviation_valid[aligned%RING] = 1;
+      if (lane >= 0 && phase_valid[phase_word_index%RING]) begin
+        source_word = env.predictor.source_symbol(phase_word_index, 0, lane) / 4;
+        deviation[phase_word_index%RING] = quarter_distance(
+            int'(env.vif.common_phase[lane]) - (true_phase[source_word%RING] - nco_phase[source_word%RING]));
+        deviation_valid[phase_word_index%RING] = 1;
       end
-
-      // drops, restores and handovers
-      if (event_seen) begin
-        if (aligned > window_end) begin
-          baseline_valid = interval_mean(aligned - 1, baseline);
-          if (baseline_valid) events++;
-        end
-        window_end = aligned + PHASE_STEP_WINDOW;
-      end
-      if (aligned <= window_end && baseline_valid && interval_mean(aligned, mean)) begin
+      if (phase_word_index <= window_end && baseline_valid && interval_mean(phase_word_index, mean)) begin
         step = quarter_distance(mean - baseline);
         if (step < 0) step = -step;
         phase_checks++;
         if (step > largest_step) largest_step = step;
         if (step > PHASE_STEP_LIMIT)
-          env.error($sformatf("aligned word %0d: common phase moved %0d LSB from before the drop or restore", aligned, step));
+          env.error($sformatf("aligned word %0d: common phase moved %0d LSB from before the drop, restore or handover",
+                              phase_word_index, step));
       end
     endfunction
   endclass

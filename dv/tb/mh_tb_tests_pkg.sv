@@ -1028,11 +1028,11 @@ package mh_tb_tests_pkg;
       env.symbols.active = 1;
       env.symbols.start_word = 800;
       watch_to(3900);
-      if (!env.vif.common_valid) env.error("no common phase before the outage");
+      if (env.vif.weights_zero) env.error("no common phase before the outage");
       while (env.word < 6000) begin
         watch(1);
         if ((env.vif.failed & all_sc()) == all_sc()) all_failed = 1;
-        if (!env.vif.common_valid) phase_dropped = 1;
+        if (env.vif.weights_zero) phase_dropped = 1;
       end
       if (!all_failed) env.error("the subcarriers never all failed without valid data");
       if (!phase_dropped) env.error("the common phase stayed valid with every subcarrier failed");
@@ -1040,7 +1040,7 @@ package mh_tb_tests_pkg;
       if ((env.vif.failed & all_sc()) != 0) env.error("not every subcarrier restored after the outage");
       watch_to(words - 100);
       if ((env.vif.failed & all_sc()) != 0) env.error("not every subcarrier restored after the noise");
-      if (!env.vif.common_valid) env.error("no common phase after the noise");
+      if (env.vif.weights_zero) env.error("no common phase after the noise");
       watch_to(words);
     endtask
   endclass

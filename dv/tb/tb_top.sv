@@ -67,11 +67,20 @@ module tb_top
   assign bus.nco_phase = dut.nco_bus.phase;
 
   // averaging probes
-  assign bus.common_phase = '0;
-  assign bus.common_valid = 1'b0;
-  assign bus.weight = '0;
-  assign bus.failed = '0;
-  assign bus.reference_sc = '0;
+  assign bus.common_phase = dut.u_wavg.common_phase;
+  assign bus.weights_zero = dut.u_wavg.weights_zero;
+  assign bus.reference_sc = dut.u_wavg.reference;
+  for (genvar sc = 0; sc < NUM_SC_MAX; sc++) begin : g_wavg_probe
+    if (sc < NUM_SC) begin : g_used
+      assign bus.weight[sc] = dut.u_wavg.weight_in_use[sc];
+      assign bus.failed[sc] = dut.u_wavg.failed[sc];
+      assign bus.offset[sc] = dut.u_wavg.offset[sc];
+    end else begin : g_unused
+      assign bus.weight[sc] = '0;
+      assign bus.failed[sc] = 1'b0;
+      assign bus.offset[sc] = '0;
+    end
+  end
 
   // pilot probes
   for (genvar sc = 0; sc < NUM_SC_MAX; sc++) begin : g_pilot_probe
