@@ -529,8 +529,8 @@ input ports in clock n.
 ==========================================  ===============================
 Step for word n                             Clock
 ==========================================  ===============================
-Input from mh_align, deviation, outliers    n + 22
-Weighted products                           n + 23
+Input from mh_align, deviation              n + 22
+Outlier test, weighted products             n + 23
 Sum of the products                         n + 24 to n + 26
 Common phase (quadrant unwrap)              n + 27
 Phase to mh_slice formed                    n + 28
@@ -542,19 +542,30 @@ Averaging
 ~~~~~~~~~
 
 For lane L of word n, Psi is the common phase of lane 3 of word n - 6. The
-deviation of subcarrier k is resolved to the quarter turn nearest Psi, and
-outliers are dropped.
+deviation of subcarrier k is resolved to the quarter turn nearest Psi. A lane
+is usable when it is valid and its subcarrier is enabled.
 
 .. code-block:: text
 
     delta_k = ((v_k - Psi + 512) mod 1024) - 512                      10 bits
-    usable_k = lane valid and subcarrier enabled
-    keep_k   = usable_k and |delta_k| <= 4 OUTLIER_PHASE and quality_k <= OUTLIER_QUALITY
-    d_k      = keep_k ? delta_k : 0
+    ok_k    = usable_k and quality_k <= OUTLIER_QUALITY
 
-The weights in use W_k (21 bits, 1.0 = 2^20), the reference and its live
-flag are read in clock n + 23. While every W_k is zero, the reference alone
-is used with weight one, provided it is live (see `Reference`_).
+The weights in use W_k (21 bits, 1.0 = 2^20), the reference r and its live
+flag are read in clock n + 23. The phase outlier test compares every
+deviation with the reference's deviation in the same lane, without reduction
+modulo a quarter turn. A phase motion common to all subcarriers since Psi is
+therefore never taken for an outlier, and a subcarrier resolved to another
+quarter turn than the reference is dropped. Without a live reference whose
+lane is ok there is no phase test.
+
+.. code-block:: text
+
+    keep_k = ok_k and |delta_k - delta_r| <= 4 OUTLIER_PHASE        r live and ok_r
+    keep_k = ok_k                                                   otherwise
+    d_k    = keep_k ? delta_k : 0
+
+While every W_k is zero, the reference alone is used with weight one,
+provided it is live (see `Reference`_).
 
 .. code-block:: text
 
@@ -633,8 +644,8 @@ The counts are normalized by a constant table of 16 entries,
     m_k = ((M_k + 512) mod 1024) - 512                           mean deviation modulo a quarter turn
 
 An interval of subcarrier k is low when ``n_k < max(MIN_VALID, 1)`` and high
-when ``V_k > VAR_THRESHOLD``. With ``lock`` the frequency lock flag in clock
-B + 3 (the flag that STATUS.FO_LOCK reports), the interval is bad when it is
+when ``V_k > VAR_THRESHOLD``. With ``lock`` the lock flag of mh_fo as it
+stands in clock B + 3, which is the flag after word B - 15, the interval is bad when it is
 low, or high while ``lock`` is set, and good when ``lock`` is set and it is
 neither low nor high. While the loop is unlocked an interval that is not low
 is neither good nor bad, so variance decides nothing.
@@ -789,6 +800,9 @@ SC_WEIGHT          floor(W_k / 16), 1.0 = 65536
 SC_OFFSET          c_k
 =================  ==========================================================================
 
+The register port reads these values through one status register, so a read
+that completes in clock t returns the values mh_wavg held in clock t - 1.
+
 mh_slice
 --------
 
@@ -862,10 +876,13 @@ and, for each hypothesis h, a history H_h (15 bits) and a hit count N_h
    8, F increments and N_h stays zero.
 3. H_h is advanced by d_h.
 
-Sync is declared at a pilot where F was 8 and at least one hypothesis matched
-with ``N_h + 1 >= max(SYNC_COUNT, 1)``, N_h taken before the pilot. The
-lowest-numbered such h becomes k_c, s is set to the new H_h, and the
-polarization is in sync from this pilot on. A failed prediction restarts only
+Sync is declared at a pilot where F was 8 and exactly one hypothesis matched
+with ``N_h + 1 >= max(SYNC_COUNT, 1)``, N_h taken before the pilot. That h
+becomes k_c, s is set to the new H_h, and the polarization is in sync from
+this pilot on. When two or more hypotheses qualify at one pilot, none is
+taken and their counts go on, because a hypothesis a quarter turn off
+matches about one pilot in four and would otherwise often win a tie with the
+true one. A failed prediction restarts only
 that hypothesis's count. Its history keeps shifting, so it is reloaded from
 the 8 most recent pilots. The earliest sync is therefore at pilot
 ``8 + max(SYNC_COUNT, 1)`` after a restart. Acquisition changes k_c only at
@@ -911,7 +928,10 @@ polarizations. A pilot is checked in the fourth clock after its word enters
 mh_slice. With T the clock in which that word is at the output ports and B
 the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the check is made in
 clock T - B - 3, and the state after it, the sync flags and the slip pulse
-are new in clock T - B - 2. The datapath
+are new in clock T - B - 2. Through the status register of mh_csr, a read
+that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS as they stand
+after the pilots of output words up to t - 34 (output word o is at the
+output ports in clock o + 40). The datapath
 reset takes every polarization out of sync and clears k_c, s, every H_h, F,
 every N_h, E and the slip pulse.
 
