@@ -282,7 +282,9 @@ accumulates, over both polarizations of its lane-0 y:
 
 The interval is good when, in its boundary clock, the frequency loop is
 locked, N is 16 and ``D >>> 11`` (the mean over 32 terms in units of 64) is
-below CMA_THRESHOLD.
+below CMA_THRESHOLD. The lock flag in clock B is the one after the loop filter
+update of word B - 18 (see `mh_fo`_), and the failed flag that the automatic
+mode reads in clock B is the one that mh_wavg presents in clock B.
 
 Automatic mode
 ~~~~~~~~~~~~~~
@@ -305,7 +307,8 @@ Row alignment
 ~~~~~~~~~~~~~
 
 An alignment starts at a boundary, either at the automatic change to DD-LMS
-or at the first boundary after a re-seed. Its angle is
+or at the first boundary after a re-seed. A start that falls while an
+alignment runs is dropped, and the running one completes. Its angle is
 ``alpha = round(angle(X), 6) mod 4096``, where angle(X) is the CORDIC angle of
 the interval's cross sum in units of 2^-16 turn exactly as in `mh_fo`_, so
 alpha is a quarter of it in phase units. With B the boundary clock, the
@@ -339,7 +342,8 @@ boundary of the same interval if the mode in use in that clock is DD-LMS, no
 alignment is waiting or running in that clock, and the subcarrier has had no load from the
 checked clock to the boundary. The re-seed writes rows YX and YY from the
 state of rows XY and XX in that clock,
-``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and ``h_YY[i] = conj(h_XX[6 - i])``,
+``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
+``h_YY[i] = sat_20(conj(h_XX[6 - i]))``,
 while rows XX and XY take their ordinary update. An alignment then waits for
 the next boundary and uses the cross sum of the interval in between. A re-seed
 raises the subcarrier's re-seed pulse for one clock after the boundary, and
@@ -374,11 +378,25 @@ Adaptation state
 ~~~~~~~~~~~~~~~~
 
 mh_eq_adapt tells mh_wavg through two signals per subcarrier. ``acquiring``
-is high while the mode in use is CMA. ``restore`` is high for one clock after
-the automatic change from CMA to DD-LMS, after a load and after a re-seed, and
-not after the load at the end of a datapath reset. mh_wavg treats a restored
+is high in every clock in which the mode in use is CMA. ``restore`` is high
+in clock t + 1 when the automatic change from CMA to DD-LMS, a load or a
+re-seed took effect at the end of clock t. The load at the end of a datapath
+reset raises no ``restore``. mh_wavg treats a restored
 subcarrier as described there (weight zero, offset re-initialized, not
 eligible as reference until that is done).
+
+Status
+~~~~~~
+
+==============================  ==============================================================
+Register field                  Value seen by a read that completes in clock t
+==============================  ==============================================================
+SC_STATE MODE, ACQUIRING,       the mode in use in clock t - 1
+TRACKING
+Adapted taps (0x800 region)     the coefficients c that mh_eq uses in clock t, that is after
+                                the updates up to the end of clock t - 1
+SC_RESEEDS                      the re-seeds made at boundaries up to clock t - 2
+==============================  ==============================================================
 
 mh_fo
 -----
@@ -587,7 +605,8 @@ The common phase of every lane before word 0 is zero. The phase sent to
 mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096`` with c_k read in
 clock n + 28. The lane valid, tag, pilot strobe and restart flag of the word
 and the commit marker leave mh_wavg with the phase. The quality field of the
-output is zero.
+output is zero. Neither mh_align nor mh_wavg clears a lane valid for a
+disabled subcarrier, because mh_slice applies the enable.
 
 Intervals
 ~~~~~~~~~
@@ -644,7 +663,7 @@ The counts are normalized by a constant table of 16 entries,
     m_k = ((M_k + 512) mod 1024) - 512                           mean deviation modulo a quarter turn
 
 An interval of subcarrier k is low when ``n_k < max(MIN_VALID, 1)`` and high
-when ``V_k > VAR_THRESHOLD``. With ``lock`` the lock flag of mh_fo as it
+when ``V_k > VAR_THRESHOLD``, both evaluated in the decision clock B + 3. With ``lock`` the lock flag of mh_fo as it
 stands in clock B + 3, which is the flag after word B - 15, the interval is bad when it is
 low, or high while ``lock`` is set, and good when ``lock`` is set and it is
 neither low nor high. While the loop is unlocked an interval that is not low
@@ -799,6 +818,9 @@ SC_SNR             the SNR estimate of the latest interval
 SC_WEIGHT          floor(W_k / 16), 1.0 = 65536
 SC_OFFSET          c_k
 =================  ==========================================================================
+
+The register port reads these values through one status register, so a read
+that completes in clock t returns the values mh_wavg held in clock t - 1.
 
 mh_slice
 --------
