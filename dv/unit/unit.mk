@@ -1,19 +1,27 @@
-UNIT_TESTS := unit_slice
+UNIT_TESTS := unit_slice unit_align_wavg
 UNIT_DIR := $(BUILD)/unit
-UNIT_NUM_SC := 2
 UNIT_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
-              --x-initial unique --x-assign unique -GNUM_SC=$(UNIT_NUM_SC) -j $(JOBS) -LDFLAGS -lm
+              --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm
 
-$(UNIT_DIR)/unit_slice/Vtb_slice: $(RTL_SRCS) $(shell cat dv/unit/slice/slice.f) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
+unit_slice_TOP := tb_slice
+unit_slice_F := dv/unit/slice/slice.f
+unit_slice_NUM_SC := 2
+unit_align_wavg_TOP := tb_align_wavg
+unit_align_wavg_F := dv/unit/align_wavg/align_wavg.f
+unit_align_wavg_NUM_SC := 3
+
+.SECONDEXPANSION:
+
+$(UNIT_DIR)/%/Vtb: $(RTL_SRCS) $$(shell cat $$($$*_F)) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	@mkdir -p $(dir $@)
-	verilator $(UNIT_FLAGS) --top-module tb_slice -f $(RTL_F) $(TB_CHECKERS) -f dv/unit/slice/slice.f \
-	  $(abspath $(TB_MODEL_LIB)) -Mdir $(dir $@)obj -o $(abspath $@)
+	verilator $(UNIT_FLAGS) --top-module $($*_TOP) -GNUM_SC=$($*_NUM_SC) -f $(RTL_F) $(TB_CHECKERS) \
+	  -f $($*_F) $(abspath $(TB_MODEL_LIB)) -Mdir $(dir $@)obj -o $(abspath $@)
 
-$(UNIT_DIR)/unit_slice.result: $(UNIT_DIR)/unit_slice/Vtb_slice tb-always
-	@$< $(TB_RUN_FLAGS) > $(UNIT_DIR)/unit_slice.log 2>&1; status=$$?; \
-	if [ $$status -eq 0 ] && grep -q "^unit_slice PASSED" $(UNIT_DIR)/unit_slice.log; then \
-	  echo "unit_slice passed" > $@; else echo "unit_slice failed" > $@; fi; \
-	grep -E "^unit_slice (PASSED|FAILED)" $(UNIT_DIR)/unit_slice.log || echo "unit_slice FAILED without a result line"
+$(UNIT_DIR)/%.result: $(UNIT_DIR)/%/Vtb tb-always
+	@$< $(TB_RUN_FLAGS) > $(UNIT_DIR)/$*.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q "^$* PASSED" $(UNIT_DIR)/$*.log; then \
+	  echo "$* passed" > $@; else echo "$* failed" > $@; fi; \
+	grep -E "^$* (PASSED|FAILED)" $(UNIT_DIR)/$*.log || echo "$* FAILED without a result line"
 
 .PHONY: unit
 

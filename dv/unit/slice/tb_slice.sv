@@ -216,6 +216,7 @@ module tb_slice
       data_bus.pilot[sc] = 4'(lane_pilot[sc]);
       phase_bus.lane_valid[sc] = 4'(lane_valid[sc]);
       phase_bus.restart[sc] = restart[sc][0];
+      phase_bus.pilot[sc] = 4'(lane_pilot[sc]);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         data_bus.tag[sc][lane] = TAG_W'(word);
         phase_bus.tag[sc][lane] = TAG_W'(word);
@@ -281,7 +282,7 @@ module tb_slice
         for (int pol = 0; pol < NUM_POL; pol++) begin
           index = sc * 8 + pol * 4 + lane;
           compared++;
-          if ($signed(out_i[sc][pol][lane]) != i_ring[slot][index] || $signed(out_q[sc][pol][lane]) != q_ring[slot][index] ||
+          if (int'($signed(out_i[sc][pol][lane])) != i_ring[slot][index] || int'($signed(out_q[sc][pol][lane])) != q_ring[slot][index] ||
               int'(out_hard[sc][pol][lane]) != hard_ring[slot][index])
             error($sformatf("word %0d sc %0d pol %0d lane %0d: expected i %0d q %0d hard %0h, seen i %0d q %0d hard %0h",
                             out_word, sc, pol, lane, i_ring[slot][index], q_ring[slot][index],
@@ -329,6 +330,7 @@ module tb_slice
     data_bus.lane_valid = '0;
     phase_bus.lane_valid = '0;
     phase_bus.restart = '0;
+    phase_bus.pilot = '0;
     repeat (4) @(negedge clk);
     for (word = 0; word < WORDS; word++) begin
       @(negedge clk);

@@ -1,0 +1,1 @@
+dv/unit/align_wavg/tb_align_wavg.sv
