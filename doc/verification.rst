@@ -51,47 +51,112 @@ Tests
 -----
 
 Each test runs 2^16 symbols per subcarrier unless the table says otherwise.
+Tests marked with a minimum of 2 fail at once when built with fewer
+subcarriers.
 
-=================  ===============================================================================
-Test               Stimulus and checks
-=================  ===============================================================================
-t_smoke            noise only, identity taps, bit exact
-t_channel          every channel impairment with matching skews and fixed taps, bit exact
-t_random           random enables, skews, soft scales and gains from the seed, valid gaps
-t_valid_gaps       random valid gaps with a skew that is not a multiple of 4, lane valids exact
-t_latency          latency at skews 0, 1, 2, 3, 17 and 63 measured on the outputs
-t_commit_skew      skew increases and decreases committed mid-traffic, also on subcarrier 0
-t_coef_load        an unrelated commit keeps the taps, a commit with one load bit reloads one
-t_fo_lock          lock from -100, -50, 0, 50 and 100 MHz within 9,000 clocks, status bit exact
-t_fo_delay         probe of the frequency loop delay on the applied NCO phase
-t_reacquire        all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
-t_resets           each reset alone in mid-traffic, an access in the first clock after each
-t_apb              every register, reset values, strobes, error responses, held writes
-model_selftest     the model's own checks, run as one more result of ``make test``
-=================  ===============================================================================
+=====================  ===========================================================================
+Test                   Stimulus and checks
+=====================  ===========================================================================
+t_smoke                noise only, identity taps, bit exact
+t_channel              every channel impairment with matching skews and fixed taps, bit exact
+t_random               random enables, skews, soft scales and gains from the seed, valid gaps
+t_valid_gaps           random valid gaps with a skew that is not a multiple of 4, lane valids exact
+t_latency              latency at skews 0, 1, 2, 3, 17 and 63 measured on the outputs
+t_commit_skew          skew increases and decreases committed mid-traffic, also on subcarrier 0,
+                       pilot sync drops and returns on each changed subcarrier, no slip counted
+t_coef_load            an unrelated commit keeps the taps, a commit with one load bit reloads one
+t_fo_lock              lock from -100, -50, 0, 50 and 100 MHz within 9,000 clocks, status bit exact
+t_fo_delay             probe of the frequency loop delay on the applied NCO phase
+t_reacquire            all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
+t_resets               each reset alone in mid-traffic, an access in the first clock after each
+t_apb                  every register, reset values, strobes, error responses, held writes
+t_quadrant_start       start-up at 50 MHz residual offset, the quadrant of every output word
+                       judged against the transmitted symbols from 300 words after lock
+t_quadrant_disagree    every subcarrier but the reference starts one to three quarter turns off
+                       (minimum 2), no slip counted
+t_phase_wrap           300 kHz offset with the slowest loop gains, the common phase crosses plus
+                       or minus pi at least twice
+t_slip_one             one slip, two slips in one direction, a slip and its reverse on one
+                       subcarrier, SC_SLIPS equals the slips injected on every subcarrier
+t_max_skew_tilt        skew 63 on every subcarrier with a 6 dB power tilt, the weakest
+                       subcarrier has the smallest weight
+t_sc_dies              a subcarrier loses valid for 3,000 words, another turns to noise for
+                       3,000 words (minimum 2), both fail and restore, the others' symbol error
+                       rate at most doubles
+t_reference_dies       the reference loses valid for 4,000 words (minimum 2), the reference is
+                       handed over and returns to the preferred subcarrier
+t_handover             PREF_REF moved to a subcarrier with another pilot phase and back
+                       (minimum 2)
+t_all_fail             every subcarrier loses valid, later every subcarrier turns to noise,
+                       PHASE_VALID clears and every subcarrier restores
+t_restore              a subcarrier fails and restores, then restores after a true phase step of
+                       45 degrees plus or minus 2 (minimum 2), its new offset within pi/32 of
+                       the truth modulo a quarter turn
+t_skew_reference       four skew changes on the reference, pilot sync restarts, no slip counted
+model_selftest         the model's own checks, run as one more result of ``make test``
+=====================  ===========================================================================
+
+Checks in every test
+--------------------
+
+Besides the scoreboard, every test checks the following in every clock, on
+probes of mh_wavg and mh_slice.
+
+=============================  ===========================================================================
+Check                          Rule
+=============================  ===========================================================================
+Latency                        output lane valids and pilot flags predicted from the input stream and the
+                               committed skews and enables, across every commit
+Weight sum                     the weights in use sum to exactly 2^20, or are all zero together with the
+                               all-zero flag
+Zero weights                   a failed or disabled subcarrier has weight zero within 81 clocks, which covers the
+                               longest interval, the decision and the ramp
+Model state                    weights, reference, PHASE_VALID, common phase of every lane, failed flags,
+                               offsets, quadrant corrections and pilot sync equal the model's
+Common phase step              after a weight leaves or returns to zero, a failure, a restore or a
+                               handover, the mean deviation of the common phase from the channel's phase
+                               over 16 words moves by at most 64 LSB (pi/32) for 64 words
+Quadrant                       where a test enables it, no polarization's decisions sit in another quadrant
+                               than the transmitted symbols for more than 17 words, one pilot interval
+Status reads                   every field of STATUS and the subcarrier registers that the model predicts
+=============================  ===========================================================================
+
+The common phase is compared with the channel phase of subcarrier 0 at the
+first symbol of each word, less the NCO phase applied to that word, modulo a
+quarter turn.
+
+Unit testbenches
+----------------
+
+Two units have testbenches of their own in ``dv/unit``. Each drives the unit
+through its interfaces, compares every output in every clock with the model's
+unit entry point and runs in ``make test`` at its own size.
+
+=================  =======  ====================================================================
+Testbench          NUM_SC   Stimulus and checks
+=================  =======  ====================================================================
+unit_slice         2        symbols under each of the four quadrant hypotheses, one slip, two
+                            slips in one direction, a slip and its reverse, corrupted pilots
+                            until sync is lost, a restart; outputs, k_c, sync and slip pulses
+                            bit exact, slip pulses equal the slips injected, none before word
+                            1,000
+unit_align_wavg    3        mh_align and mh_wavg together with skews 5, 0 and 13, a silent and
+                            a noisy subcarrier, 400 words unlocked, a restore pulse, a handover
+                            commit, a subcarrier disabled and enabled; phases, pilots, weights,
+                            failures, offsets, SNR and reference bit exact, delayed data exact
+=================  =======  ====================================================================
 
 Planned tests
 -------------
 
-The following tests wait for the averaging, pilot and adaptation units. The
-rules they check are already in the specification.
+The following tests wait for the adaptation. The rules they check are
+already in the specification.
 
 =====================  ==========================================================================
 Test                   Stimulus and checks
 =====================  ==========================================================================
-t_quadrant_start       start-up at 50 MHz residual offset, every word's quadrant checked against
-                       the pilots, so no interleaved word settles in another quadrant
 t_reference_late       the preferred reference leaves CMA after the others, and a coefficient
                        load on a running reference, both restored before they anchor the phase
-t_restore_45           a subcarrier restored with a true deviation of 45 degrees plus or minus 2,
-                       offset re-initialized within one quarter turn of the truth
-t_sc_dies              a subcarrier loses valid, and turns to noise, in mid-traffic
-t_quadrant_disagree    all subcarriers but the reference start in other quadrants
-t_phase_wrap           the averaged phase wraps through plus or minus pi
-t_slip_one             a slip on one subcarrier, two slips in one direction, a slip and its reverse
-t_max_skew_tilt        skew 63 with a 6 dB power tilt
-t_reference_dies       the reference loses valid, and a handover to another pilot phase
-t_all_fail             every subcarrier fails and recovers
 t_cma, t_dd_offset     CMA from identity taps under polarization rotation, DD-LMS at 50 MHz
 t_degenerate           a forced degenerate solution is re-seeded, counted and recovered
 =====================  ==========================================================================
