@@ -597,28 +597,33 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
   if (!strcmp(name, "smooth")) return (int)w->smooth;
   if (!strcmp(name, "locked")) return w->locked;
   if (word <= next_word - 1 - LAG) {
-    mh_wavg_word_t *aw = mh_wavg_word(&wavg, word);
-    const mh_wavg_status_t *use = mh_wavg_status(&wavg, word + 23);
-    if (!strcmp(name, "phase")) return aw->phase[sc][lane];
-    if (!strcmp(name, "v")) return aw->v[sc][lane];
-    if (!strcmp(name, "psi")) return aw->psi;
-    if (!strcmp(name, "delta")) return aw->delta[sc][lane];
-    if (!strcmp(name, "keep")) return aw->keep[sc][lane];
-    if (!strcmp(name, "common_phase")) return aw->phi[lane];
-    if (!strcmp(name, "position")) return aw->position;
-    if (!strcmp(name, "boundary")) return aw->boundary;
-    if (!strcmp(name, "weight")) return use->weight[sc];
-    if (!strcmp(name, "common_valid")) return use->phase_valid;
-    if (!strcmp(name, "reference")) return use->reference;
-    if (!strcmp(name, "reference_live")) return use->ref_live;
-    if (!strcmp(name, "failed")) return mh_wavg_status(&wavg, word + 28)->failed[sc];
-    if (!strcmp(name, "offset")) return mh_wavg_status(&wavg, word + 28)->offset[sc];
-    if (!strcmp(name, "snr")) return mh_wavg_status(&wavg, word + 28)->snr[sc];
     if (!strcmp(name, "restart")) return w->out_restart[sc];
     if (!strcmp(name, "kc")) return w->out_kc[sc][pol];
     if (!strcmp(name, "sync")) return w->out_sync[sc][pol];
     if (!strcmp(name, "slip")) return w->out_slip[sc];
     if (!strcmp(name, "slips")) return w->out_slips[sc];
+  }
+  if (word <= wavg.clock - 1 - 28) {
+    mh_wavg_word_t *aw = mh_wavg_word(&wavg, word);
+    if (!strcmp(name, "phase")) return aw->phase[sc][lane];
+    if (!strcmp(name, "position")) return aw->position;
+    if (!strcmp(name, "boundary")) return aw->boundary;
+    if (!strcmp(name, "failed")) return mh_wavg_status(&wavg, word + 28)->failed[sc];
+    if (!strcmp(name, "offset")) return mh_wavg_status(&wavg, word + 28)->offset[sc];
+    if (!strcmp(name, "snr")) return mh_wavg_status(&wavg, word + 28)->snr[sc];
+  }
+  if (word <= wavg.clock - 1 - 23) {
+    mh_wavg_word_t *aw = mh_wavg_word(&wavg, word);
+    const mh_wavg_status_t *use = mh_wavg_status(&wavg, word + 23);
+    if (!strcmp(name, "v")) return aw->v[sc][lane];
+    if (!strcmp(name, "psi")) return aw->psi;
+    if (!strcmp(name, "delta")) return aw->delta[sc][lane];
+    if (!strcmp(name, "keep")) return aw->keep[sc][lane];
+    if (!strcmp(name, "common_phase")) return aw->phi[lane];
+    if (!strcmp(name, "weight")) return use->weight[sc];
+    if (!strcmp(name, "common_valid")) return use->phase_valid;
+    if (!strcmp(name, "reference")) return use->reference;
+    if (!strcmp(name, "reference_live")) return use->ref_live;
   }
   if (word > next_word - 1 - FO_BEHIND - 4)
     return 0;

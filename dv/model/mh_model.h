@@ -70,9 +70,14 @@ int mh_model_word(void);
  * "y_re", "y_im", "z_re", "z_im" (mh_eq and mh_fo outputs), "nco_phase",
  * "freq" (f used by the word), "included", "sum_re", "sum_im", "residual" (e),
  * "loop_f", "loop_r", "smooth", "locked" (after the word), and per block
- * "bps_index", "bps_quality", "u". Returns 0 outside the held range, which
- * ends 1 word (y), 11 words (mh_fo values), 15 words (blocks) and MH_MODEL_LAG
- * words (output word values) behind the newest input word, and reaches 60 words back.
+ * "bps_index", "bps_quality", "u". Values of an output word w come from mh_wavg as soon
+ * as it has run the clock that holds them: "v", "psi", "delta", "keep", "common_phase"
+ * and the values in use in clock w + 23 ("weight", "common_valid", "reference",
+ * "reference_live") from input word w + 23 on; "phase", "position", "boundary" and the
+ * values of clock w + 28 ("failed", "offset", "snr") from input word w + 28 on; the
+ * mh_slice values "restart", "kc", "sync", "slip" and "slips" with the output word.
+ * Returns 0 outside the held range, which ends 1 word (y), 11 words (mh_fo values) and
+ * 15 words (blocks) behind the newest input word, and reaches 60 words back.
  */
 int mh_model_probe(const char *name, int word, int sc, int pol, int lane);
 
