@@ -663,10 +663,11 @@ The counts are normalized by a constant table of 16 entries,
     m_k = ((M_k + 512) mod 1024) - 512                           mean deviation modulo a quarter turn
 
 An interval of subcarrier k is low when ``n_k < max(MIN_VALID, 1)`` and high
-when ``V_k > VAR_THRESHOLD``, both evaluated in the decision clock B + 3. With ``lock`` the lock flag of mh_fo as it
-stands in clock B + 3, which is the flag after word B - 15, the interval is bad when it is
-low, or high while ``lock`` is set, and good when ``lock`` is set and it is
-neither low nor high. While the loop is unlocked an interval that is not low
+when ``V_k > VAR_THRESHOLD``, both evaluated in the decision clock B + 3.
+With ``lock`` the lock flag of mh_fo as it stands in clock B + 3, which is
+the flag after word B - 15, the interval is bad when it is low, or high while
+``lock`` is set, and good when ``lock`` is set and it is neither low nor
+high. While the loop is unlocked an interval that is not low
 is neither good nor bad, so variance decides nothing.
 
 Health
@@ -713,8 +714,9 @@ healthy subcarrier, PREF_REF if it is live, the lowest-numbered live
 subcarrier. PREF_REF at or above NUM_SC is never chosen. The reference is
 live when one was found. When none is found the reference number holds and
 it is not live. The reference number and its live flag are registers, so
-every other step reads them from clock B + 5 on. After ``rst_n`` the reference is subcarrier 0 and not live,
-so the common phase holds at zero until the first boundary. A handover
+every other step reads them from clock B + 5 on. After ``rst_n`` the
+reference is subcarrier 0 and not live, so the common phase holds at zero
+until the first boundary. A handover
 changes nothing but the reference number, and the new reference keeps its
 current offset, so the common phase does not step.
 
