@@ -459,13 +459,13 @@ static void align_word(int w)
       src = at((int)(symbol >> 2));
       aw->u[sc][lane] = src->u[sc];
       aw->quality[sc][lane] = src->bps_quality[sc];
-      if (symbol >= skew_first_symbol[sc] && src->valid[sc] && ow->cfg.enable[sc]) {
-        ow->out_lane_valid[sc] |= 1 << lane;
-        ow->out_lane_pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      if (symbol >= skew_first_symbol[sc] && src->valid[sc]) {
+        aw->lane_valid[sc] |= 1 << lane;
+        aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
       }
     }
-    aw->lane_valid[sc] = ow->out_lane_valid[sc];
-    aw->pilot[sc] = ow->out_lane_pilot[sc];
+    ow->out_lane_valid[sc] = ow->cfg.enable[sc] ? aw->lane_valid[sc] : 0;
+    ow->out_lane_pilot[sc] = ow->cfg.enable[sc] ? aw->pilot[sc] : 0;
     aw->restart[sc] = ow->out_restart[sc];
   }
 }
@@ -527,6 +527,8 @@ int mh_model_read(int addr, int word)
 
   if (addr == 0x008) {
     value = (t >= 19 ? at(t - 19)->locked : 0) | status->phase_valid << 2 | (status->reference & 7) << 4;
+  } else if (addr == 0x01C) {
+    value = t >= 19 ? (int)(mh_asr(at(t - 19)->loop_f, 8) & 0xFFFFFF) : 0;
   } else if (addr >= 0x100 && addr < 0x100 + 0x20 * num_sc) {
     int sc = (addr - 0x100) >> 5, reg = addr & 0x1F;
     int sync_x = o >= 0 ? at(o)->out_sync[sc][0] : 0, sync_y = o >= 0 ? at(o)->out_sync[sc][1] : 0;

@@ -212,7 +212,7 @@ static void align_word(int a)
       src = at(symbol >> 2);
       aw->u[sc][lane] = src->u[sc];
       aw->quality[sc][lane] = src->quality[sc];
-      if (cfg.enable[sc] && src->valid[sc]) {
+      if (src->valid[sc]) {
         aw->lane_valid[sc] |= 1 << lane;
         aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
       }
@@ -228,8 +228,8 @@ static void slice_word(int word, int *out_valid, int *out_pilot, int *out_i, int
     double complex v[MH_NUM_POL][MH_NUM_LANES];
     int kc_before[MH_NUM_POL], pilot_lane = -1;
 
-    out_valid[sc] = aw->lane_valid[sc];
-    out_pilot[sc] = aw->pilot[sc];
+    out_valid[sc] = cfg.enable[sc] ? aw->lane_valid[sc] : 0;
+    out_pilot[sc] = cfg.enable[sc] ? aw->pilot[sc] : 0;
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
       int symbol = at(word)->out_symbol[sc][lane];
       for (int pol = 0; pol < MH_NUM_POL; pol++)

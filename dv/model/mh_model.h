@@ -55,7 +55,7 @@ int mh_model_shadow_read(int addr);
 
 /*
  * Value that a read of a status register returns when it completes in the clock of
- * input word `word`: STATUS (FO_LOCK, PHASE_VALID, REFERENCE), SC_STATE, SC_SNR,
+ * input word `word`: STATUS (FO_LOCK, PHASE_VALID, REFERENCE), FO_FREQ, SC_STATE, SC_SNR,
  * SC_WEIGHT, SC_SLIPS and SC_OFFSET, merged with the adaptation's fields. Returns -1
  * for a register or clock that the model does not predict. At least 64 words of
  * history are held.

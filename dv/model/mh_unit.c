@@ -160,7 +160,7 @@ void mh_unit_wavg_step(const int *valid, const int *index, const int *quality, c
       src = &unit_blocks[(symbol >> 2) % UNIT_RING];
       aw->u[sc][lane] = src->u[sc];
       aw->quality[sc][lane] = src->quality[sc];
-      if (symbol >= unit_first[sc] && src->valid[sc] && b->cfg.enable[sc]) {
+      if (symbol >= unit_first[sc] && src->valid[sc]) {
         aw->lane_valid[sc] |= 1 << lane;
         aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
       }
