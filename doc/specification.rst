@@ -339,12 +339,12 @@ interval. It reads the 12-bit coefficients c of that clock and forms
 
 all in exact integer arithmetic. A degenerate subcarrier is re-seeded at the
 boundary of the same interval if the mode in use in that clock is DD-LMS, no
-alignment is waiting or running in that clock, and the subcarrier has had no load from the
-checked clock to the boundary. The re-seed writes rows YX and YY from the
-state of rows XY and XX in that clock,
+alignment is waiting or running in that clock, and the subcarrier has had no
+load from the checked clock to the boundary. The re-seed writes rows YX and YY
+from the state of rows XY and XX in that clock,
 ``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
-``h_YY[i] = sat_20(conj(h_XX[6 - i]))``,
-while rows XX and XY take their ordinary update. An alignment then waits for
+``h_YY[i] = sat_20(conj(h_XX[6 - i]))``, while rows XX and XY take their
+ordinary update. An alignment then waits for
 the next boundary and uses the cross sum of the interval in between. A re-seed
 raises the subcarrier's re-seed pulse for one clock after the boundary, and
 mh_csr counts it.
@@ -381,9 +381,9 @@ mh_eq_adapt tells mh_wavg through two signals per subcarrier. ``acquiring``
 is high in every clock in which the mode in use is CMA. ``restore`` is high
 in clock t + 1 when the automatic change from CMA to DD-LMS, a load or a
 re-seed took effect at the end of clock t. The load at the end of a datapath
-reset raises no ``restore``. mh_wavg treats a restored
-subcarrier as described there (weight zero, offset re-initialized, not
-eligible as reference until that is done).
+reset raises no ``restore``. mh_wavg treats a restored subcarrier as its own
+section describes (weight zero, offset re-initialized, not eligible as
+reference until that is done).
 
 Status
 ~~~~~~
