@@ -119,7 +119,8 @@ Offset   Name          Type  Reset      Fields
 =======  ============  ====  =========  ============================================================================
 +0x00    SC_CFG        RW    0x2000     [5:0] SKEW in symbols, [15:8] SOFT_SCALE, [17:16] ADAPT_MODE
                                         (0 frozen, 1 CMA, 2 DD-LMS, 3 automatic)
-+0x04    SC_STATE      RO    0          [1:0] mode in use, [2] ACQUIRING, [3] TRACKING, [4] FAILED, [5] ENABLED,
++0x04    SC_STATE      RO    0          [1:0] MODE in use (0 frozen, 1 CMA, 2 DD-LMS), [2] ACQUIRING (MODE is
+                                        CMA), [3] TRACKING (MODE is DD-LMS), [4] FAILED, [5] ENABLED,
                                         [6] SYNC_X, [7] SYNC_Y, [8] REFERENCE
 +0x08    SC_SNR        RO    0          [15:0] SNR estimate
 +0x0C    SC_WEIGHT     RO    0          [16:0] weight in use, 1.0 = 65536
