@@ -99,8 +99,8 @@ Offset   Name          Type  Reset      Fields
 0x02C    PILOT_CFG     RW    0x43       [3:0] SYNC_COUNT, [7:4] LOSS_COUNT
 0x030    ADAPT_STEP    RW    0xE97      [3:0] MU_CMA, [7:4] MU_DD, [11:8] LEAK_SHIFT (0 is no leakage)
 0x034    CMA_RADIUS    RW    0x34D      [15:0] CMA_RADIUS, the 16QAM ratio E|z|^4 / E|z|^2 divided by 64
-0x038    CMA_SWITCH    RW    0x801A0    [15:0] CMA_THRESHOLD, interval mean of | |y|^2 - R2 | in units
-                                        of 64, [23:16] CMA_INTERVALS
+0x038    CMA_SWITCH    RW    0x801A0    [15:0] CMA_THRESHOLD, mean CMA dispersion of an interval in
+                                        units of 64, [23:16] CMA_INTERVALS
 0x03C    DEGEN_CFG     RW    0x100      [11:0] DEGEN_THRESHOLD in 2^-12 of the row-norm product
 0x040    COUNT_CLEAR   WO    0x0        [7:0] clear slip counters, [15:8] clear re-seed counters, reads zero
 =======  ============  ====  =========  ============================================================================
