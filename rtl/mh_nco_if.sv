@@ -2,7 +2,7 @@ interface mh_nco_if
   import mh_pkg::*;
 ();
 
-  // read by the adaptation and the averaging, which are not built in this release
+  // the adaptation reads lane 0 and the lock flag only
   /* verilator lint_off UNUSEDSIGNAL */
   lane_phase_t phase;
   logic locked;
