@@ -6,11 +6,11 @@ interface mh_cfg_if
 
   sc_cfg_t [NUM_SC-1:0] sc;
   fo_cfg_t fo;
-  // read by the adaptation and the averaging, which are not built in this release
+  // read by the averaging, which is not built in this release
   /* verilator lint_off UNUSEDSIGNAL */
   cpr_cfg_t cpr;
-  adapt_cfg_t adapt;
   /* verilator lint_on UNUSEDSIGNAL */
+  adapt_cfg_t adapt;
   coef_set_t [NUM_SC-1:0] coef;
   logic [NUM_SC-1:0] load;
 
