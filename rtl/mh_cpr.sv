@@ -42,6 +42,7 @@ module mh_cpr
   mh_health_if #(.NUM_SC(NUM_SC)) health_bus ();
   mh_cfg_if #(.NUM_SC(NUM_SC)) cfg_bus ();
   mh_status_if #(.NUM_SC(NUM_SC)) status_bus ();
+  mh_adapt_if #(.NUM_SC(NUM_SC)) adapt_state_bus ();
 
   logic commit_marker;
 
@@ -68,9 +69,15 @@ module mh_cpr
       .clk      (clk),
       .rst_n    (rst_n),
       .in_if    (sample_bus),
+      .y_if     (y_bus),
+      .z_if     (z_bus),
+      .nco_if   (nco_bus),
+      .bps_if   (bps_bus),
+      .health_if(health_bus),
       .cfg_if   (cfg_bus),
       .coef_if  (coef_bus),
-      .status_if(status_bus)
+      .status_if(status_bus),
+      .adapt_if (adapt_state_bus)
   );
 
   mh_eq #(
@@ -121,27 +128,20 @@ module mh_cpr
       .data_out_if(data_bus)
   );
 
-  // averaging stage stand-in
-  mh_phase_delay #(
-      .NUM_SC(NUM_SC),
-      .DEPTH (LAT_WAVG)
-  ) u_phase_delay (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .in_if (align_phase_bus),
-      .out_if(slice_phase_bus)
+  // weighted average, health, reference and offsets
+  mh_wavg #(
+      .NUM_SC(NUM_SC)
+  ) u_wavg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fo_locked(status_bus.fo_locked),
+      .in_if    (align_phase_bus),
+      .cfg_if   (cfg_bus),
+      .adapt_if (adapt_state_bus),
+      .out_if   (slice_phase_bus),
+      .health_if(health_bus),
+      .status_if(status_bus)
   );
-
-  assign health_bus.failed = '0;
-  assign health_bus.offset = '0;
-  assign status_bus.phase_valid = 1'b0;
-  assign status_bus.reference_sc = '0;
-  assign status_bus.acquiring = '0;
-  assign status_bus.tracking = '0;
-  assign status_bus.failed = '0;
-  assign status_bus.snr = '0;
-  assign status_bus.weight = '0;
-  assign status_bus.offset = '0;
 
   // derotation, decisions and output balance
   mh_slice #(
