@@ -85,9 +85,11 @@ static void track_close(slip_track_t *t, int symbol)
  * e_estimate is the channel phase of z less the phase sent to mh_slice, e_output
  * also less the quadrant correction. A quadrant changes only once its error has
  * moved more than 67.5 degrees from the held one, so noise does not count as slips.
- * A run of output symbols in a wrong quadrant is one slip of the output. It is
- * corrected when the run ends, late when it ends after more than 64 symbols, and
- * uncorrected when it is still open at the end.
+ * A run of output symbols in a wrong quadrant is one slip of the output. It ends,
+ * corrected, as soon as the output error is back within 45 degrees, because a pilot
+ * can correct one slip while the estimate is already moving into the next. It is
+ * late when it ends after more than 64 symbols and uncorrected when it is still
+ * open at the end.
  */
 static void track_symbol(slip_track_t *t, int symbol, double e_estimate, double e_output)
 {
@@ -101,13 +103,14 @@ static void track_symbol(slip_track_t *t, int symbol, double e_estimate, double 
     t->estimate = nearest_quadrant(e_estimate);
     t->events++;
   }
-  if (fabs(wrap(e_output - t->output * M_PI / 2.0)) > HYSTERESIS) {
+  if (t->output && !nearest_quadrant(e_output)) {
+    t->output = 0;
+    track_close(t, symbol);
+  } else if (fabs(wrap(e_output - t->output * M_PI / 2.0)) > HYSTERESIS) {
     int was = t->output;
     t->output = nearest_quadrant(e_output);
     if (!was && t->output)
       t->run_start = symbol;
-    else if (was && !t->output)
-      track_close(t, symbol);
   }
 }
 
