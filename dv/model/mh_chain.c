@@ -623,6 +623,7 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
     if (!strcmp(name, "keep")) return aw->keep[sc][lane];
     if (!strcmp(name, "common_phase")) return aw->phi[lane];
     if (!strcmp(name, "weight")) return use->weight[sc];
+    if (!strcmp(name, "weight_raw")) return use->weight_raw[sc];
     if (!strcmp(name, "common_valid")) return use->phase_valid;
     if (!strcmp(name, "reference")) return use->reference;
     if (!strcmp(name, "reference_live")) return use->ref_live;

@@ -94,6 +94,7 @@ typedef struct {
 
 typedef struct {
   int weight[MH_NUM_SC];
+  int weight_raw[MH_NUM_SC];
   int offset[MH_NUM_SC];
   int snr[MH_NUM_SC];
   int failed[MH_NUM_SC];

@@ -489,6 +489,74 @@ static void test_unit_wavg(void)
   CHECK(mismatches == 0, "unit mh_wavg differs from the chain in %d values", mismatches);
 }
 
+/*
+ * Subcarrier 3 turns to noise at word 3000 and subcarrier 5 loses valid from word
+ * 3000 to 5000, at skew 63 and 6 dB tilt. Both must fail with weight zero,
+ * subcarrier 5 must be restored, the weights must sum to one at every word, and the
+ * healthy subcarriers keep deciding without error, so neither the drop nor the
+ * restore moved the common phase.
+ */
+static void test_sc_dies(void)
+{
+  enum { WORDS = 8000, BEHIND = 30, DROP = 3000, BACK = 5000 };
+  io_t io;
+  int bad_sums = 0, failed_at[NUM_SC], restored_at = -1, weight_while_failed = 0;
+
+  mh_chan_init(NUM_SC, 23);
+  mh_chan_set("snr_db", 30.0);
+  mh_chan_set("linewidth_hz", 150e3);
+  mh_chan_set("tilt_db", 6.0);
+  mh_chan_schedule(3, "noise_only", DROP, 1);
+  mh_chan_schedule(5, "valid", DROP, 0);
+  mh_chan_schedule(5, "valid", BACK, 1);
+  model_start(-1);
+  /* noise reaches a variance of only about 14,000, below the reset threshold of 16,384 */
+  mh_model_shadow_write(0x028, 0x332000, 0xF);
+  program_taps();
+  mh_score_reset(0);
+  mh_score_absolute(0, 1);
+  for (int sc = 0; sc < NUM_SC; sc++) {
+    mh_model_shadow_write(0x100 + 0x20 * sc, 0x2000 | 63, 0xF);
+    mh_chan_set_sc(sc, "skew_symbols", 63);
+    failed_at[sc] = -1;
+  }
+  mh_model_datapath_reset();
+  for (int n = 0; n < WORDS; n++) {
+    int m = n - BEHIND, sum = 0;
+    chan_word(&io);
+    model_step(&io);
+    if (n - MH_MODEL_LAG >= 2000) {
+      int skew[NUM_SC];
+      for (int sc = 0; sc < NUM_SC; sc++)
+        skew[sc] = 63;
+      mh_score_word(0, n - MH_MODEL_LAG, skew, io.out_valid, io.out_hard);
+    }
+    if (m < 2000)
+      continue;
+    for (int sc = 0; sc < NUM_SC; sc++) {
+      int weight = mh_model_probe("weight_raw", m, sc, 0, 0), failed = mh_model_probe("failed", m, sc, 0, 0);
+      sum += weight;
+      if (failed && failed_at[sc] < 0)
+        failed_at[sc] = m;
+      if (sc == 5 && failed_at[5] >= 0 && !failed && restored_at < 0)
+        restored_at = m;
+      weight_while_failed += failed && weight != 0 && mh_model_probe("failed", m - 49, sc, 0, 0);
+    }
+    bad_sums += sum != 1 << 20;
+  }
+  CHECK(bad_sums == 0, "weights do not sum to one in %d words", bad_sums);
+  CHECK(weight_while_failed == 0, "%d words with weight on a subcarrier failed for 49 words", weight_while_failed);
+  CHECK(failed_at[3] > DROP && failed_at[3] < DROP + 200, "noisy sc 3 failed at word %d", failed_at[3]);
+  CHECK(failed_at[5] > DROP && failed_at[5] < DROP + 200, "silent sc 5 failed at word %d", failed_at[5]);
+  CHECK(restored_at > BACK && restored_at < BACK + 200, "sc 5 restored at word %d", restored_at);
+  for (int sc = 0; sc < NUM_SC; sc++) {
+    double symbols, errors, bits;
+    mh_score_result(0, sc, &symbols, &errors, &bits);
+    if (sc != 3 && sc != 5)
+      CHECK(failed_at[sc] < 0 && errors <= 2.0, "healthy sc %d: failed at %d, %.0f errors", sc, failed_at[sc], errors);
+  }
+}
+
 /* skew change: gap and drop sizes and the symbol mapping on each side of the switch */
 static void test_skew(void)
 {
@@ -751,6 +819,7 @@ int main(int argc, char **argv)
     test_skew();
     test_slips();
     test_unit_wavg();
+    test_sc_dies();
     test_lock(-1);
     test_ber(0.0);
     test_ber(30e6);

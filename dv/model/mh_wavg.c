@@ -421,6 +421,7 @@ void mh_wavg_snapshot(const mh_wavg_t *a, mh_wavg_status_t *s)
 
   for (int sc = 0; sc < MH_NUM_SC; sc++) {
     s->weight[sc] = (int)(a->weight[sc] / 16);
+    s->weight_raw[sc] = (int)a->weight[sc];
     s->offset[sc] = a->offset[sc];
     s->snr[sc] = a->snr[sc];
     s->failed[sc] = a->state[sc] == FAILED;
