@@ -268,17 +268,21 @@ Intervals and statistics
 mh_eq_adapt keeps its own interval counter, t mod 16. Interval j holds clocks
 16j to 16j + 15, and its boundary is clock 16j + 15. Word n belongs to the
 interval that holds clock n + 12. For every valid word the subcarrier
-accumulates, over both polarizations of its lane-0 y:
+accumulates the dispersion D over both polarizations of its lane-0 y, the
+count N of valid words, and per polarization P the fourth-power sum S_P over
+all four lanes:
 
 .. code-block:: text
 
-    dispersion  D = sum of | y.re^2 + y.im^2 - R2 |
-    count       N = number of valid words
-    cross sum   X = sum of c1, with
-       q  = clamp(round(y, 2), -127, 127) per component
-       u  = round(q^2, 6)            complex square, (re^2 - im^2, 2 re im)
-       v  = round(u^2, 8)
-       c1 = round(v_Y conj(v_X), 8)  16 bits, X is 20 bits
+    D   = sum of | y.re^2 + y.im^2 - R2 |      lane 0, both polarizations
+    S_P = sum of v, with                       18 bits
+       q = clamp(round(y, 2), -127, 127)       per component
+       u = round(q^2, 3)                       complex square (re^2 - im^2, 2 re im), 13 bits
+       v = sat_12(round(u^2, 10))              per component
+
+The fourth-power sums are summed before they are multiplied, because the
+product of one symbol pair varies too much over 16 words to give a usable
+angle.
 
 The interval is good when, in its boundary clock, the frequency loop is
 locked, N is 16 and ``D >>> 11`` (the mean over 32 terms in units of 64) is
@@ -295,7 +299,7 @@ phase, and it counts good intervals. At every boundary:
 * In the CMA phase, a good interval increments the count and any other
   interval clears it. When the count reaches CMA_INTERVALS (a value of 0
   acts as 1), the subcarrier changes to the DD-LMS phase, clears the count and
-  starts a row alignment with the cross sum of this interval.
+  starts a row alignment with the sums of this interval.
 * In the DD-LMS phase, the subcarrier returns to the CMA phase when mh_wavg
   reports it failed in the boundary clock.
 
@@ -308,10 +312,18 @@ Row alignment
 
 An alignment starts at a boundary, either at the automatic change to DD-LMS
 or at the first boundary after a re-seed. A start that falls while an
-alignment runs is dropped, and the running one completes. Its angle is
-``alpha = round(angle(X), 6) mod 4096``, where angle(X) is the CORDIC angle of
-the interval's cross sum in units of 2^-16 turn exactly as in `mh_fo`_, so
-alpha is a quarter of it in phase units. With B the boundary clock, the
+alignment runs is dropped, and the running one completes. The angle comes
+from the fourth-power sums of the interval that ends at the boundary:
+
+.. code-block:: text
+
+    X     = S_Y conj(S_X)                      36 bits per component
+    X'    = X >>> s                            s the smallest shift >= 0 that brings both
+                                               components into the 20-bit signed range
+    alpha = round(angle(X'), 6) mod 4096
+
+angle(X') is the CORDIC angle in units of 2^-16 turn exactly as in `mh_fo`_,
+so alpha is a quarter of it in phase units. With B the boundary clock, the
 alignment runs in clocks B + 1 to B + 32. Rows YX and YY are held in those
 clocks, neither updated nor leaked, and at the end of clock B + 32 every tap
 of rows YX and YY is derotated from the value held, with
@@ -345,7 +357,7 @@ from the state of rows XY and XX in that clock,
 ``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
 ``h_YY[i] = sat_20(conj(h_XX[6 - i]))``, while rows XX and XY take their
 ordinary update. An alignment then waits for
-the next boundary and uses the cross sum of the interval in between. A re-seed
+the next boundary and uses the sums of the interval in between. A re-seed
 raises the subcarrier's re-seed pulse for one clock after the boundary, and
 mh_csr counts it.
 

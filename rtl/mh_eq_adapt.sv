@@ -74,11 +74,9 @@ module mh_eq_adapt
 
   // per subcarrier
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
-    sym_t [NUM_POL-1:0] y;
     sym_t [NUM_POL-1:0] z;
 
     for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
-      assign y[pol] = y_if.data[sc][pol][0];
       assign z[pol] = z_if.data[sc][pol][0];
     end
 
@@ -88,7 +86,7 @@ module mh_eq_adapt
         .in_valid    (in_if.valid[sc]),
         .in_samples  (in_if.samples[sc]),
         .y_valid     (y_if.lane_valid[sc][0]),
-        .y           (y),
+        .y           (y_if.data[sc]),
         .z           (z),
         .z_phase     (nco_if.phase[0]),
         .index       (bps_if.index[sc]),

@@ -4,16 +4,18 @@ module mh_eq_adapt_align
     input logic clk,
     input logic rst_n,
 
-    input logic                                start,
-    input logic signed     [ADAPT_CROSS_W-1:0] cross_re,
-    input logic signed     [ADAPT_CROSS_W-1:0] cross_im,
-    input tap_state_pair_t                     held,
+    input logic                          start,
+    input fourth_sum_t     [NUM_POL-1:0] fourth_sum,
+    input tap_state_pair_t               held,
 
     output tap_state_pair_t rotated
 );
 
   localparam int NUM_STEPS = NUM_POL * NUM_TAPS;
-  localparam int FIRST_STEP = 5;
+  localparam int FIRST_STEP = 8;
+  localparam int CROSS_PROD_W = 2 * ADAPT_FOURTH_W;
+  localparam int CROSS_W = CROSS_PROD_W + 1;
+  localparam int MAX_SHIFT = CROSS_W - ADAPT_CROSS_W;
   localparam int LAST_STEP = FIRST_STEP + NUM_STEPS + 1;
   localparam int STEP_W = $clog2(LAST_STEP + 1);
   localparam int PROD_W = ADAPT_STATE_W + PHASOR_W;
@@ -51,6 +53,52 @@ module mh_eq_adapt_align
     end
   end
 
+  // cross term of the fourth-power sums
+  logic signed [CROSS_PROD_W-1:0] cross_rr;
+  logic signed [CROSS_PROD_W-1:0] cross_ii;
+  logic signed [CROSS_PROD_W-1:0] cross_ir;
+  logic signed [CROSS_PROD_W-1:0] cross_ri;
+  logic signed [CROSS_W-1:0] cross_re;
+  logic signed [CROSS_W-1:0] cross_im;
+  logic signed [ADAPT_CROSS_W-1:0] scaled_re;
+  logic signed [ADAPT_CROSS_W-1:0] scaled_im;
+  logic [2:0] cross_valid;
+
+  always_ff @(posedge clk) begin
+    cross_rr <= CROSS_PROD_W'(fourth_sum[POL_Y].re * fourth_sum[POL_X].re);
+    cross_ii <= CROSS_PROD_W'(fourth_sum[POL_Y].im * fourth_sum[POL_X].im);
+    cross_ir <= CROSS_PROD_W'(fourth_sum[POL_Y].im * fourth_sum[POL_X].re);
+    cross_ri <= CROSS_PROD_W'(fourth_sum[POL_Y].re * fourth_sum[POL_X].im);
+    cross_re <= CROSS_W'(cross_rr) + CROSS_W'(cross_ii);
+    cross_im <= CROSS_W'(cross_ir) - CROSS_W'(cross_ri);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cross_valid <= '0;
+    end else begin
+      cross_valid <= {cross_valid[1:0], start_q};
+    end
+  end
+
+  // smallest shift that fits both components into the angle input
+  function automatic logic fits(input logic signed [CROSS_W-1:0] value, input int shift);
+    logic signed [CROSS_W-1:0] shifted;
+    shifted = value >>> shift;
+    return shifted >= -(CROSS_W'(1) <<< (ADAPT_CROSS_W - 1)) &&
+        shifted < (CROSS_W'(1) <<< (ADAPT_CROSS_W - 1));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    int shift;
+    shift = MAX_SHIFT;
+    for (int candidate = MAX_SHIFT; candidate >= 0; candidate--) begin
+      if (fits(cross_re, candidate) && fits(cross_im, candidate)) shift = candidate;
+    end
+    scaled_re <= ADAPT_CROSS_W'(cross_re >>> shift);
+    scaled_im <= ADAPT_CROSS_W'(cross_im >>> shift);
+  end
+
   // quarter of the cross-term angle
   logic angle_valid;
   logic signed [ANGLE_W-1:0] angle;
@@ -60,9 +108,9 @@ module mh_eq_adapt_align
   mh_fo_angle u_angle (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (start_q),
-      .in_re    (cross_re),
-      .in_im    (cross_im),
+      .in_valid (cross_valid[2]),
+      .in_re    (scaled_re),
+      .in_im    (scaled_im),
       .out_valid(angle_valid),
       .out_angle(angle)
   );

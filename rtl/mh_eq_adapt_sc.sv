@@ -7,7 +7,7 @@ module mh_eq_adapt_sc
     input logic                       in_valid,
     input sample_pair_t               in_samples,
     input logic                       y_valid,
-    input sym_t         [NUM_POL-1:0] y,
+    input sym_pair_t                  y,
     input sym_t         [NUM_POL-1:0] z,
     input phase_t                     z_phase,
     input logic         [INDEX_W-1:0] index,
@@ -40,8 +40,8 @@ module mh_eq_adapt_sc
   logic [GAIN_W-1:0] mu;
   logic [GAIN_W-1:0] leak;
   logic settled;
-  logic signed [ADAPT_CROSS_W-1:0] cross_re;
-  logic signed [ADAPT_CROSS_W-1:0] cross_im;
+  fourth_sum_t [NUM_POL-1:0] fourth_sum;
+  sym_t [NUM_POL-1:0] y_lane0;
   logic hold;
   logic reseed;
   logic align_start;
@@ -59,12 +59,16 @@ module mh_eq_adapt_sc
       .window    (window)
   );
 
+  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
+    assign y_lane0[pol] = y[pol][0];
+  end
+
   // error per mode
   mh_eq_adapt_error u_error (
       .clk       (clk),
       .rst_n     (rst_n),
       .y_valid   (y_valid),
-      .y         (y),
+      .y         (y_lane0),
       .z         (z),
       .z_phase   (z_phase),
       .index     (index),
@@ -89,8 +93,7 @@ module mh_eq_adapt_sc
       .cma_threshold(cfg.cma_threshold),
       .boundary     (boundary),
       .settled      (settled),
-      .cross_re     (cross_re),
-      .cross_im     (cross_im)
+      .fourth_sum   (fourth_sum)
   );
 
   // mode, alignment and re-seed control
@@ -122,13 +125,12 @@ module mh_eq_adapt_sc
   assign held[1] = state[ROW_YY];
 
   mh_eq_adapt_align u_align (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (align_start),
-      .cross_re(cross_re),
-      .cross_im(cross_im),
-      .held    (held),
-      .rotated (rotated)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (align_start),
+      .fourth_sum(fourth_sum),
+      .held      (held),
+      .rotated   (rotated)
   );
 
   // coefficient state

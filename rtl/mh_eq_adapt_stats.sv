@@ -4,15 +4,14 @@ module mh_eq_adapt_stats
     input logic clk,
     input logic rst_n,
 
-    input logic               y_valid,
-    input sym_t [NUM_POL-1:0] y,
-    input logic [       15:0] cma_radius,
-    input logic [       15:0] cma_threshold,
-    input logic               boundary,
+    input logic             y_valid,
+    input sym_pair_t        y,
+    input logic      [15:0] cma_radius,
+    input logic      [15:0] cma_threshold,
+    input logic             boundary,
 
-    output logic                            settled,
-    output logic signed [ADAPT_CROSS_W-1:0] cross_re,
-    output logic signed [ADAPT_CROSS_W-1:0] cross_im
+    output logic settled,
+    output fourth_sum_t [NUM_POL-1:0] fourth_sum
 );
 
   localparam int DEPTH = 6;
@@ -20,18 +19,20 @@ module mh_eq_adapt_stats
   localparam int Q_W = 8;
   localparam int Q_MAX = 127;
   localparam int U_PROD_W = 2 * Q_W;
-  localparam int U_W = 10;
+  localparam int U_W = 13;
+  localparam int U_SHIFT = 3;
   localparam int V_PROD_W = 2 * U_W;
   localparam int V_W = 12;
-  localparam int C_PROD_W = 2 * V_W;
-  localparam int C_W = 16;
+  localparam int V_SHIFT = 10;
+  localparam int LANE_SUM_W = V_W + 2;
   localparam int WIDE_SYM_W = SYM_W + 1;
   localparam int SQUARE_SUM_W = U_PROD_W + 2;
   localparam int FOURTH_SUM_W = V_PROD_W + 2;
-  localparam int CROSS_SUM_W = C_PROD_W + 1;
   localparam int SQUARE_W = 2 * SYM_W;
   localparam int POWER_W = SQUARE_W + 2;
   localparam int TALLY_W = $clog2(ADAPT_INTERVAL) + 1;
+  localparam int V_MAX = (2 ** (V_W - 1)) - 1;
+  localparam int V_MIN = -(2 ** (V_W - 1));
 
   function automatic logic signed [Q_W-1:0] quantize(input logic signed [SYM_W-1:0] value);
     logic signed [WIDE_SYM_W-1:0] rounded;
@@ -39,6 +40,15 @@ module mh_eq_adapt_stats
     if (rounded > WIDE_SYM_W'(Q_MAX)) return Q_W'(Q_MAX);
     if (rounded < -WIDE_SYM_W'(Q_MAX)) return Q_W'(-Q_MAX);
     return rounded[Q_W-1:0];
+  endfunction
+
+  function automatic logic signed [V_W-1:0] clamp_fourth(
+      input logic signed [FOURTH_SUM_W-1:0] value);
+    logic signed [FOURTH_SUM_W-1:0] rounded;
+    rounded = (value + FOURTH_SUM_W'(1 << (V_SHIFT - 1))) >>> V_SHIFT;
+    if (rounded > FOURTH_SUM_W'(V_MAX)) return V_W'(V_MAX);
+    if (rounded < FOURTH_SUM_W'(V_MIN)) return V_W'(V_MIN);
+    return rounded[V_W-1:0];
   endfunction
 
   logic [DEPTH-1:0] valid_pipe;
@@ -53,70 +63,74 @@ module mh_eq_adapt_stats
   end
 
   always_ff @(posedge clk) begin
-    y_pipe <= {y_pipe[Y_SQUARE-1:0], y};
+    for (int pol = 0; pol < NUM_POL; pol++) y_pipe[0][pol] <= y[pol][0];
+    for (int stage = 1; stage <= Y_SQUARE; stage++) y_pipe[stage] <= y_pipe[stage-1];
   end
 
-  // fourth power of each polarization
-  logic signed [U_PROD_W-1:0] q_rr[NUM_POL];
-  logic signed [U_PROD_W-1:0] q_ii[NUM_POL];
-  logic signed [U_PROD_W-1:0] q_ri[NUM_POL];
-  logic signed [U_W-1:0] u_re[NUM_POL];
-  logic signed [U_W-1:0] u_im[NUM_POL];
-  logic signed [V_PROD_W-1:0] u_rr[NUM_POL];
-  logic signed [V_PROD_W-1:0] u_ii[NUM_POL];
-  logic signed [V_PROD_W-1:0] u_ri[NUM_POL];
-  logic signed [V_W-1:0] v_re[NUM_POL];
-  logic signed [V_W-1:0] v_im[NUM_POL];
+  // fourth power of every symbol
+  logic signed [U_PROD_W-1:0] q_rr[NUM_POL][NUM_LANES];
+  logic signed [U_PROD_W-1:0] q_ii[NUM_POL][NUM_LANES];
+  logic signed [U_PROD_W-1:0] q_ri[NUM_POL][NUM_LANES];
+  logic signed [U_W-1:0] u_re[NUM_POL][NUM_LANES];
+  logic signed [U_W-1:0] u_im[NUM_POL][NUM_LANES];
+  logic signed [V_PROD_W-1:0] u_rr[NUM_POL][NUM_LANES];
+  logic signed [V_PROD_W-1:0] u_ii[NUM_POL][NUM_LANES];
+  logic signed [V_PROD_W-1:0] u_ri[NUM_POL][NUM_LANES];
+  logic signed [V_W-1:0] v_re[NUM_POL][NUM_LANES];
+  logic signed [V_W-1:0] v_im[NUM_POL][NUM_LANES];
 
   always_ff @(posedge clk) begin
     logic signed [Q_W-1:0] q_re;
     logic signed [Q_W-1:0] q_im;
     logic signed [SQUARE_SUM_W-1:0] square_re;
     logic signed [SQUARE_SUM_W-1:0] square_im;
-    logic signed [FOURTH_SUM_W-1:0] fourth_re;
-    logic signed [FOURTH_SUM_W-1:0] fourth_im;
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      q_re = quantize(y[pol].re);
-      q_im = quantize(y[pol].im);
-      q_rr[pol] <= U_PROD_W'(q_re * q_re);
-      q_ii[pol] <= U_PROD_W'(q_im * q_im);
-      q_ri[pol] <= U_PROD_W'(q_re * q_im);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        q_re = quantize(y[pol][lane].re);
+        q_im = quantize(y[pol][lane].im);
+        q_rr[pol][lane] <= U_PROD_W'(q_re * q_re);
+        q_ii[pol][lane] <= U_PROD_W'(q_im * q_im);
+        q_ri[pol][lane] <= U_PROD_W'(q_re * q_im);
 
-      square_re = SQUARE_SUM_W'(q_rr[pol]) - SQUARE_SUM_W'(q_ii[pol]) + SQUARE_SUM_W'(32);
-      square_im = (SQUARE_SUM_W'(q_ri[pol]) <<< 1) + SQUARE_SUM_W'(32);
-      u_re[pol] <= U_W'(square_re >>> 6);
-      u_im[pol] <= U_W'(square_im >>> 6);
+        square_re = SQUARE_SUM_W'(q_rr[pol][lane]) - SQUARE_SUM_W'(q_ii[pol][lane]) +
+            SQUARE_SUM_W'(1 << (U_SHIFT - 1));
+        square_im = (SQUARE_SUM_W'(q_ri[pol][lane]) <<< 1) + SQUARE_SUM_W'(1 << (U_SHIFT - 1));
+        u_re[pol][lane] <= U_W'(square_re >>> U_SHIFT);
+        u_im[pol][lane] <= U_W'(square_im >>> U_SHIFT);
 
-      u_rr[pol] <= V_PROD_W'(u_re[pol] * u_re[pol]);
-      u_ii[pol] <= V_PROD_W'(u_im[pol] * u_im[pol]);
-      u_ri[pol] <= V_PROD_W'(u_re[pol] * u_im[pol]);
+        u_rr[pol][lane] <= V_PROD_W'(u_re[pol][lane] * u_re[pol][lane]);
+        u_ii[pol][lane] <= V_PROD_W'(u_im[pol][lane] * u_im[pol][lane]);
+        u_ri[pol][lane] <= V_PROD_W'(u_re[pol][lane] * u_im[pol][lane]);
 
-      fourth_re = FOURTH_SUM_W'(u_rr[pol]) - FOURTH_SUM_W'(u_ii[pol]) + FOURTH_SUM_W'(128);
-      fourth_im = (FOURTH_SUM_W'(u_ri[pol]) <<< 1) + FOURTH_SUM_W'(128);
-      v_re[pol] <= V_W'(fourth_re >>> 8);
-      v_im[pol] <= V_W'(fourth_im >>> 8);
+        v_re[pol][lane] <= clamp_fourth(
+            FOURTH_SUM_W'(u_rr[pol][lane]) - FOURTH_SUM_W'(u_ii[pol][lane])
+        );
+        v_im[pol][lane] <= clamp_fourth(FOURTH_SUM_W'(u_ri[pol][lane]) <<< 1);
+      end
     end
   end
 
-  // cross term of Y against X
-  logic signed [C_PROD_W-1:0] c_rr;
-  logic signed [C_PROD_W-1:0] c_ii;
-  logic signed [C_PROD_W-1:0] c_ir;
-  logic signed [C_PROD_W-1:0] c_ri;
-  logic signed [C_W-1:0] c_re;
-  logic signed [C_W-1:0] c_im;
+  // sum over the lanes, then one clock to meet the dispersion
+  logic signed [LANE_SUM_W-1:0] lane_sum_re[NUM_POL];
+  logic signed [LANE_SUM_W-1:0] lane_sum_im[NUM_POL];
+  logic signed [LANE_SUM_W-1:0] word_sum_re[NUM_POL];
+  logic signed [LANE_SUM_W-1:0] word_sum_im[NUM_POL];
 
   always_ff @(posedge clk) begin
-    logic signed [CROSS_SUM_W-1:0] sum_re;
-    logic signed [CROSS_SUM_W-1:0] sum_im;
-    c_rr <= C_PROD_W'(v_re[POL_Y] * v_re[POL_X]);
-    c_ii <= C_PROD_W'(v_im[POL_Y] * v_im[POL_X]);
-    c_ir <= C_PROD_W'(v_im[POL_Y] * v_re[POL_X]);
-    c_ri <= C_PROD_W'(v_re[POL_Y] * v_im[POL_X]);
-    sum_re = CROSS_SUM_W'(c_rr) + CROSS_SUM_W'(c_ii) + CROSS_SUM_W'(128);
-    sum_im = CROSS_SUM_W'(c_ir) - CROSS_SUM_W'(c_ri) + CROSS_SUM_W'(128);
-    c_re <= C_W'(sum_re >>> 8);
-    c_im <= C_W'(sum_im >>> 8);
+    logic signed [LANE_SUM_W-1:0] total_re;
+    logic signed [LANE_SUM_W-1:0] total_im;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      total_re = '0;
+      total_im = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        total_re += LANE_SUM_W'(v_re[pol][lane]);
+        total_im += LANE_SUM_W'(v_im[pol][lane]);
+      end
+      lane_sum_re[pol] <= total_re;
+      lane_sum_im[pol] <= total_im;
+    end
+    word_sum_re <= lane_sum_re;
+    word_sum_im <= lane_sum_im;
   end
 
   // dispersion of both polarizations
@@ -138,40 +152,40 @@ module mh_eq_adapt_stats
   // interval sums, closed at the boundary with the contribution of that clock
   logic [ADAPT_DISP_W-1:0] dispersion;
   logic [TALLY_W-1:0] count;
-  logic signed [ADAPT_CROSS_W-1:0] cross_sum_re;
-  logic signed [ADAPT_CROSS_W-1:0] cross_sum_im;
+  fourth_sum_t [NUM_POL-1:0] running_sum;
   logic [ADAPT_DISP_W-1:0] dispersion_total;
   logic [TALLY_W-1:0] count_total;
-  logic signed [ADAPT_CROSS_W-1:0] cross_total_re;
-  logic signed [ADAPT_CROSS_W-1:0] cross_total_im;
+  fourth_sum_t [NUM_POL-1:0] running_total;
   logic contribution;
 
   assign contribution = valid_pipe[DEPTH-1];
   assign dispersion_total = dispersion + (contribution ? ADAPT_DISP_W'(deviation_sum) : '0);
   assign count_total = count + TALLY_W'(contribution);
-  assign cross_total_re = cross_sum_re + (contribution ? ADAPT_CROSS_W'(c_re) : '0);
-  assign cross_total_im = cross_sum_im + (contribution ? ADAPT_CROSS_W'(c_im) : '0);
+
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      running_total[pol].re = running_sum[pol].re +
+          (contribution ? ADAPT_FOURTH_W'(word_sum_re[pol]) : '0);
+      running_total[pol].im = running_sum[pol].im +
+          (contribution ? ADAPT_FOURTH_W'(word_sum_im[pol]) : '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dispersion <= '0;
       count <= '0;
-      cross_sum_re <= '0;
-      cross_sum_im <= '0;
-      cross_re <= '0;
-      cross_im <= '0;
+      running_sum <= '0;
+      fourth_sum <= '0;
     end else if (boundary) begin
       dispersion <= '0;
       count <= '0;
-      cross_sum_re <= '0;
-      cross_sum_im <= '0;
-      cross_re <= cross_total_re;
-      cross_im <= cross_total_im;
+      running_sum <= '0;
+      fourth_sum <= running_total;
     end else begin
       dispersion <= dispersion_total;
       count <= count_total;
-      cross_sum_re <= cross_total_re;
-      cross_sum_im <= cross_total_im;
+      running_sum <= running_total;
     end
   end
 
