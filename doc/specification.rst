@@ -270,19 +270,20 @@ mh_eq_adapt keeps its own interval counter, t mod 16. Interval j holds clocks
 interval that holds clock n + 12. For every valid word the subcarrier
 accumulates the dispersion D over both polarizations of its lane-0 y, the
 count N of valid words, and per polarization P the fourth-power sum S_P over
-all four lanes:
+the symbols z of all four lanes:
 
 .. code-block:: text
 
     D   = sum of | y.re^2 + y.im^2 - R2 |      lane 0, both polarizations
     S_P = sum of v, with                       18 bits
-       q = clamp(round(y, 2), -127, 127)       per component
+       q = clamp(round(z, 2), -127, 127)       per component
        u = round(q^2, 3)                       complex square (re^2 - im^2, 2 re im), 13 bits
        v = sat_12(round(u^2, 10))              per component
 
-The fourth-power sums are summed before they are multiplied, because the
-product of one symbol pair varies too much over 16 words to give a usable
-angle.
+The fourth powers are summed per polarization before the two are multiplied,
+because the product of one symbol pair varies too much over 16 words to give
+a usable angle. They are taken on z rather than y, so that a frequency offset
+does not smear the sums.
 
 The interval is good when, in its boundary clock, the frequency loop is
 locked, N is 16 and ``D >>> 11`` (the mean over 32 terms in units of 64) is

@@ -74,12 +74,6 @@ module mh_eq_adapt
 
   // per subcarrier
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
-    sym_t [NUM_POL-1:0] z;
-
-    for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
-      assign z[pol] = z_if.data[sc][pol][0];
-    end
-
     mh_eq_adapt_sc u_sc (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -87,7 +81,7 @@ module mh_eq_adapt
         .in_samples  (in_if.samples[sc]),
         .y_valid     (y_if.lane_valid[sc][0]),
         .y           (y_if.data[sc]),
-        .z           (z),
+        .z           (z_if.data[sc]),
         .z_phase     (nco_if.phase[0]),
         .index       (bps_if.index[sc]),
         .cfg_mode    (cfg_if.sc[sc].adapt_mode),

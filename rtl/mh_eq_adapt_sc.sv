@@ -8,7 +8,7 @@ module mh_eq_adapt_sc
     input sample_pair_t               in_samples,
     input logic                       y_valid,
     input sym_pair_t                  y,
-    input sym_t         [NUM_POL-1:0] z,
+    input sym_pair_t                  z,
     input phase_t                     z_phase,
     input logic         [INDEX_W-1:0] index,
 
@@ -42,6 +42,7 @@ module mh_eq_adapt_sc
   logic settled;
   fourth_sum_t [NUM_POL-1:0] fourth_sum;
   sym_t [NUM_POL-1:0] y_lane0;
+  sym_t [NUM_POL-1:0] z_lane0;
   logic hold;
   logic reseed;
   logic align_start;
@@ -61,6 +62,7 @@ module mh_eq_adapt_sc
 
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
     assign y_lane0[pol] = y[pol][0];
+    assign z_lane0[pol] = z[pol][0];
   end
 
   // error per mode
@@ -69,7 +71,7 @@ module mh_eq_adapt_sc
       .rst_n     (rst_n),
       .y_valid   (y_valid),
       .y         (y_lane0),
-      .z         (z),
+      .z         (z_lane0),
       .z_phase   (z_phase),
       .index     (index),
       .mode      (mode),
@@ -89,6 +91,7 @@ module mh_eq_adapt_sc
       .rst_n        (rst_n),
       .y_valid      (y_valid),
       .y            (y),
+      .z            (z),
       .cma_radius   (cfg.cma_radius),
       .cma_threshold(cfg.cma_threshold),
       .boundary     (boundary),

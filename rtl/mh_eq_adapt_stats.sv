@@ -6,6 +6,7 @@ module mh_eq_adapt_stats
 
     input logic             y_valid,
     input sym_pair_t        y,
+    input sym_pair_t        z,
     input logic      [15:0] cma_radius,
     input logic      [15:0] cma_threshold,
     input logic             boundary,
@@ -18,16 +19,14 @@ module mh_eq_adapt_stats
   localparam int Y_SQUARE = 2;
   localparam int Q_W = 8;
   localparam int Q_MAX = 127;
-  localparam int U_PROD_W = 2 * Q_W;
   localparam int U_W = 13;
   localparam int U_SHIFT = 3;
-  localparam int V_PROD_W = 2 * U_W;
   localparam int V_W = 12;
   localparam int V_SHIFT = 10;
   localparam int LANE_SUM_W = V_W + 2;
   localparam int WIDE_SYM_W = SYM_W + 1;
-  localparam int SQUARE_SUM_W = U_PROD_W + 2;
-  localparam int FOURTH_SUM_W = V_PROD_W + 2;
+  localparam int SQUARE_SUM_W = 2 * Q_W + 2;
+  localparam int FOURTH_SUM_W = 2 * U_W + 2;
   localparam int SQUARE_W = 2 * SYM_W;
   localparam int POWER_W = SQUARE_W + 2;
   localparam int TALLY_W = $clog2(ADAPT_INTERVAL) + 1;
@@ -67,15 +66,9 @@ module mh_eq_adapt_stats
     for (int stage = 1; stage <= Y_SQUARE; stage++) y_pipe[stage] <= y_pipe[stage-1];
   end
 
-  // fourth power of every symbol
-  logic signed [U_PROD_W-1:0] q_rr[NUM_POL][NUM_LANES];
-  logic signed [U_PROD_W-1:0] q_ii[NUM_POL][NUM_LANES];
-  logic signed [U_PROD_W-1:0] q_ri[NUM_POL][NUM_LANES];
+  // fourth power of every frequency-corrected symbol
   logic signed [U_W-1:0] u_re[NUM_POL][NUM_LANES];
   logic signed [U_W-1:0] u_im[NUM_POL][NUM_LANES];
-  logic signed [V_PROD_W-1:0] u_rr[NUM_POL][NUM_LANES];
-  logic signed [V_PROD_W-1:0] u_ii[NUM_POL][NUM_LANES];
-  logic signed [V_PROD_W-1:0] u_ri[NUM_POL][NUM_LANES];
   logic signed [V_W-1:0] v_re[NUM_POL][NUM_LANES];
   logic signed [V_W-1:0] v_im[NUM_POL][NUM_LANES];
 
@@ -86,26 +79,19 @@ module mh_eq_adapt_stats
     logic signed [SQUARE_SUM_W-1:0] square_im;
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        q_re = quantize(y[pol][lane].re);
-        q_im = quantize(y[pol][lane].im);
-        q_rr[pol][lane] <= U_PROD_W'(q_re * q_re);
-        q_ii[pol][lane] <= U_PROD_W'(q_im * q_im);
-        q_ri[pol][lane] <= U_PROD_W'(q_re * q_im);
-
-        square_re = SQUARE_SUM_W'(q_rr[pol][lane]) - SQUARE_SUM_W'(q_ii[pol][lane]) +
+        q_re = quantize(z[pol][lane].re);
+        q_im = quantize(z[pol][lane].im);
+        square_re = SQUARE_SUM_W'(q_re * q_re) - SQUARE_SUM_W'(q_im * q_im) +
             SQUARE_SUM_W'(1 << (U_SHIFT - 1));
-        square_im = (SQUARE_SUM_W'(q_ri[pol][lane]) <<< 1) + SQUARE_SUM_W'(1 << (U_SHIFT - 1));
+        square_im = (SQUARE_SUM_W'(q_re * q_im) <<< 1) + SQUARE_SUM_W'(1 << (U_SHIFT - 1));
         u_re[pol][lane] <= U_W'(square_re >>> U_SHIFT);
         u_im[pol][lane] <= U_W'(square_im >>> U_SHIFT);
 
-        u_rr[pol][lane] <= V_PROD_W'(u_re[pol][lane] * u_re[pol][lane]);
-        u_ii[pol][lane] <= V_PROD_W'(u_im[pol][lane] * u_im[pol][lane]);
-        u_ri[pol][lane] <= V_PROD_W'(u_re[pol][lane] * u_im[pol][lane]);
-
         v_re[pol][lane] <= clamp_fourth(
-            FOURTH_SUM_W'(u_rr[pol][lane]) - FOURTH_SUM_W'(u_ii[pol][lane])
+            FOURTH_SUM_W'(u_re[pol][lane] * u_re[pol][lane]) -
+                                        FOURTH_SUM_W'(u_im[pol][lane] * u_im[pol][lane])
         );
-        v_im[pol][lane] <= clamp_fourth(FOURTH_SUM_W'(u_ri[pol][lane]) <<< 1);
+        v_im[pol][lane] <= clamp_fourth(FOURTH_SUM_W'(u_re[pol][lane] * u_im[pol][lane]) <<< 1);
       end
     end
   end
