@@ -15,6 +15,7 @@ PNR_UNITS ?= \
 	mh_eq_sc:u_eq.g_sc[0].u_sc:1 \
 	mh_bps_sc:u_bps.g_sc[0].u_sc:1 \
 	mh_align_sc:u_align.g_sc[0].u_sc:1 \
+	mh_wavg:u_wavg:2 \
 	mh_slice_sc:u_slice.g_sc[0].u_sc:1
 UNIT_PATH ?=
 TOP_ARGS ?=
@@ -32,13 +33,16 @@ MACRO_MODELS = $(wildcard $(REPO_DIR)/rtl/mh_fakeregfile_*.sv)
 
 .PHONY: synth pnr pnr-unit
 
-# Full-size timing by hierarchy. Each module below is timed alone, bottom
-# up, with the modules before it bound to their timing models, and the top
-# is then timed with all of them as models. The flow stops at the netlist
-# because its database step flattens the design, which does not fit in
-# memory at full size.
+# Full-size timing by hierarchy. Each module below is kept as its own
+# hierarchy in synthesis and timed alone, bottom up, with the modules before
+# it bound to their timing models. The top is then timed with all of them as
+# models. A module timed alone gets the top's boundary delays as a budget,
+# and the paths across its boundary are timed in the run of its parent.
+# Without the keep list the flow flattens a module whose own logic is small.
+# The flow stops at the netlist, because its database step flattens the
+# design, which does not fit in memory at full size.
 SYNTH_MODULES ?= mh_eq_mult mh_eq_sum mh_eq_sc mh_bps_argmin mh_bps_sc mh_fo_derotator mh_fo_detector \
-	mh_align_sc mh_slice_sc mh_eq_adapt_sc
+	mh_align_sc mh_wavg_sc mh_slice_sc mh_eq_adapt_sc
 
 SYNTH_DIR = $(BUILD)/flow
 SYNTH_RUN = $(FLOW) WORK_HOME=$(SYNTH_DIR) DESIGN=$(DESIGN) NUM_SC=$(NUM_SC) \
