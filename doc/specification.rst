@@ -179,7 +179,7 @@ changes from clock M + 1. Each is read in one fixed clock for word n.
 ==================================  ===============================================
 Parameter                           Clock in which it is read
 ==================================  ===============================================
-ADAPT_MODE (mode in use), MU_CMA,   n + 21
+ADAPT_MODE (mode in use), MU_CMA,   n + 21, with the lock flag for DD-LMS
 MU_DD, LEAK_SHIFT
 CMA_RADIUS for the CMA error        n + 19
 CMA_RADIUS for the dispersion       n + 10
@@ -191,7 +191,9 @@ Update
 ~~~~~~
 
 Word n of subcarrier k updates the coefficients at clock n + 23 when its
-input word was valid and the mode in use in clock n + 21 is CMA or DD-LMS.
+input word was valid and the mode in use in clock n + 21 is CMA, or DD-LMS
+with the frequency loop locked in that clock. Decisions taken before lock
+would only drive the taps away.
 That clock also selects the error and the step shift mu (MU_CMA or MU_DD)
 and reads LEAK_SHIFT. Every tap of every row is then updated:
 
@@ -200,9 +202,11 @@ and reads LEAK_SHIFT. Every tap of every row is then updated:
     x  = x_Q[8n + 3 - i]                  input sample of tap i of row PQ (zero before word 0)
     h.re <- sat_20(h.re + ((e_P.re x.re) >>> mu) + ((e_P.im x.im) >>> mu) - L.re)
     h.im <- sat_20(h.im + ((e_P.im x.re) >>> mu) - ((e_P.re x.im) >>> mu) - L.im)
-    L    = h >>> LEAK_SHIFT  per component, and L = 0 when LEAK_SHIFT is 0
+    L    = h >>> (LEAK_SHIFT + 4)  per component, and L = 0 when LEAK_SHIFT is 0
 
-Each product is shifted before the sum. x_Q is the input sample stream of
+Each product is shifted before the sum. The leak shift is offset by 4 because
+a leak of h >>> 14 per update outweighs the DD-LMS step at MU_DD 9, and the
+gain of converged taps then falls to about 0.7. x_Q is the input sample stream of
 polarization Q as in `mh_eq`_, with invalid words replaced by zero, so the
 gradient uses samples 5 to 7 of word n - 1 and samples 0 to 3 of word n.
 These 14 samples per polarization are held in a 32-word delay behind the RAM

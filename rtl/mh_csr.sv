@@ -125,7 +125,7 @@ module mh_csr
       FO_LOCK_CFG_WORD: return 32'h0100_0800;
       WAVG_CFG_WORD: return 32'h0002_0840;
       OUTLIER_QUAL_WORD: return 32'h0001_FFFF;
-      FAIL_CFG_WORD: return 32'h0033_4000;
+      FAIL_CFG_WORD: return 32'h0033_2F00;
       PILOT_CFG_WORD: return 32'h0000_0043;
       ADAPT_STEP_WORD: return 32'h0000_0E97;
       CMA_RADIUS_WORD: return 32'h0000_034D;

@@ -26,6 +26,9 @@ module mh_eq_adapt_coef
   localparam int IM = 1;
   localparam int SUM_W = ADAPT_PROD_W + 2;
   localparam int PAIR_W = COEF_W + 1;
+  // the leak shift starts at 4 so that LEAK_SHIFT 14 costs about 1% gain against the DD step
+  localparam int LEAK_BASE = 4;
+  localparam int LEAK_SHIFT_W = GAIN_W + 1;
   localparam int STATE_MAX = (2 ** (ADAPT_STATE_W - 1)) - 1;
   localparam int STATE_MIN = -(2 ** (ADAPT_STATE_W - 1));
 
@@ -109,8 +112,8 @@ module mh_eq_adapt_coef
           logic signed [SUM_W-1:0] gradient_re;
           logic signed [SUM_W-1:0] gradient_im;
           current = state[NUM_POL*out_pol+in_pol][tap];
-          leak_re = leak_q == '0 ? '0 : SUM_W'(current.re >>> leak_q);
-          leak_im = leak_q == '0 ? '0 : SUM_W'(current.im >>> leak_q);
+          leak_re = leak_q == '0 ? '0 : SUM_W'(current.re >>> (LEAK_SHIFT_W'(leak_q) + LEAK_SHIFT_W'(LEAK_BASE)));
+          leak_im = leak_q == '0 ? '0 : SUM_W'(current.im >>> (LEAK_SHIFT_W'(leak_q) + LEAK_SHIFT_W'(LEAK_BASE)));
           gradient_re = SUM_W'(product_rr[out_pol][in_pol][NUM_TAPS-1-tap] ) +
               SUM_W'(product_ii[out_pol][in_pol][NUM_TAPS-1-tap] );
           gradient_im = SUM_W'(product_ir[out_pol][in_pol][NUM_TAPS-1-tap] ) -
