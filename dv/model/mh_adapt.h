@@ -22,20 +22,19 @@ void mh_adapt_reset(void);
 void mh_adapt_taps(int word, int sc, int load, const mh_cfg_t *cfg, int *h_re, int *h_im);
 void mh_adapt_word(int word, int sc, const mh_adapt_in_t *in, int locked);
 void mh_adapt_block(int block, int sc, int index);
-void mh_adapt_failed(int word, int sc, int failed);
+void mh_adapt_failed(int clock, int sc, int failed);
+void mh_adapt_count_clear(int clock, int mask);
 
-/* mh_adapt_if as mh_wavg sees it with word */
-int mh_adapt_acquiring(int word, int sc);
-int mh_adapt_restore(int word, int sc);
+/* mh_adapt_if in an absolute clock, -1 for a clock not yet processed */
+int mh_adapt_acquiring(int clock, int sc);
+int mh_adapt_restore(int clock, int sc);
 
-/* expected register read completing in the clock of input word, -1 where nothing is predicted */
-int mh_adapt_read(int addr, int word);
+/* expected register read completing in the given clock, -1 where nothing is predicted */
+int mh_adapt_read(int addr, int clock);
 
-/* internal values: "coef_re", "coef_im" (index row * 7 + tap, 12-bit taps used by word),
-   "state_re", "state_im" (full precision), "mode", "reseeds", "update" */
+/* "coef_re", "coef_im", "state_re", "state_im" (index row * 7 + tap), "mode" and "reseeds" as word uses them */
 int mh_adapt_probe(const char *name, int word, int sc, int index);
 
-/* unit entry point for the mh_eq_adapt testbench: one clock of the unit with its inputs */
 int mh_adapt_loop_delay(void);
 
 /* double precision, same call order as the fixed-point form */

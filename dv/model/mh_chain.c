@@ -53,7 +53,6 @@ static int next_word;
 static pending_commit_t pending[4];
 static int num_pending;
 
-static int coef_re[MH_NUM_SC][MH_NUM_COEF], coef_im[MH_NUM_SC][MH_NUM_COEF];
 static uint32_t nco_acc;
 static int64_t loop_f, loop_r, smooth;
 static int locked, in_band_count, out_band_count;
@@ -75,12 +74,7 @@ void mh_model_datapath_reset(void)
 {
   memset(ring, 0, sizeof ring);
   memset(half_sums, 0, sizeof half_sums);
-  memset(coef_re, 0, sizeof coef_re);
-  memset(coef_im, 0, sizeof coef_im);
-  for (int sc = 0; sc < MH_NUM_SC; sc++) {
-    coef_re[sc][0 * MH_NUM_TAPS + 3] = 1024 << 8;
-    coef_re[sc][3 * MH_NUM_TAPS + 3] = 1024 << 8;
-  }
+  mh_adapt_reset();
   nco_acc = 0;
   loop_f = loop_r = smooth = 0;
   locked = in_band_count = out_band_count = 0;
@@ -158,15 +152,7 @@ static void equalize(int m)
     int h_re[MH_NUM_COEF], h_im[MH_NUM_COEF];
     int xs_re[MH_NUM_POL][24], xs_im[MH_NUM_POL][24];
 
-    if ((w->load >> sc) & 1)
-      for (int c = 0; c < MH_NUM_COEF; c++) {
-        coef_re[sc][c] = w->cfg.coef_re[sc][c] * 256;
-        coef_im[sc][c] = w->cfg.coef_im[sc][c] * 256;
-      }
-    for (int c = 0; c < MH_NUM_COEF; c++) {
-      h_re[c] = (int)mh_sat(mh_round(coef_re[sc][c], 8), 12);
-      h_im[c] = (int)mh_sat(mh_round(coef_im[sc][c], 8), 12);
-    }
+    mh_adapt_taps(m, sc, (w->load >> sc) & 1, &w->cfg, h_re, h_im);
 
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       for (int k = 0; k < MH_SAMPLES; k++) {
@@ -283,6 +269,27 @@ static void frequency_loop(int m)
   nco_acc = (nco_acc + 4u * (uint32_t)f) & 0xFFFFFFu;
 }
 
+/* lane 0 of word m for mh_eq_adapt */
+static void adapt_word(int m)
+{
+  word_state_t *w = at(m);
+
+  for (int sc = 0; sc < num_sc; sc++) {
+    mh_adapt_in_t in;
+    in.valid = w->valid[sc];
+    memcpy(in.x_re, w->x_re[sc], sizeof in.x_re);
+    memcpy(in.x_im, w->x_im[sc], sizeof in.x_im);
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      in.y_re[pol] = w->y_re[sc][pol][0];
+      in.y_im[pol] = w->y_im[sc][pol][0];
+      in.z_re[pol] = w->z_re[sc][pol][0];
+      in.z_im[pol] = w->z_im[sc][pol][0];
+    }
+    in.nco_phase = w->nco_phase[0];
+    mh_adapt_word(m, sc, &in, w->locked);
+  }
+}
+
 /* mh_bps distances of word m, then the window and unwrap of block m - 4 */
 static void phase_search(int m)
 {
@@ -311,6 +318,7 @@ static void phase_search(int m)
         window[k * MH_NUM_PHASES + b] = half < 0 ? 0 : half_sums[mh_mod(half, HALF_RING)][sc][b];
     }
     mh_model_bps_window(window, &blk->bps_index[sc], &blk->bps_quality[sc]);
+    mh_adapt_block(block, sc, blk->bps_index[sc]);
     if (blk->valid[sc])
       unwrap_u[sc] = mh_model_unwrap(unwrap_u[sc], blk->bps_index[sc]);
     blk->u[sc] = unwrap_u[sc];
@@ -373,6 +381,7 @@ void mh_model_step(const int *valid, const int *pilot, const int *in_i, const in
   if (n >= 1) {
     equalize(n - 1);
     frequency_loop(n - 1);
+    adapt_word(n - 1);
     phase_search(n - 1);
   }
 

@@ -20,6 +20,8 @@ typedef struct {
   int adapt_mode[MH_NUM_SC];
   int acq_kp, acq_ki, trk_kp, trk_ki;
   int lock_band, lock_count;
+  int mu_cma, mu_dd, leak_shift;
+  int cma_radius, cma_threshold, cma_intervals, degen_threshold;
   int coef_re[MH_NUM_SC][MH_NUM_COEF];
   int coef_im[MH_NUM_SC][MH_NUM_COEF];
 } mh_cfg_t;
@@ -48,5 +50,7 @@ static inline void mh_clear_outputs(int *out_valid, int *out_pilot, int *out_i, 
   memset(out_q, 0, 64 * sizeof(int));
   memset(out_hard, 0, 64 * sizeof(int));
 }
+
+#include "mh_adapt.h"
 
 #endif

@@ -60,7 +60,7 @@ void mh_model_shadow_reset(void)
   shadow[0x02C >> 2] = 0x43;
   shadow[0x030 >> 2] = 0xEAC;
   shadow[0x034 >> 2] = 0x34D;
-  shadow[0x038 >> 2] = 0x80100;
+  shadow[0x038 >> 2] = 0x801A0;
   shadow[0x03C >> 2] = 0x100;
   for (int sc = 0; sc < regs_num_sc; sc++) {
     shadow[(0x100 + 0x20 * sc) >> 2] = 0x2000;
@@ -85,6 +85,8 @@ void mh_model_shadow_write(int addr, int data, int strb)
   for (int i = 0; i < 4; i++)
     if (strb & (1 << i))
       bytes |= 0xFFu << (8 * i);
+  if (addr == 0x040)
+    mh_adapt_count_clear(mh_model_word(), (int)(((uint32_t)data & bytes) >> 8) & 0xFF);
   mask &= bytes;
   if (!mask)
     return;
@@ -110,6 +112,13 @@ void mh_regs_decode(mh_cfg_t *cfg)
   cfg->trk_ki = (gain >> 12) & 0xF;
   cfg->lock_band = lock & 0xFFFF;
   cfg->lock_count = (lock >> 16) & 0xFFFF;
+  cfg->mu_cma = shadow[0x030 >> 2] & 0xF;
+  cfg->mu_dd = (shadow[0x030 >> 2] >> 4) & 0xF;
+  cfg->leak_shift = (shadow[0x030 >> 2] >> 8) & 0xF;
+  cfg->cma_radius = shadow[0x034 >> 2] & 0xFFFF;
+  cfg->cma_threshold = shadow[0x038 >> 2] & 0xFFFF;
+  cfg->cma_intervals = (shadow[0x038 >> 2] >> 16) & 0xFF;
+  cfg->degen_threshold = shadow[0x03C >> 2] & 0xFFF;
   for (int sc = 0; sc < regs_num_sc; sc++) {
     uint32_t sc_cfg = shadow[(0x100 + 0x20 * sc) >> 2];
     cfg->enable[sc] = (shadow[0x00C >> 2] >> sc) & 1;
