@@ -97,10 +97,10 @@ Offset   Name          Type  Reset      Fields
 0x024    OUTLIER_QUAL  RW    0x1FFFF    [16:0] OUTLIER_QUALITY
 0x028    FAIL_CFG      RW    0x334000   [15:0] VAR_THRESHOLD, [19:16] FAIL_COUNT, [23:20] RESTORE_COUNT
 0x02C    PILOT_CFG     RW    0x43       [3:0] SYNC_COUNT, [7:4] LOSS_COUNT
-0x030    ADAPT_STEP    RW    0xEAC      [3:0] MU_CMA, [7:4] MU_DD, [11:8] LEAK_SHIFT (0 is no leakage)
+0x030    ADAPT_STEP    RW    0xE97      [3:0] MU_CMA, [7:4] MU_DD, [11:8] LEAK_SHIFT (0 is no leakage)
 0x034    CMA_RADIUS    RW    0x34D      [15:0] CMA_RADIUS, the 16QAM ratio E|z|^4 / E|z|^2 divided by 64
-0x038    CMA_SWITCH    RW    0x801A0    [15:0] CMA_THRESHOLD, interval mean of | |y|^2 - R2 | in units
-                                        of 64, [23:16] CMA_INTERVALS
+0x038    CMA_SWITCH    RW    0x801A0    [15:0] CMA_THRESHOLD, mean CMA dispersion of an interval in
+                                        units of 64, [23:16] CMA_INTERVALS
 0x03C    DEGEN_CFG     RW    0x100      [11:0] DEGEN_THRESHOLD in 2^-12 of the row-norm product
 0x040    COUNT_CLEAR   WO    0x0        [7:0] clear slip counters, [15:8] clear re-seed counters, reads zero
 =======  ============  ====  =========  ============================================================================
@@ -119,7 +119,8 @@ Offset   Name          Type  Reset      Fields
 =======  ============  ====  =========  ============================================================================
 +0x00    SC_CFG        RW    0x2000     [5:0] SKEW in symbols, [15:8] SOFT_SCALE, [17:16] ADAPT_MODE
                                         (0 frozen, 1 CMA, 2 DD-LMS, 3 automatic)
-+0x04    SC_STATE      RO    0          [1:0] mode in use, [2] ACQUIRING, [3] TRACKING, [4] FAILED, [5] ENABLED,
++0x04    SC_STATE      RO    0          [1:0] MODE in use (0 frozen, 1 CMA, 2 DD-LMS), [2] ACQUIRING (MODE is
+                                        CMA), [3] TRACKING (MODE is DD-LMS), [4] FAILED, [5] ENABLED,
                                         [6] SYNC_X, [7] SYNC_Y, [8] REFERENCE
 +0x08    SC_SNR        RO    0          [15:0] SNR estimate
 +0x0C    SC_WEIGHT     RO    0          [16:0] weight in use, 1.0 = 65536
