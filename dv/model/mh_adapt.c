@@ -502,24 +502,25 @@ int mh_adapt_read(int addr, int clock)
   return -1;
 }
 
-int mh_adapt_probe(const char *name, int word, int sc, int index)
+int mh_adapt_probe(const char *name, int word, int sc, int row, int tap)
 {
   sc_state_t *s;
   clock_t_ *c;
   int t = word + 1;
+  int index = row * MH_NUM_TAPS + tap;
 
-  if (sc < 0 || sc >= MH_NUM_SC || index < 0 || index >= MH_NUM_COEF)
+  if (sc < 0 || sc >= MH_NUM_SC || row < 0 || row >= MH_NUM_ROWS || tap < 0 || tap >= MH_NUM_TAPS)
     return 0;
   s = &scs[sc];
   if (t < 0 || t > s->clock || t <= s->clock - CLOCK_RING)
     return 0;
   c = clock_at(s, t);
-  if (!strcmp(name, "coef_re")) return c->coef_re[index];
-  if (!strcmp(name, "coef_im")) return c->coef_im[index];
-  if (!strcmp(name, "state_re")) return (int)c->state_re[index];
-  if (!strcmp(name, "state_im")) return (int)c->state_im[index];
-  if (!strcmp(name, "mode")) return c->mode_in_use;
-  if (!strcmp(name, "reseeds")) return c->reseeds;
+  if (!strcmp(name, "adapt_coef_re")) return c->coef_re[index];
+  if (!strcmp(name, "adapt_coef_im")) return c->coef_im[index];
+  if (!strcmp(name, "adapt_state_re")) return (int)c->state_re[index];
+  if (!strcmp(name, "adapt_state_im")) return (int)c->state_im[index];
+  if (!strcmp(name, "adapt_mode")) return c->mode_in_use;
+  if (!strcmp(name, "adapt_reseeds")) return c->reseeds;
   return 0;
 }
 

@@ -32,8 +32,9 @@ int mh_adapt_restore(int clock, int sc);
 /* expected register read completing in the given clock, -1 where nothing is predicted */
 int mh_adapt_read(int addr, int clock);
 
-/* "coef_re", "coef_im", "state_re", "state_im" (index row * 7 + tap), "mode" and "reseeds" as word uses them */
-int mh_adapt_probe(const char *name, int word, int sc, int index);
+/* "adapt_coef_re", "adapt_coef_im", "adapt_state_re", "adapt_state_im" of one tap, "adapt_mode" and
+   "adapt_reseeds", as the equalizer uses them for word */
+int mh_adapt_probe(const char *name, int word, int sc, int row, int tap);
 
 int mh_adapt_loop_delay(void);
 

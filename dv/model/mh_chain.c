@@ -5,6 +5,7 @@
 #define RING 64
 #define HALF_RING 32
 #define LAG MH_MODEL_LAG
+#define FO_BEHIND 11
 
 typedef struct {
   int valid[MH_NUM_SC];
@@ -30,6 +31,15 @@ typedef struct {
   int bps_index[MH_NUM_SC];
   int bps_quality[MH_NUM_SC];
   int u[MH_NUM_SC];
+
+  int out_symbol[MH_NUM_SC][MH_NUM_LANES];
+  int out_lane_valid[MH_NUM_SC];
+  int out_lane_pilot[MH_NUM_SC];
+  int out_restart[MH_NUM_SC];
+  int out_kc[MH_NUM_SC][MH_NUM_POL];
+  int out_sync[MH_NUM_SC][MH_NUM_POL];
+  int out_slip[MH_NUM_SC];
+  int out_slips[MH_NUM_SC];
 } word_state_t;
 
 typedef struct {
@@ -38,12 +48,6 @@ typedef struct {
   mh_cfg_t cfg;
 } pending_commit_t;
 
-typedef struct {
-  int active;
-  int word;
-  int d_old;
-  int d_new;
-} skew_switch_t;
 
 static word_state_t ring[RING];
 static int half_sums[HALF_RING][MH_NUM_SC][MH_NUM_PHASES];
@@ -59,7 +63,10 @@ static int locked, in_band_count, out_band_count;
 static int prev_q_re[MH_NUM_SC][MH_NUM_POL], prev_q_im[MH_NUM_SC][MH_NUM_POL];
 static int unwrap_u[MH_NUM_SC];
 static int skew_cur[MH_NUM_SC], skew_first_symbol[MH_NUM_SC];
-static skew_switch_t skew_switch[MH_NUM_SC];
+static skew_restart_t skew_switch[MH_NUM_SC];
+static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
+static int slip_count[MH_NUM_SC];
+static mh_wavg_t wavg;
 
 static word_state_t *at(int word) { return &ring[mh_mod(word, RING)]; }
 
@@ -84,6 +91,9 @@ void mh_model_datapath_reset(void)
   memset(skew_cur, 0, sizeof skew_cur);
   memset(skew_first_symbol, 0, sizeof skew_first_symbol);
   memset(skew_switch, 0, sizeof skew_switch);
+  memset(pilots, 0, sizeof pilots);
+  memset(slip_count, 0, sizeof slip_count);
+  mh_wavg_reset(&wavg, num_sc);
   num_pending = 0;
   next_word = 0;
 }
@@ -192,6 +202,7 @@ static void frequency_loop(int m)
   int f = m >= 14 ? (int)mh_asr(at(m - 14)->loop_f, 8) : 0;
   int64_t sum_re = 0, sum_im = 0;
   int included = 0;
+  int excluded = m >= 6 && at(m - 6)->locked ? mh_wavg_failed(&wavg, m + 12) : 0;
 
   for (int lane = 0; lane < MH_NUM_LANES; lane++)
     w->nco_phase[lane] = (int)(((nco_acc + (uint32_t)(lane * f) + 2048u) & 0xFFFFFFu) >> 12);
@@ -212,7 +223,7 @@ static void frequency_loop(int m)
         int q_re = mh_model_fd_quantize(w->z_re[sc][pol][lane]);
         int q_im = mh_model_fd_quantize(w->z_im[sc][pol][lane]);
         int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
-        if (cfg->enable[sc] && w->valid[sc] && prev_valid) {
+        if (cfg->enable[sc] && w->valid[sc] && prev_valid && !((excluded >> sc) & 1)) {
           int t_re, t_im;
           mh_model_fd_term(q_re, q_im, prev_q_re[sc][pol], prev_q_im[sc][pol], &t_re, &t_im);
           sum_re += t_re;
@@ -325,12 +336,108 @@ static void phase_search(int m)
   }
 }
 
-/* mh_align skew and mh_slice of output word w */
-static void output_word(int w, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
+/* adaptation state at the mh_wavg input in a clock */
+static int wavg_acquiring(int clock, int sc)
+{
+#ifdef MH_ADAPT_H
+  return mh_adapt_acquiring(clock, sc) > 0;
+#else
+  (void)clock;
+  (void)sc;
+  return 0;
+#endif
+}
+
+static int wavg_restore(int clock, int sc)
+{
+#ifdef MH_ADAPT_H
+  return mh_adapt_restore(clock, sc) > 0;
+#else
+  (void)clock;
+  (void)sc;
+  return 0;
+#endif
+}
+
+static void io_failed(void *context, int clock, int sc, int failed)
+{
+  (void)context;
+#ifdef MH_ADAPT_H
+  mh_adapt_failed(clock, sc, failed);
+#else
+  (void)clock;
+  (void)sc;
+  (void)failed;
+#endif
+}
+
+/* The lock flag that mh_wavg reads in clock t is the one after word t - 18. */
+static int io_locked(void *context, int clock)
+{
+  (void)context;
+  return clock >= 18 ? at(clock - 18)->locked : 0;
+}
+
+static int io_acquiring(void *context, int clock, int sc)
+{
+  (void)context;
+  return wavg_acquiring(clock, sc);
+}
+
+static int io_restore(void *context, int clock, int sc)
+{
+  (void)context;
+  return wavg_restore(clock, sc);
+}
+
+static const mh_wavg_io_t chain_io = {0, io_locked, io_acquiring, io_restore, io_failed};
+
+/* mh_slice of output word w */
+static void slice_word(int w, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
 {
   word_state_t *ow = at(w);
+  mh_wavg_word_t *aw = mh_wavg_word(&wavg, w);
 
   for (int sc = 0; sc < num_sc; sc++) {
+    int sym_re[MH_NUM_POL * MH_NUM_LANES], sym_im[MH_NUM_POL * MH_NUM_LANES];
+    int slip;
+
+    out_valid[sc] = ow->out_lane_valid[sc];
+    out_pilot[sc] = ow->out_lane_pilot[sc];
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int symbol = ow->out_symbol[sc][lane];
+      word_state_t *src = at(symbol >> 2);
+      for (int pol = 0; pol < MH_NUM_POL; pol++) {
+        sym_re[pol * MH_NUM_LANES + lane] = symbol >= 0 ? src->z_re[sc][pol][symbol & 3] : 0;
+        sym_im[pol * MH_NUM_LANES + lane] = symbol >= 0 ? src->z_im[sc][pol][symbol & 3] : 0;
+      }
+    }
+    slip = mh_slice_sc(pilots[sc], ow->out_restart[sc], out_valid[sc], out_pilot[sc], sym_re, sym_im, aw->phase[sc],
+                       ow->cfg.soft_scale[sc], ow->cfg.sync_count, ow->cfg.loss_count, out_i + sc * 8, out_q + sc * 8,
+                       out_hard + sc * 8);
+    if (slip && slip_count[sc] < 65535)
+      slip_count[sc]++;
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      ow->out_kc[sc][pol] = pilots[sc][pol].kc;
+      ow->out_sync[sc][pol] = pilots[sc][pol].sync;
+    }
+    ow->out_slip[sc] = slip;
+    ow->out_slips[sc] = slip_count[sc];
+  }
+}
+
+/* mh_align skew of output word w, handed to mh_wavg */
+static void align_word(int w)
+{
+  word_state_t *ow = at(w);
+  mh_wavg_word_t *aw = mh_wavg_word(&wavg, w);
+
+  memset(aw, 0, sizeof *aw);
+  aw->cfg = ow->cfg;
+  for (int sc = 0; sc < num_sc; sc++) {
+    ow->out_restart[sc] = 0;
+    ow->out_lane_valid[sc] = 0;
+    ow->out_lane_pilot[sc] = 0;
     if (w == 0) {
       skew_cur[sc] = ow->cfg.skew[sc];
       skew_first_symbol[sc] = 0;
@@ -346,61 +453,135 @@ static void output_word(int w, int *out_valid, int *out_pilot, int *out_i, int *
       int64_t position = 4 * (int64_t)w + lane;
       int64_t symbol;
       word_state_t *src;
-      int ok;
 
       if (skew_switch[sc].active && position >= 4 * (int64_t)skew_switch[sc].word + skew_switch[sc].d_old) {
         skew_cur[sc] = skew_switch[sc].d_new;
         skew_first_symbol[sc] = 4 * skew_switch[sc].word;
         skew_switch[sc].active = 0;
+        ow->out_restart[sc] = 1;
       }
       symbol = position - skew_cur[sc];
-      ok = symbol >= 0 && symbol >= skew_first_symbol[sc];
-      src = at((int)(symbol >> 2));
-      ok = ok && src->valid[sc] && ow->cfg.enable[sc];
-      if (!ok)
+      ow->out_symbol[sc][lane] = (int)symbol;
+      if (symbol < 0)
         continue;
-
-      out_valid[sc] |= 1 << lane;
-      out_pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
-      for (int pol = 0; pol < MH_NUM_POL; pol++) {
-        int idx = sc * 8 + pol * 4 + lane;
-        mh_model_slice_symbol(src->z_re[sc][pol][symbol & 3], src->z_im[sc][pol][symbol & 3], src->u[sc],
-                              ow->cfg.soft_scale[sc], &out_i[idx], &out_q[idx], &out_hard[idx]);
+      src = at((int)(symbol >> 2));
+      aw->u[sc][lane] = src->u[sc];
+      aw->quality[sc][lane] = src->bps_quality[sc];
+      if (symbol >= skew_first_symbol[sc] && src->valid[sc]) {
+        aw->lane_valid[sc] |= 1 << lane;
+        aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
       }
     }
+    ow->out_lane_valid[sc] = ow->cfg.enable[sc] ? aw->lane_valid[sc] : 0;
+    ow->out_lane_pilot[sc] = ow->cfg.enable[sc] ? aw->pilot[sc] : 0;
+    aw->restart[sc] = ow->out_restart[sc];
   }
 }
 
+/*
+ * One step is one clock T in which input word T is accepted. mh_wavg runs up to
+ * clock T because its acquiring and restore inputs in a clock depend on the commit
+ * loads up to that clock. The frequency detector of word m needs the failed flags
+ * of clock m + 12, so it runs 11 words behind, and the output word that needs
+ * mh_wavg up to clock T is word T - 28.
+ */
 void mh_model_step(const int *valid, const int *pilot, const int *in_i, const int *in_q, int *out_valid,
                    int *out_pilot, int *out_i, int *out_q, int *out_hard, int *fo_locked, int *fo_freq)
 {
   int n = next_word++;
+  int detected = n - FO_BEHIND;
   int w = n - LAG;
 
   accept_word(n, valid, pilot, in_i, in_q);
-  if (n >= 1) {
+  if (n >= 1)
     equalize(n - 1);
-    frequency_loop(n - 1);
-    adapt_word(n - 1);
-    phase_search(n - 1);
+  mh_wavg_run(&wavg, n, &chain_io);
+  if (detected >= 0) {
+    frequency_loop(detected);
+    adapt_word(detected);
+    phase_search(detected);
   }
+  if (detected - 4 >= 0)
+    align_word(detected - 4);
 
   mh_clear_outputs(out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = 0;
   *fo_freq = 0;
   if (w < 0)
     return;
-  output_word(w, out_valid, out_pilot, out_i, out_q, out_hard);
+  slice_word(w, out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = at(w)->locked;
   *fo_freq = (int)mh_asr(at(w)->loop_f, 8);
 }
 
 int mh_model_word(void) { return next_word; }
 
+/*
+ * Status paths are taken to be one register between the unit and the read data:
+ * a read in clock t returns the mh_wavg state held in clock t - 1 and the pilot
+ * state of output words up to t - 34, whose state is new in clock o + 33.
+ */
+int mh_model_read(int addr, int word)
+{
+  int t = word, value = -1;
+  const mh_wavg_status_t *status;
+  int o = t - 34;
+
+  if (t < 1 || t > next_word || t - 1 > wavg.clock - 1)
+    return -1;
+  status = mh_wavg_status(&wavg, t - 1);
+
+  if (addr == 0x008) {
+    value = (t >= 19 ? at(t - 19)->locked : 0) | status->phase_valid << 2 | (status->reference & 7) << 4;
+  } else if (addr == 0x01C) {
+    value = t >= 19 ? (int)(mh_asr(at(t - 19)->loop_f, 8) & 0xFFFFFF) : 0;
+  } else if (addr >= 0x100 && addr < 0x100 + 0x20 * num_sc) {
+    int sc = (addr - 0x100) >> 5, reg = addr & 0x1F;
+    int sync_x = o >= 0 ? at(o)->out_sync[sc][0] : 0, sync_y = o >= 0 ? at(o)->out_sync[sc][1] : 0;
+    switch (reg) {
+    case 0x04:
+      value = status->failed[sc] << 4 | at(t - 1)->cfg.enable[sc] << 5 | sync_x << 6 | sync_y << 7 |
+              (status->reference == sc) << 8;
+      break;
+    case 0x08: value = status->snr[sc]; break;
+    case 0x0C: value = status->weight[sc]; break;
+    case 0x10: value = o >= 0 ? at(o)->out_slips[sc] : 0; break;
+    case 0x18: value = status->offset[sc]; break;
+    default: break;
+    }
+  }
+#ifdef MH_ADAPT_H
+  {
+    int adapt = mh_adapt_read(addr, word);
+    if (adapt != -1)
+      value = value == -1 ? adapt : value | adapt;
+  }
+#endif
+  return value;
+}
+
+void mh_model_output_state(int word, int *phase, int *kc, int *nco_phase)
+{
+  word_state_t *w = at(word);
+
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
+    for (int lane = 0; lane < MH_NUM_LANES; lane++)
+      phase[sc * 4 + lane] = mh_wavg_word(&wavg, word)->phase[sc][lane];
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      kc[sc * 2 + pol] = w->out_kc[sc][pol];
+  }
+  for (int lane = 0; lane < MH_NUM_LANES; lane++)
+    nco_phase[lane] = w->nco_phase[lane];
+}
+
 int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
 {
   word_state_t *w;
 
+#ifdef MH_ADAPT_H
+  if (!strncmp(name, "adapt_", 6))
+    return mh_adapt_probe(name, word, sc, pol, lane);
+#endif
   if (word < 0 || word >= next_word - 1 || word < next_word - RING + 2)
     return 0;
   w = at(word);
@@ -409,6 +590,8 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
   lane &= 3;
   if (!strcmp(name, "y_re")) return w->y_re[sc][pol][lane];
   if (!strcmp(name, "y_im")) return w->y_im[sc][pol][lane];
+  if (word > next_word - 1 - FO_BEHIND)
+    return 0;
   if (!strcmp(name, "z_re")) return w->z_re[sc][pol][lane];
   if (!strcmp(name, "z_im")) return w->z_im[sc][pol][lane];
   if (!strcmp(name, "nco_phase")) return w->nco_phase[lane];
@@ -421,7 +604,36 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
   if (!strcmp(name, "loop_r")) return (int)w->loop_r;
   if (!strcmp(name, "smooth")) return (int)w->smooth;
   if (!strcmp(name, "locked")) return w->locked;
-  if (word > next_word - 2 - 4)
+  if (word <= next_word - 1 - LAG) {
+    if (!strcmp(name, "restart")) return w->out_restart[sc];
+    if (!strcmp(name, "kc")) return w->out_kc[sc][pol];
+    if (!strcmp(name, "sync")) return w->out_sync[sc][pol];
+    if (!strcmp(name, "slip")) return w->out_slip[sc];
+    if (!strcmp(name, "slips")) return w->out_slips[sc];
+  }
+  if (word <= wavg.clock - 1 - 28) {
+    mh_wavg_word_t *aw = mh_wavg_word(&wavg, word);
+    if (!strcmp(name, "phase")) return aw->phase[sc][lane];
+    if (!strcmp(name, "position")) return aw->position;
+    if (!strcmp(name, "boundary")) return aw->boundary;
+    if (!strcmp(name, "failed")) return mh_wavg_status(&wavg, word + 28)->failed[sc];
+    if (!strcmp(name, "offset")) return mh_wavg_status(&wavg, word + 28)->offset[sc];
+    if (!strcmp(name, "snr")) return mh_wavg_status(&wavg, word + 28)->snr[sc];
+  }
+  if (word <= wavg.clock - 1 - 23) {
+    mh_wavg_word_t *aw = mh_wavg_word(&wavg, word);
+    const mh_wavg_status_t *use = mh_wavg_status(&wavg, word + 23);
+    if (!strcmp(name, "v")) return aw->v[sc][lane];
+    if (!strcmp(name, "psi")) return aw->psi;
+    if (!strcmp(name, "delta")) return aw->delta[sc][lane];
+    if (!strcmp(name, "keep")) return aw->keep[sc][lane];
+    if (!strcmp(name, "common_phase")) return aw->phi[lane];
+    if (!strcmp(name, "weight")) return use->weight[sc];
+    if (!strcmp(name, "common_valid")) return use->phase_valid;
+    if (!strcmp(name, "reference")) return use->reference;
+    if (!strcmp(name, "reference_live")) return use->ref_live;
+  }
+  if (word > next_word - 1 - FO_BEHIND - 4)
     return 0;
   if (!strcmp(name, "bps_index")) return w->bps_index[sc];
   if (!strcmp(name, "bps_quality")) return w->bps_quality[sc];

@@ -142,6 +142,144 @@ static void test_units(void)
   CHECK(re == 127 && im == -127 && hard == 8, "slice clamp %d %d %d", re, im, hard);
 }
 
+/* pilot bit pairs of one LFSR start, as quadrants */
+static void pilot_quadrants(uint32_t state, int count, int *quadrant)
+{
+  static const int of_bits[4] = {0, 3, 1, 2};
+
+  for (int k = 0; k < count; k++) {
+    int bits = 0;
+    for (int step = 0; step < 2; step++) {
+      int b = ((state >> 14) ^ (state >> 13)) & 1;
+      state = ((state << 1) | (uint32_t)b) & 0x7FFF;
+      bits = (bits << 1) | b;
+    }
+    quadrant[k] = of_bits[bits];
+  }
+}
+
+/* pilot bit pairs of the channel from LFSR state 0x4B3D, worked out by hand (I bit first, 1 for negative) */
+static void test_lfsr(void)
+{
+  const int expect[8] = {2, 3, 2, 2, 2, 0, 3, 1};
+  int pairs[8], ok = 1;
+
+  mh_chan_init(1, 1);
+  mh_chan_set_sc(0, "pilot_phase", 9);
+  mh_chan_set_sc(0, "lfsr_x", 0x4B3D);
+  for (int n = 0; n < 140; n++) {
+    io_t io;
+    mh_chan_word(0, &io.valid[0], &io.pilot[0], io.in_i, io.in_q);
+  }
+  for (int k = 0; k < 8; k++) {
+    int li, lq;
+    ok &= mh_chan_tx_symbol(0, 0, 64 * k + 9, &li, &lq);
+    pairs[k] = (li < 0) << 1 | (lq < 0);
+    ok &= (li == 3 || li == -3) && (lq == 3 || lq == -3);
+    CHECK(pairs[k] == expect[k], "pilot %d carries bits %d, expected %d", k, pairs[k], expect[k]);
+  }
+  CHECK(ok, "pilots not at the corner levels");
+}
+
+/* acquisition under each hypothesis, then slips while in sync */
+static void test_pilot_tracker(void)
+{
+  int quadrant[64];
+
+  pilot_quadrants(0x1234, 64, quadrant);
+  for (int h = 0; h < 4; h++) {
+    mh_pilot_t p;
+    int sync_at = -1;
+    mh_pilot_reset(&p);
+    for (int k = 0; k < 20; k++) {
+      mh_pilot_check(&p, (quadrant[k] + h) & 3, 3, 4);
+      if (p.sync && sync_at < 0)
+        sync_at = k;
+    }
+    CHECK(sync_at == 10 && p.kc == h, "hypothesis %d: sync at pilot %d, k_c %d", h, sync_at, p.kc);
+  }
+
+  {
+    mh_pilot_t p;
+    int slips = 0, sync_lost = 0, offset = 1, r;
+    mh_pilot_reset(&p);
+    for (int k = 0; k < 64; k++) {
+      if (k == 20 || k == 21)
+        offset++;
+      if (k == 30)
+        offset += 2;
+      if (k == 40)
+        offset++;
+      if (k == 45)
+        offset--;
+      r = mh_pilot_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+      slips += r != 0;
+      sync_lost += k > 11 && !p.sync;
+      if (k > 11)
+        CHECK(p.kc == (offset & 3), "pilot %d: k_c %d for offset %d", k, p.kc, offset & 3);
+    }
+    CHECK(slips == 5 && sync_lost == 0, "slips %d (5 expected), pilots out of sync %d", slips, sync_lost);
+  }
+
+  {
+    mh_pilot_t p;
+    int k, lost_at = -1;
+    mh_pilot_reset(&p);
+    for (k = 0; k < 12; k++)
+      mh_pilot_check(&p, quadrant[k], 3, 4);
+    CHECK(p.sync && p.kc == 0, "no sync before the loss test");
+    for (; k < 24 && lost_at < 0; k++) {
+      mh_pilot_check(&p, (quadrant[k] + k - 11) & 3, 3, 4);
+      if (!p.sync)
+        lost_at = k;
+    }
+    CHECK(lost_at == 15, "sync lost at pilot %d, expected 15", lost_at);
+  }
+
+  {
+    int re, im;
+    mh_pilot_correct(100, -30, 1, &re, &im);
+    CHECK(re == -30 && im == -100, "correction 1: %d %d", re, im);
+    mh_pilot_correct(100, -30, 3, &re, &im);
+    CHECK(re == 30 && im == 100, "correction 3: %d %d", re, im);
+    CHECK(mh_pilot_quadrant(0, 0) == 0 && mh_pilot_quadrant(-1, 0) == 1 && mh_pilot_quadrant(-1, -1) == 2 &&
+              mh_pilot_quadrant(0, -1) == 3,
+          "pilot quadrants");
+  }
+}
+
+/* reciprocal unit, raw weights and the new vector of one boundary */
+static void test_weights(void)
+{
+  const int x[5] = {16, 100, 1000, 4096, 131071}, y_expect[5] = {65520, 41938, 33554, 65520, 32765};
+  const int z_expect[5] = {27, 25, 22, 19, 15};
+  const int variance[8] = {100, 200, 400, 800, 1600, 3200, 6400, 131071}, active[8] = {1, 1, 1, 1, 1, 1, 0, 1};
+  const int raw_expect[8] = {42944512, 21472256, 10736128, 5368064, 2684032, 1342016, 671008, 32765};
+  const int weight_expect[8] = {33274, 16637, 8324, 4159, 2079, 1039, 0, 24};
+  int raw[8], weight[8], none[8] = {0}, sum = 0;
+
+  CHECK(mh_wavg_reciprocal_entry(0) == 64528 && mh_wavg_reciprocal_entry(1) == 62602 &&
+            mh_wavg_reciprocal_entry(31) == 33026,
+        "reciprocal table %d %d %d", mh_wavg_reciprocal_entry(0), mh_wavg_reciprocal_entry(1),
+        mh_wavg_reciprocal_entry(31));
+  for (int k = 0; k < 5; k++) {
+    int y, z;
+    mh_model_wavg_reciprocal(x[k], &y, &z);
+    CHECK(y == y_expect[k] && z == z_expect[k], "reciprocal of %d: y %d z %d", x[k], y, z);
+  }
+
+  mh_model_wavg_weights(8, variance, active, 2, raw, weight);
+  for (int sc = 0; sc < 8; sc++) {
+    CHECK(raw[sc] == raw_expect[sc], "raw weight %d: %d", sc, raw[sc]);
+    CHECK(weight[sc] == weight_expect[sc], "weight %d: %d", sc, weight[sc]);
+    sum += weight[sc];
+  }
+  CHECK(sum == 65536, "weights sum to %d", sum);
+  mh_model_wavg_weights(8, variance, none, 2, raw, weight);
+  for (int sc = 0; sc < 8; sc++)
+    CHECK(weight[sc] == 0, "no active subcarrier, weight %d: %d", sc, weight[sc]);
+}
+
 /* frequency loop fields at their reset values */
 static void test_registers(void)
 {
@@ -211,10 +349,10 @@ static void check_loop_delay(int last_word)
 {
   int errors = 0;
 
-  for (int m = last_word - 40; m <= last_word; m++)
+  for (int m = last_word - 30; m <= last_word; m++)
     errors += mh_model_probe("freq", m, 0, 0, 0) != mh_model_probe("loop_f", m - 14, 0, 0, 0) >> 8;
   CHECK(errors == 0, "frequency loop delay: %d words differ", errors);
-  CHECK(mh_model_probe("freq", last_word, 0, 0, 0) != mh_model_probe("freq", last_word - 40, 0, 0, 0),
+  CHECK(mh_model_probe("freq", last_word, 0, 0, 0) != mh_model_probe("freq", last_word - 30, 0, 0, 0),
         "frequency word did not move");
 }
 
@@ -241,6 +379,114 @@ static void test_clean(void)
     CHECK(errors == 0.0, "clean sc %d has %.0f symbol errors", sc, errors);
   }
   CHECK(io.locked, "clean channel not locked");
+}
+
+/*
+ * Quarter and half-turn slips on single subcarriers of a clean channel, each 44
+ * symbols ahead of a pilot: exactly the 44 symbols up to the pilot are wrong in
+ * both polarizations, and each slip is counted once. Three subcarriers start in
+ * other quadrants than the reference, and acquisition must find every one.
+ */
+static void test_slips(void)
+{
+  io_t io;
+  const int words = 8000, start = 2000, first = 64 * 400 + 5 + 20;
+  const int expect_slips[NUM_SC] = {0, 1, 2, 2, 1, 0, 0, 0};
+
+  mh_chan_init(NUM_SC, 11);
+  for (int sc = 0; sc < NUM_SC; sc++)
+    mh_chan_set_sc(sc, "pilot_phase", 5);
+  mh_chan_set_sc(5, "quadrant", 1);
+  mh_chan_set_sc(6, "quadrant", 3);
+  mh_chan_set_sc(7, "quadrant", 2);
+  mh_chan_schedule(1, "slip", first, 1);
+  mh_chan_schedule(2, "slip", first, 1);
+  mh_chan_schedule(2, "slip", first + 3 * 64, 1);
+  mh_chan_schedule(3, "slip", first, -1);
+  mh_chan_schedule(3, "slip", first + 5 * 64, 1);
+  mh_chan_schedule(4, "slip", first, 2);
+  model_start(-1);
+  mh_score_reset(0);
+  mh_score_absolute(0, 1);
+  for (int n = 0; n < words; n++) {
+    chan_word(&io);
+    model_step(&io);
+    if (n >= start + MH_MODEL_LAG)
+      mh_score_word(0, n - MH_MODEL_LAG, NULL, io.out_valid, io.out_hard);
+  }
+  for (int sc = 0; sc < NUM_SC; sc++) {
+    double symbols, errors, bits;
+    int last = words - 1 - MH_MODEL_LAG;
+    mh_score_result(0, sc, &symbols, &errors, &bits);
+    CHECK(errors == 88.0 * expect_slips[sc], "slips sc %d: %.0f symbol errors, expected %d", sc, errors,
+          88 * expect_slips[sc]);
+    CHECK(mh_model_probe("slips", last, sc, 0, 0) == expect_slips[sc], "slips sc %d: counted %d, expected %d", sc,
+          mh_model_probe("slips", last, sc, 0, 0), expect_slips[sc]);
+    CHECK(mh_model_probe("sync", last, sc, 0, 0) && mh_model_probe("sync", last, sc, 1, 0), "sc %d not in sync", sc);
+  }
+}
+
+/* the mh_align and mh_wavg unit entry point against the chain on one noisy channel with skews */
+static void test_unit_wavg(void)
+{
+  enum { WORDS = 3000, BEHIND = 32 };
+  static int index[WORDS][NUM_SC], quality[WORDS][NUM_SC], valid[WORDS][NUM_SC], pilot[WORDS][NUM_SC];
+  static int locked[WORDS], phase[WORDS][NUM_SC * 4], weight[WORDS][NUM_SC];
+  io_t io;
+  int mismatches = 0, boundaries = 0;
+
+  mh_chan_init(NUM_SC, 17);
+  mh_chan_set("snr_db", 16.0);
+  mh_chan_set("linewidth_hz", 150e3);
+  model_start(-1);
+  mh_model_shadow_write(0x020, 0x208FF, 0xF);
+  for (int sc = 0; sc < NUM_SC; sc++)
+    mh_model_shadow_write(0x100 + 0x20 * sc, 0x2000 | (5 * sc), 0xF);
+  mh_model_datapath_reset();
+  for (int n = 0; n < WORDS + BEHIND; n++) {
+    int m = n - BEHIND;
+    chan_word(&io);
+    model_step(&io);
+    if (m < 0)
+      continue;
+    locked[m] = mh_model_probe("locked", m, 0, 0, 0);
+    for (int sc = 0; sc < NUM_SC; sc++) {
+      index[m][sc] = mh_model_probe("bps_index", m, sc, 0, 0);
+      quality[m][sc] = mh_model_probe("bps_quality", m, sc, 0, 0);
+      weight[m][sc] = mh_model_probe("weight", m, sc, 0, 0);
+      for (int lane = 0; lane < 4; lane++)
+        phase[m][sc * 4 + lane] = mh_model_probe("phase", m, sc, 0, lane);
+    }
+    boundaries += mh_model_probe("boundary", m, 0, 0, 0);
+  }
+
+  mh_chan_init(NUM_SC, 17);
+  mh_chan_set("snr_db", 16.0);
+  mh_chan_set("linewidth_hz", 150e3);
+  for (int n = 0; n < WORDS; n++) {
+    chan_word(&io);
+    for (int sc = 0; sc < NUM_SC; sc++) {
+      valid[n][sc] = io.valid[sc];
+      pilot[n][sc] = io.pilot[sc];
+    }
+  }
+
+  mh_unit_wavg_init(NUM_SC);
+  for (int n = 0; n < WORDS; n++) {
+    int zero[NUM_SC] = {0}, lane_valid[NUM_SC], out_phase[32], out_pilot[NUM_SC], restart[NUM_SC];
+    int out_weight[NUM_SC], failed[NUM_SC], offset[NUM_SC], snr[NUM_SC], reference, phase_valid;
+    int lock = n + 3 < WORDS ? locked[n + 3] : 0;
+    mh_unit_wavg_step(valid[n], index[n], quality[n], pilot[n], lock, zero, zero, lane_valid, out_phase, out_pilot,
+                      restart, out_weight, failed, offset, snr, &reference, &phase_valid);
+    if (n >= 7 && n + 3 < WORDS)
+      for (int k = 0; k < NUM_SC * 4; k++)
+        mismatches += out_phase[k] != phase[n - 7][k];
+    if (n >= 1 && n + 3 < WORDS)
+      for (int sc = 0; sc < NUM_SC; sc++)
+        mismatches += out_weight[sc] != weight[n - 1][sc];
+  }
+  CHECK(boundaries >= WORDS / 16 - 2, "only %d interval boundaries", boundaries);
+  CHECK(mismatches == 0, "unit mh_wavg differs from the chain in %d values", mismatches);
 }
 
 /* skew change: gap and drop sizes and the symbol mapping on each side of the switch */
@@ -420,7 +666,7 @@ static void test_lock(int fo_gain)
     for (int k = 0; k < 5; k++) {
       run_result_t r;
       run_chains(snr[channel], linewidth[channel], offsets[k], fo_gain, LOCK_HOLD_WORDS, 0, 100 + k, &r);
-      check_loop_delay(mh_model_word() - 2);
+      check_loop_delay(mh_model_word() - 12);
       printf("  %10.0f  %9d  %6d  %14.3f  %14.3f\n", offsets[k] / 1e6, r.lock_word[0], r.losses[0], r.freq_mean[0],
              r.freq_rms[0]);
       CHECK(r.lock_word[0] >= 0 && r.lock_word[0] < LOCK_DEADLINE,
@@ -496,10 +742,15 @@ int main(int argc, char **argv)
     test_lock(argc > 2 ? (int)strtol(argv[2], NULL, 0) : -1);
   } else {
     test_units();
+    test_lfsr();
+    test_pilot_tracker();
+    test_weights();
     test_registers();
     test_equalizer();
     test_clean();
     test_skew();
+    test_slips();
+    test_unit_wavg();
     test_lock(-1);
     test_ber(0.0);
     test_ber(30e6);

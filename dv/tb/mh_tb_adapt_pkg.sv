@@ -51,7 +51,8 @@ package mh_tb_adapt_pkg;
   logic [NUM_SC_MAX-1:0][1:0] probe_mode;
   bit state_checks;
   int state_errors;
-  import "DPI-C" function int mh_adapt_probe(input string name, input int word, input int sc, input int index);
+  import "DPI-C" function int mh_adapt_probe(input string name, input int word, input int sc, input int row,
+                                            input int tap);
 
   // access kinds and placements of the header table
   localparam int HDR_RW = 1;
