@@ -75,6 +75,7 @@ package mh_tb_adapt_pkg;
 
   class mh_adapt_test extends mh_test;
     hdr_reg_t instances[$];
+    int chan_base;
 
     function new(mh_env env, string name);
       super.new(env, name);
@@ -127,10 +128,11 @@ package mh_tb_adapt_pkg;
       end
     endfunction
 
-    // SC_ENABLE holds one bit per subcarrier of the build, although its header field is 8 bits wide
+    // SC_ENABLE and COMMIT.LOAD hold one bit per subcarrier of the build, although their header fields are 8 bits wide
     function bit [31:0] field_mask(int index, int field);
       bit [31:0] mask = mh_hdr_field_mask(index, field);
-      if (mh_hdr_reg_name(index) == "SC_ENABLE") mask &= (32'h1 << env.num_sc) - 1;
+      if (mh_hdr_reg_name(index) == "SC_ENABLE" || mh_hdr_field_name(index, field) == "LOAD")
+        mask &= ((32'h1 << env.num_sc) - 1) << mh_hdr_field_shift(index, field);
       return mask;
     endfunction
 
@@ -155,6 +157,19 @@ package mh_tb_adapt_pkg;
       return 'hFFC;
     endfunction
 
+    function bit [31:0] reset_of(string name);
+      for (int index = 0; index < mh_hdr_reg_count(); index++)
+        if (mh_hdr_reg_name(index) == name) return mh_hdr_reg_reset(index, env.num_sc, 0, 0);
+      env.error($sformatf("register %s missing from the header", name));
+      return '0;
+    endfunction
+
+    // a datapath reset that keeps the channel running, which then leads the word count
+    task restart_datapath(int count);
+      chan_base += env.word + 1;
+      datapath_reset(count);
+    endtask
+
     task set_mode(int sc, int mode, int soft_scale = 'h20);
       write_sc_cfg(sc, 0, soft_scale, mode);
     endtask
@@ -177,13 +192,13 @@ package mh_tb_adapt_pkg;
       repeat (count) begin
         env.clock();
         if (env.word < LAT_TOTAL) continue;
-        mh_score_word(SCORE_ID, env.word - LAT_TOTAL, zero_skew, env.seen.valid, env.seen.hard);
+        mh_score_word(SCORE_ID, chan_base + env.word - LAT_TOTAL, zero_skew, env.seen.valid, env.seen.hard);
         for (int sc = 0; sc < NUM_SC_MAX; sc++)
           for (int lane = 0; lane < NUM_LANES; lane++) begin
             swapped[sc*8+lane] = env.seen.hard[sc*8+4+lane];
             swapped[sc*8+4+lane] = env.seen.hard[sc*8+lane];
           end
-        mh_score_word(SWAP_SCORE_ID, env.word - LAT_TOTAL, zero_skew, env.seen.valid, swapped);
+        mh_score_word(SWAP_SCORE_ID, chan_base + env.word - LAT_TOTAL, zero_skew, env.seen.valid, swapped);
       end
     endtask
 
@@ -516,7 +531,7 @@ package mh_tb_adapt_pkg;
           for (int field = 0; field < mh_hdr_field_count(index); field++) begin
             if (mh_hdr_field_name(index, field) == "REQ") req_mask = mh_hdr_field_mask(index, field);
             if (mh_hdr_field_name(index, field) == "LOAD") begin
-              load_mask = mh_hdr_field_mask(index, field);
+              load_mask = field_mask(index, field);
               load_shift = mh_hdr_field_shift(index, field);
             end
           end
@@ -549,9 +564,9 @@ package mh_tb_adapt_pkg;
       if (data != ((32'h1 << load_shift) | req_mask)) env.error($sformatf("COMMIT pending reads 0x%08x", data));
       read_value(status_addr, data);
       if ((data & pending_mask) == 0) env.error("STATUS.COMMIT_PENDING clear with a request pending");
-      write(commit_addr, 32'h2 << load_shift);
+      write(commit_addr, (32'h2 << load_shift) & load_mask);
       read_value(commit_addr, data);
-      if (data != ((32'h3 << load_shift) | req_mask))
+      if (data != ((((32'h3 << load_shift) & load_mask) | (32'h1 << load_shift)) | req_mask))
         env.error($sformatf("COMMIT after writing 0 to REQ while pending reads 0x%08x", data));
       while (env.pending) env.clock();
       clocks(3);
@@ -794,18 +809,15 @@ package mh_tb_adapt_pkg;
         if (gain > 0.5 * before_gain[sc]) env.error($sformatf("sc %0d: leakage did not shrink the taps", sc));
       end
 
-      // the mildest leakage keeps reloaded taps, switched on once the loop has locked again
+      // The taps are near zero now and a zero equalizer output drives the frequency loop away,
+      // so the datapath restarts from the programmed taps with the mildest leakage.
       set_steps();
-      program_channel_taps();
-      set_all_modes(int'(MODE_FROZEN));
-      commit(all_sc());
-      clocks(2000);
-      set_all_modes(int'(MODE_DD));
-      commit(8'h0);
-      clocks(words - env.word - 3200);
+      restart_datapath(4);
+      clocks(words / 2 - 3200);
       start_score();
       run_scored(3000);
       check_ber("moderate leakage", 1e-2);
+      check_separation("moderate leakage", 0.5, 0.0, 0.05);
       clocks(words - env.word);
       check_state();
     endtask
@@ -954,7 +966,8 @@ package mh_tb_adapt_pkg;
                             release_word));
       item = post(0, reg_addr_of("ADAPT_STEP"));
       finish_item(item);
-      if (item.rdata != 32'hEAC) env.error($sformatf("ADAPT_STEP 0x%08x after presetn, reset value 0xEAC", item.rdata));
+      if (item.rdata != reset_of("ADAPT_STEP"))
+        env.error($sformatf("ADAPT_STEP 0x%08x after presetn, reset value 0x%08x", item.rdata, reset_of("ADAPT_STEP")));
       set_steps();
       clocks(3000);
       if (env.commits_taken != commits) env.error("a commit was taken around presetn");
