@@ -18,16 +18,79 @@ Part                 Contents
 Channel              16QAM with pilots, raised-cosine pulse at 2 samples per symbol, transmit
                      laser phase noise, per-subcarrier skew, local-oscillator phase noise,
                      frequency offset and drift, polarization rotation, power tilt, AWGN,
-                     10-bit quantization, fixed taps from the channel
-Fixed-point chain    the bit-exact form of every unit and of the chain, stepped one word per
-                     clock with the exact feedback delays of the specification
-Double precision     the same algorithms without quantization, for the accuracy targets
+                     10-bit quantization, fixed taps from the channel, and events scheduled at
+                     a symbol or word (phase steps and quarter-turn slips on one subcarrier or
+                     all, loss and return of valid, noise in place of the signal, a common
+                     phase ramp or frequency step), start quadrants and pilot phases per
+                     subcarrier, and the true channel phase of every symbol
+Fixed-point chain    the bit-exact form of every unit and of the chain, stepped one clock at a
+                     time with the exact feedback delays of the specification, with unit entry
+                     points for mh_align with mh_wavg and for mh_slice
+Double precision     the same algorithms and delays without quantization, for the accuracy
+                     targets
 ===================  ===========================================================================
 
+The fixed-point chain returns output word T - 28 when it takes input word T,
+because mh_wavg in a clock depends on the adaptation state of that clock,
+which depends on every commit up to it. The pilot sequence of the channel
+pauses over gaps in valid, as the specification describes.
+
 The model's own self-test (part of ``make test``) checks error-free
-decisions without impairments, frequency lock from every offset of the test
-plan, agreement of the fixed-point and double-precision BER, and spot values
-of the phasor table, the CORDIC and the phase-search window.
+decisions without impairments at the register reset values, frequency lock
+from every offset of the test plan, agreement of the fixed-point and
+double-precision BER over a short run, and quarter and half-turn slips on
+single subcarriers with three subcarriers starting in other quadrants. Each
+slip must cost exactly the symbols up to the next pilot and count once, also
+for two slips in one direction and for a slip and its reverse. It checks the
+mh_align and mh_wavg entry point against the chain, and spot values of the
+phasor table, the CORDIC, the phase-search window, the pilot sequence, the
+pilot tracker under each quadrant hypothesis and on loss of sync, the
+reciprocal unit and the normalized weight vector.
+
+Accuracy run
+------------
+
+``make accuracy`` holds the accuracy and slip targets on the C model alone.
+It takes about two and a half minutes, so it is not part of ``make test``.
+The channel has 150 kHz linewidth per laser, a 40 MHz offset with a drift of
+2 Hz per symbol, a fixed polarization rotation, a 3 dB tilt and a
+transmit-laser skew of 3k symbols on subcarrier k, which skew registers of
+21 - 3k cancel. Taps are fixed and every register is at its reset value. The
+run searches for the Es/N0 at which the double-precision chain has a BER of
+1e-2 (bisection to 0.01 dB over 16,384 words), then runs both chains over
+2^20 words, which is 2^22 symbols per subcarrier and polarization, after
+9,000 words of acquisition.
+
+Slips are counted against the channel's true phase less the NCO phase. The
+phase estimate slips when its error moves more than 67.5 degrees away from
+the quadrant it held. A slip of the output is a run of symbols whose
+derotation, pilot correction included, is off by more than 67.5 degrees. It
+is corrected when the output error is back within 45 degrees, and
+uncorrected when the run is still open at the end. Two slips that a pilot
+falls between therefore count as two.
+
+The table gives three runs at the Es/N0 found with seed 21, on seeds 21, 22
+and 23 (``make accuracy ACCURACY_ARGS="1048576 14.59 22"`` for seed 22).
+Slips are counted per subcarrier and polarization stream and summed over the
+16 streams.
+
+=============================================  ======================  =============================================
+Quantity                                       Target                  Measured (seeds 21, 22, 23)
+=============================================  ======================  =============================================
+Es/N0 for double-precision BER 1e-2            set by the search       14.59 dB
+BER, fixed point against double precision      within 10 %             1.0063e-2 / 1.0016e-2, 1.0160e-2 /
+                                                                       1.0080e-2, 1.0186e-2 / 1.0053e-2
+                                                                       (+0.5 %, +0.8 %, +1.3 %)
+Slips of the phase estimate                    none given              224, 500, 576
+Output slips corrected                                                 184, 413, 475
+Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
+Longest correction                             64 symbols              83, 76, 63 symbols (missed in two runs)
+=============================================  ======================  =============================================
+
+The late correction of seed 21 was traced. The common phase was in a
+transient excursion of about 45 degrees at the pilot that followed a slip,
+so that pilot set a half-turn correction where a quarter turn was due, and
+the next pilot set the right one. The one of seed 22 was not traced.
 
 Testbench
 ---------
