@@ -31,7 +31,7 @@ typedef struct {
 } run_t;
 
 static int skew_reg[NUM_SC];
-static int num_overrides, override_addr[16], override_data[16];
+static int num_overrides, override_addr[64], override_data[64];
 
 static double wrap(double p) { return p - 2.0 * M_PI * floor((p + M_PI) / (2.0 * M_PI)); }
 
@@ -234,7 +234,7 @@ int main(int argc, char **argv)
   run_t r;
 
   inject_slips = argc > 4 && atoi(argv[4]);
-  for (int k = 5; k < argc && num_overrides < 16; k++) {
+  for (int k = 5; k < argc && num_overrides < 64; k++) {
     if (sscanf(argv[k], "%i=%i", &override_addr[num_overrides], &override_data[num_overrides]) != 2) {
       fprintf(stderr, "bad register override %s\n", argv[k]);
       return 2;

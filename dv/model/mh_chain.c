@@ -339,36 +339,18 @@ static void phase_search(int m)
 /* adaptation state at the mh_wavg input in a clock */
 static int wavg_acquiring(int clock, int sc)
 {
-#ifdef MH_ADAPT_H
   return mh_adapt_acquiring(clock, sc) > 0;
-#else
-  (void)clock;
-  (void)sc;
-  return 0;
-#endif
 }
 
 static int wavg_restore(int clock, int sc)
 {
-#ifdef MH_ADAPT_H
   return mh_adapt_restore(clock, sc) > 0;
-#else
-  (void)clock;
-  (void)sc;
-  return 0;
-#endif
 }
 
 static void io_failed(void *context, int clock, int sc, int failed)
 {
   (void)context;
-#ifdef MH_ADAPT_H
   mh_adapt_failed(clock, sc, failed);
-#else
-  (void)clock;
-  (void)sc;
-  (void)failed;
-#endif
 }
 
 /* The lock flag that mh_wavg reads in clock t is the one after word t - 18. */
@@ -550,13 +532,11 @@ int mh_model_read(int addr, int word)
     default: break;
     }
   }
-#ifdef MH_ADAPT_H
   {
     int adapt = mh_adapt_read(addr, word);
     if (adapt != -1)
       value = value == -1 ? adapt : value | adapt;
   }
-#endif
   return value;
 }
 
@@ -578,10 +558,8 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
 {
   word_state_t *w;
 
-#ifdef MH_ADAPT_H
   if (!strncmp(name, "adapt_", 6))
     return mh_adapt_probe(name, word, sc, pol, lane);
-#endif
   if (word < 0 || word >= next_word - 1 || word < next_word - RING + 2)
     return 0;
   w = at(word);
