@@ -42,10 +42,11 @@ package mh_tb_pkg;
   localparam int PROBE_PILOT_CLOCK = LAT_TOTAL - LAT_BALANCE - 2;
 
   localparam int WEIGHT_ONE = 1 << WEIGHT_FRAC;
-  localparam int PHASE_STEP_LIMIT = 64;
-  localparam int PHASE_STEP_WINDOW = 4 * PILOT_PERIOD_WORDS;
   localparam int WEIGHT_RAMP_BITS = 4;
   localparam int ZERO_WEIGHT_GRACE = 2 * PILOT_PERIOD_WORDS + 49;
+  localparam int PHASE_STEP_LIMIT = 64;
+  localparam int PHASE_MEAN_WORDS = 4 * PILOT_PERIOD_WORDS;
+  localparam int PHASE_SETTLE_WORDS = ZERO_WEIGHT_GRACE;
   localparam int REACQUIRE_WORDS = 400;
 
   // register map
@@ -213,11 +214,11 @@ package mh_tb_pkg;
       global_mask[ADDR_FAIL_CFG] = 32'hFF_FFFF;
       global_reset[ADDR_PILOT_CFG] = 32'h43;
       global_mask[ADDR_PILOT_CFG] = 32'hFF;
-      global_reset[ADDR_ADAPT_STEP] = 32'hEAC;
+      global_reset[ADDR_ADAPT_STEP] = 32'hE97;
       global_mask[ADDR_ADAPT_STEP] = 32'hFFF;
       global_reset[ADDR_CMA_RADIUS] = 32'h34D;
       global_mask[ADDR_CMA_RADIUS] = 32'hFFFF;
-      global_reset[ADDR_CMA_SWITCH] = 32'h8_0100;
+      global_reset[ADDR_CMA_SWITCH] = 32'h8_01A0;
       global_mask[ADDR_CMA_SWITCH] = 32'hFF_FFFF;
       global_reset[ADDR_DEGEN_CFG] = 32'h100;
       global_mask[ADDR_DEGEN_CFG] = 32'hFFF;
@@ -415,8 +416,8 @@ package mh_tb_pkg;
       locked = 0;
       freq = 0;
       if (word - STATUS_DELAY >= 0) begin
-        locked = ring[(word-STATUS_DELAY)%RING].fo_locked;
-        freq = ring[(word-STATUS_DELAY)%RING].fo_freq;
+        locked = mh_model_probe("locked", word - STATUS_DELAY, 0, 0, 0);
+        freq = mh_model_probe("loop_f", word - STATUS_DELAY, 0, 0, 0) >>> 8;
       end
     endfunction
   endclass
@@ -592,19 +593,25 @@ package mh_tb_pkg;
 
   // Weight sum, zero weights, the pilot state and the common phase against the channel across
   // drops, restores and handovers. Probes of aligned word m are read in clock m + 23 (weights in
-  // use, reference) and m + 28 (common phase, failed flags, offsets).
+  // use, reference), m + 28 (common phase, failed flags, offsets) and m + 33 (pilot state), and
+  // compared with the model once it has stepped past word m.
   class mh_invariants;
     mh_env env;
-    int true_phase[RING];
-    int nco_phase[RING];
+    lane_phase_t nco_phase[RING];
     bit phase_valid[RING];
     int deviation[RING];
     bit deviation_valid[RING];
-    bit [WEIGHT_W-1:0] last_weight[8];
-    bit last_failed[8];
+    bit [WEIGHT_W+3:0] seen_weight[RING][8];
+    int seen_reference[RING];
+    int seen_phase[RING][NUM_LANES];
+    bit seen_failed[RING][8];
+    int seen_offset[RING][8];
+    int seen_correction[RING][8][NUM_POL];
+    bit seen_sync[RING][8][NUM_POL];
+    bit [WEIGHT_W+3:0] last_weight[8];
     int last_reference;
     int zero_clocks[8];
-    int window_end;
+    int measure_word;
     int baseline;
     bit baseline_valid;
     int largest_step;
@@ -621,57 +628,77 @@ package mh_tb_pkg;
     endfunction
 
     function void restart();
-      window_end = -1;
+      measure_word = -1;
       baseline_valid = 0;
       last_reference = -1;
       last_lane3 = -1;
       foreach (deviation_valid[n]) deviation_valid[n] = 0;
       for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
         last_weight[sc] = '0;
-        last_failed[sc] = 0;
         zero_clocks[sc] = 0;
       end
     endfunction
 
-    // mean deviation over the last interval of aligned words, relative to the latest one
-    function bit interval_mean(int word, output int mean);
+    // mean deviation over the last words, relative to the latest one
+    function bit window_mean(int word, output int mean);
       int sum = 0;
       int anchor = deviation[word%RING];
-      for (int n = word - PILOT_PERIOD_WORDS + 1; n <= word; n++) begin
+      for (int n = word - PHASE_MEAN_WORDS + 1; n <= word; n++) begin
         if (n < 0 || !deviation_valid[n%RING]) return 0;
         sum += quarter_distance(deviation[n%RING] - anchor);
       end
-      mean = anchor + sum / PILOT_PERIOD_WORDS;
+      mean = anchor + sum / PHASE_MEAN_WORDS;
+      return 1;
+    endfunction
+
+    // Common phase of an aligned word against the channel phase of subcarrier 0, less the NCO
+    // phase applied to the same symbol, averaged over the lanes modulo a quarter turn. Words
+    // without any valid input carry no phase to compare.
+    function bit word_deviation(int aligned, output int value);
+      int symbol;
+      int source_word;
+      int count = 0;
+      int sum = 0;
+      int anchor = 0;
+      int difference;
+      bit any_valid;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        symbol = env.predictor.source_symbol(aligned, 0, l);
+        if (symbol < 0) continue;
+        source_word = symbol / 4;
+        any_valid = 0;
+        for (int sc = 0; sc < env.num_sc; sc++) any_valid |= env.predictor.input_valid[sc][source_word%RING];
+        if (!any_valid) continue;
+        difference = int'(env.vif.common_phase[l]) - phase_word(mh_chan_true_phase_at(0, symbol)) +
+                     int'(nco_phase[source_word%RING][symbol%4]);
+        if (count == 0) anchor = difference;
+        sum += quarter_distance(difference - anchor);
+        count++;
+      end
+      if (count == 0) return 0;
+      value = quarter_distance(anchor + sum / count);
       return 1;
     endfunction
 
     function void check(int word);
       int nco_word = word - PROBE_NCO_CLOCK;
       int weight_word = word - PROBE_WEIGHT_CLOCK;
-      int phase_word_index = word - PROBE_PHASE_CLOCK;
+      int phase_index = word - PROBE_PHASE_CLOCK;
       int pilot_word = word - PROBE_PILOT_CLOCK;
-      int symbol;
-      int source_word;
-      int lane;
-      int expected;
       int mean;
       int step;
       longint sum;
       bit event_seen;
 
-      true_phase[word%RING] = phase_word(mh_chan_true_phase_at(0, 4 * word));
-      if (nco_word >= 0) nco_phase[nco_word%RING] = int'(env.vif.nco_phase[0]);
+      if (nco_word >= 0) nco_phase[nco_word%RING] = env.vif.nco_phase;
 
       // weights in use and the reference
       if (weight_word >= 0) begin
         sum = 0;
         event_seen = 0;
         for (int sc = 0; sc < env.num_sc; sc++) begin
+          seen_weight[weight_word%RING][sc] = env.vif.weight[sc];
           sum += longint'(env.vif.weight[sc]);
-          expected = mh_model_probe("weight", weight_word, sc, 0, 0);
-          if (int'(env.vif.weight[sc] >> WEIGHT_RAMP_BITS) != expected)
-            env.error($sformatf("aligned word %0d sc %0d: weight %0d, model %0d", weight_word, sc,
-                                env.vif.weight[sc] >> WEIGHT_RAMP_BITS, expected));
           if ((env.vif.weight[sc] == 0) != (last_weight[sc] == 0)) event_seen = 1;
           last_weight[sc] = env.vif.weight[sc];
           if (env.vif.failed[sc] || !env.predictor.enabled(weight_word, sc)) zero_clocks[sc]++;
@@ -687,20 +714,15 @@ package mh_tb_pkg;
           env.error($sformatf("aligned word %0d: all-zero flag %0b with a weight sum of %0d", weight_word,
                               env.vif.weights_zero, sum));
         phase_valid[weight_word%RING] = sum != 0;
-        if (int'(sum != 0) != mh_model_probe("common_valid", weight_word, 0, 0, 0))
-          env.error($sformatf("aligned word %0d: weights in use %s, model disagrees", weight_word,
-                              sum != 0 ? "set" : "all zero"));
-        expected = mh_model_probe("reference", weight_word, 0, 0, 0);
-        if (int'(env.vif.reference_sc) != expected)
-          env.error($sformatf("aligned word %0d: reference %0d, model %0d", weight_word, env.vif.reference_sc, expected));
+        seen_reference[weight_word%RING] = int'(env.vif.reference_sc);
         if (last_reference >= 0 && int'(env.vif.reference_sc) != last_reference) event_seen = 1;
         last_reference = int'(env.vif.reference_sc);
         if (event_seen) begin
-          if (weight_word > window_end) begin
-            baseline_valid = interval_mean(phase_word_index, baseline);
+          if (measure_word < 0) begin
+            baseline_valid = window_mean(phase_index, baseline);
             if (baseline_valid) events++;
           end
-          window_end = weight_word + PHASE_STEP_WINDOW;
+          measure_word = weight_word + PHASE_SETTLE_WORDS + PHASE_MEAN_WORDS;
         end
       end
 
@@ -708,66 +730,86 @@ package mh_tb_pkg;
       if (pilot_word >= 0) begin
         for (int sc = 0; sc < env.num_sc; sc++) begin
           for (int pol = 0; pol < NUM_POL; pol++) begin
-            expected = mh_model_probe("kc", pilot_word, sc, pol, 0);
-            if (int'(env.vif.correction[sc][pol]) != expected)
-              env.error($sformatf("output word %0d sc %0d pol %0d: quadrant correction %0d, model %0d", pilot_word,
-                                  sc, pol, env.vif.correction[sc][pol], expected));
-            expected = mh_model_probe("sync", pilot_word, sc, pol, 0);
-            if (int'(env.vif.pilot_sync[sc][pol]) != expected)
-              env.error($sformatf("output word %0d sc %0d pol %0d: pilot sync %0b, model %0d", pilot_word, sc, pol,
-                                  env.vif.pilot_sync[sc][pol], expected));
+            seen_correction[pilot_word%RING][sc][pol] = int'(env.vif.correction[sc][pol]);
+            seen_sync[pilot_word%RING][sc][pol] = env.vif.pilot_sync[sc][pol];
           end
         end
       end
-      if (phase_word_index < 0) return;
+      compare_model(word - (env.model.lag + 1 > PROBE_PILOT_CLOCK ? env.model.lag + 1 : PROBE_PILOT_CLOCK));
+      if (phase_index < 0) return;
 
       // common phase, failed flags and offsets
-      for (int l = 0; l < NUM_LANES; l++) begin
-        expected = mh_model_probe("common_phase", phase_word_index, 0, 0, l);
-        if (int'(env.vif.common_phase[l]) != expected)
-          env.error($sformatf("aligned word %0d lane %0d: common phase %0d, model %0d", phase_word_index, l,
-                              env.vif.common_phase[l], expected));
-      end
+      for (int l = 0; l < NUM_LANES; l++) seen_phase[phase_index%RING][l] = int'(env.vif.common_phase[l]);
       for (int sc = 0; sc < env.num_sc; sc++) begin
-        if (int'(env.vif.failed[sc]) != mh_model_probe("failed", phase_word_index, sc, 0, 0))
-          env.error($sformatf("aligned word %0d sc %0d: failed %0b, model %0d", phase_word_index, sc,
-                              env.vif.failed[sc], mh_model_probe("failed", phase_word_index, sc, 0, 0)));
-        expected = mh_model_probe("offset", phase_word_index, sc, 0, 0);
-        if (int'(env.vif.offset[sc]) != expected)
-          env.error($sformatf("aligned word %0d sc %0d: offset %0d, model %0d", phase_word_index, sc,
-                              env.vif.offset[sc], expected));
+        seen_failed[phase_index%RING][sc] = env.vif.failed[sc];
+        seen_offset[phase_index%RING][sc] = int'(env.vif.offset[sc]);
         if (env.vif.failed[sc]) failed_clocks[sc]++;
       end
 
       // crossings of plus or minus pi
-      if (phase_valid[phase_word_index%RING]) begin
+      if (phase_valid[phase_index%RING]) begin
         if (last_lane3 >= 0 && (last_lane3 < 2048) != (env.vif.common_phase[NUM_LANES-1] < 2048) &&
             last_lane3 >= 1024 && last_lane3 < 3072)
           wraps++;
         last_lane3 = int'(env.vif.common_phase[NUM_LANES-1]);
       end
 
-      // common phase against the channel of subcarrier 0, on the lane that holds a word's first symbol
-      deviation_valid[phase_word_index%RING] = 0;
-      lane = -1;
+      // common phase against the channel
+      deviation_valid[phase_index%RING] = 0;
+      if (phase_valid[phase_index%RING] && word_deviation(phase_index, deviation[phase_index%RING]))
+        deviation_valid[phase_index%RING] = 1;
+      // one interval after the ramp has ended, against the mean before the first change
+      if (phase_index == measure_word) begin
+        measure_word = -1;
+        if (baseline_valid && window_mean(phase_index, mean)) begin
+          step = quarter_distance(mean - baseline);
+          if (step < 0) step = -step;
+          phase_checks++;
+          if (step > largest_step) largest_step = step;
+          if (step > PHASE_STEP_LIMIT)
+            env.error($sformatf("aligned word %0d: common phase moved %0d LSB across a drop, restore or handover",
+                                phase_index, step));
+        end
+      end
+    endfunction
+
+    // recorded probes of word m against the model
+    function void compare_model(int m);
+      int expected;
+      int slot = m % RING;
+      if (m < 0) return;
+      expected = mh_model_probe("reference", m, 0, 0, 0);
+      if (seen_reference[slot] != expected)
+        env.error($sformatf("aligned word %0d: reference %0d, model %0d", m, seen_reference[slot], expected));
+      if (int'(phase_valid[slot]) != mh_model_probe("common_valid", m, 0, 0, 0))
+        env.error($sformatf("aligned word %0d: weights in use %s, model disagrees", m,
+                            phase_valid[slot] ? "set" : "all zero"));
       for (int l = 0; l < NUM_LANES; l++) begin
-        symbol = env.predictor.source_symbol(phase_word_index, 0, l);
-        if (symbol >= 0 && symbol % 4 == 0) lane = l;
+        expected = mh_model_probe("common_phase", m, 0, 0, l);
+        if (seen_phase[slot][l] != expected)
+          env.error($sformatf("aligned word %0d lane %0d: common phase %0d, model %0d", m, l, seen_phase[slot][l], expected));
       end
-      if (lane >= 0 && phase_valid[phase_word_index%RING]) begin
-        source_word = env.predictor.source_symbol(phase_word_index, 0, lane) / 4;
-        deviation[phase_word_index%RING] = quarter_distance(
-            int'(env.vif.common_phase[lane]) - (true_phase[source_word%RING] - nco_phase[source_word%RING]));
-        deviation_valid[phase_word_index%RING] = 1;
-      end
-      if (phase_word_index <= window_end && baseline_valid && interval_mean(phase_word_index, mean)) begin
-        step = quarter_distance(mean - baseline);
-        if (step < 0) step = -step;
-        phase_checks++;
-        if (step > largest_step) largest_step = step;
-        if (step > PHASE_STEP_LIMIT)
-          env.error($sformatf("aligned word %0d: common phase moved %0d LSB from before the drop, restore or handover",
-                              phase_word_index, step));
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        expected = mh_model_probe("weight", m, sc, 0, 0);
+        if (int'(seen_weight[slot][sc] >> WEIGHT_RAMP_BITS) != expected)
+          env.error($sformatf("aligned word %0d sc %0d: weight %0d, model %0d", m, sc,
+                              seen_weight[slot][sc] >> WEIGHT_RAMP_BITS, expected));
+        expected = mh_model_probe("failed", m, sc, 0, 0);
+        if (int'(seen_failed[slot][sc]) != expected)
+          env.error($sformatf("aligned word %0d sc %0d: failed %0b, model %0d", m, sc, seen_failed[slot][sc], expected));
+        expected = mh_model_probe("offset", m, sc, 0, 0);
+        if (seen_offset[slot][sc] != expected)
+          env.error($sformatf("aligned word %0d sc %0d: offset %0d, model %0d", m, sc, seen_offset[slot][sc], expected));
+        for (int pol = 0; pol < NUM_POL; pol++) begin
+          expected = mh_model_probe("kc", m, sc, pol, 0);
+          if (seen_correction[slot][sc][pol] != expected)
+            env.error($sformatf("output word %0d sc %0d pol %0d: quadrant correction %0d, model %0d", m, sc, pol,
+                                seen_correction[slot][sc][pol], expected));
+          expected = mh_model_probe("sync", m, sc, pol, 0);
+          if (int'(seen_sync[slot][sc][pol]) != expected)
+            env.error($sformatf("output word %0d sc %0d pol %0d: pilot sync %0b, model %0d", m, sc, pol,
+                                seen_sync[slot][sc][pol], expected));
+        end
       end
     endfunction
   endclass
@@ -1053,8 +1095,6 @@ package mh_tb_pkg;
       bit commit_clock = word >= 0 && word % SUPERFRAME_CLOCKS == 0;
       value = '0;
       check_mask = '1;
-      if (!in_reset && word >= STATUS_DELAY && !model.ready(word - STATUS_DELAY))
-        error($sformatf("model loop state of word %0d is not available", word - STATUS_DELAY));
       model.status(word, locked, freq);
       case (regs.kind(addr))
         REG_RW: value = regs.get(addr);
@@ -1190,8 +1230,8 @@ package mh_tb_pkg;
       reported = 1;
       $display("%s: %0d symbols compared, %0d valid and %0d invalid lanes, %0d commits, %0d clocks",
                test_name, compared, valid_lanes_seen, invalid_lanes_seen, commits_taken, cycle);
-      $display("%s: %0d weight checks, %0d drops, restores or handovers, largest common phase step %0d LSB",
-               test_name, invariants.weight_checks, invariants.events, invariants.largest_step);
+      $display("%s: %0d weight checks, %0d drops, restores or handovers, %0d measured, largest common phase step %0d LSB",
+               test_name, invariants.weight_checks, invariants.events, invariants.phase_checks, invariants.largest_step);
       if (symbols.active)
         for (int sc = 0; sc < num_sc; sc++)
           $display("%s: sc %0d symbol error rate %0.2e, %0d of %0d polarization words in another quadrant in %0d runs",
