@@ -44,7 +44,7 @@ typedef struct {
   int good_count;
   int64_t dispersion;
   int count;
-  int64_t cross_re, cross_im;
+  int64_t sum_re[MH_NUM_POL], sum_im[MH_NUM_POL];
   int align;
   int align_end;
   int alpha;
@@ -163,7 +163,7 @@ static void dd_error(const word_t *w, int pol, int64_t *e_re, int64_t *e_im)
   int back = (int)mh_mod(theta + w->in.nco_phase, 4096);
   int r_re, r_im, c, s, a, b;
 
-  mh_model_derotate(w->in.z_re[pol], w->in.z_im[pol], theta, &r_re, &r_im);
+  mh_model_derotate(w->in.z_re[pol][0], w->in.z_im[pol][0], theta, &r_re, &r_im);
   a = level(r_re);
   b = level(r_im);
   mh_model_phasor(back, &c, &s);
@@ -174,31 +174,45 @@ static void dd_error(const word_t *w, int pol, int64_t *e_re, int64_t *e_im)
 /* interval statistics of one valid word */
 static int64_t sym_clamp(int64_t v) { return v > 127 ? 127 : (v < -127 ? -127 : v); }
 
-static void fourth_power(int y_re, int y_im, int64_t *v_re, int64_t *v_im)
+static void fourth_power(int z_re, int z_im, int64_t *v_re, int64_t *v_im)
 {
-  int64_t q_re = sym_clamp(mh_round(y_re, 2)), q_im = sym_clamp(mh_round(y_im, 2));
-  int64_t u_re = mh_round(q_re * q_re - q_im * q_im, 6), u_im = mh_round(2 * q_re * q_im, 6);
+  int64_t q_re = sym_clamp(mh_round(z_re, 2)), q_im = sym_clamp(mh_round(z_im, 2));
+  int64_t u_re = mh_round(q_re * q_re - q_im * q_im, 3), u_im = mh_round(2 * q_re * q_im, 3);
 
-  *v_re = mh_round(u_re * u_re - u_im * u_im, 8);
-  *v_im = mh_round(2 * u_re * u_im, 8);
+  *v_re = mh_sat(mh_round(u_re * u_re - u_im * u_im, 10), 12);
+  *v_im = mh_sat(mh_round(2 * u_re * u_im, 10), 12);
 }
 
 static void accumulate(sc_state_t *s, const word_t *w, int radius)
 {
   int64_t r2 = 64 * (int64_t)radius;
-  int64_t x_re, x_im, y_re, y_im;
 
   if (!w->in.valid)
     return;
   for (int pol = 0; pol < MH_NUM_POL; pol++) {
     int64_t d = (int64_t)w->in.y_re[pol] * w->in.y_re[pol] + (int64_t)w->in.y_im[pol] * w->in.y_im[pol] - r2;
     s->dispersion += d < 0 ? -d : d;
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int64_t v_re, v_im;
+      fourth_power(w->in.z_re[pol][lane], w->in.z_im[pol][lane], &v_re, &v_im);
+      s->sum_re[pol] += v_re;
+      s->sum_im[pol] += v_im;
+    }
   }
   s->count++;
-  fourth_power(w->in.y_re[0], w->in.y_im[0], &x_re, &x_im);
-  fourth_power(w->in.y_re[1], w->in.y_im[1], &y_re, &y_im);
-  s->cross_re += mh_round(y_re * x_re + y_im * x_im, 8);
-  s->cross_im += mh_round(y_im * x_re - y_re * x_im, 8);
+}
+
+/* angle of the fourth-power cross term in phase units, a quarter of its CORDIC angle */
+static int align_angle(const sc_state_t *s)
+{
+  int64_t x_re = s->sum_re[1] * s->sum_re[0] + s->sum_im[1] * s->sum_im[0];
+  int64_t x_im = s->sum_im[1] * s->sum_re[0] - s->sum_re[1] * s->sum_im[0];
+  int shift = 0;
+  int64_t hi = ((int64_t)1 << 19) - 1, lo = -((int64_t)1 << 19);
+
+  while (mh_asr(x_re, shift) > hi || mh_asr(x_re, shift) < lo || mh_asr(x_im, shift) > hi || mh_asr(x_im, shift) < lo)
+    shift++;
+  return (int)mh_mod(mh_round(mh_model_cordic((int)mh_asr(x_re, shift), (int)mh_asr(x_im, shift)), 6), 4096);
 }
 
 /* degenerate-solution check on the 12-bit coefficients */
@@ -384,7 +398,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     if (start_align) {
       s->align = ALIGN_RUNNING;
       s->align_end = t + ALIGN_CLOCKS;
-      s->alpha = (int)mh_mod(mh_round(mh_model_cordic((int)s->cross_re, (int)s->cross_im), 6), 4096);
+      s->alpha = align_angle(s);
     }
     if (reseed) {
       s->align = ALIGN_WAITING;
@@ -393,7 +407,8 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     }
     s->dispersion = 0;
     s->count = 0;
-    s->cross_re = s->cross_im = 0;
+    memset(s->sum_re, 0, sizeof s->sum_re);
+    memset(s->sum_im, 0, sizeof s->sum_im);
     s->degenerate = 0;
   }
 

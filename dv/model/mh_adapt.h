@@ -7,13 +7,13 @@
 extern "C" {
 #endif
 
-/* lane 0 of one word of one subcarrier as mh_eq_adapt sees it */
+/* one word of one subcarrier as mh_eq_adapt sees it: y of lane 0, z of every lane */
 typedef struct {
   int valid;
   int x_re[MH_NUM_POL][MH_SAMPLES];
   int x_im[MH_NUM_POL][MH_SAMPLES];
   int y_re[MH_NUM_POL], y_im[MH_NUM_POL];
-  int z_re[MH_NUM_POL], z_im[MH_NUM_POL];
+  int z_re[MH_NUM_POL][MH_NUM_LANES], z_im[MH_NUM_POL][MH_NUM_LANES];
   int nco_phase;
 } mh_adapt_in_t;
 
@@ -37,14 +37,6 @@ int mh_adapt_read(int addr, int clock);
 int mh_adapt_probe(const char *name, int word, int sc, int row, int tap);
 
 int mh_adapt_loop_delay(void);
-
-/* double precision, same call order as the fixed-point form */
-void mh_adapt_double_reset(const mh_cfg_t *cfg);
-void mh_adapt_double_taps(int word, int sc, double *h_re, double *h_im);
-void mh_adapt_double_word(int word, int sc, const double *x_re, const double *x_im, const double *y_re,
-                          const double *y_im, const double *z_re, const double *z_im, double nco_phase, int valid,
-                          int locked);
-void mh_adapt_double_block(int block, int sc, double theta);
 
 #ifdef __cplusplus
 }

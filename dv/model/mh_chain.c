@@ -280,7 +280,7 @@ static void frequency_loop(int m)
   nco_acc = (nco_acc + 4u * (uint32_t)f) & 0xFFFFFFu;
 }
 
-/* lane 0 of word m for mh_eq_adapt */
+/* word m as mh_eq_adapt takes it */
 static void adapt_word(int m)
 {
   word_state_t *w = at(m);
@@ -293,8 +293,8 @@ static void adapt_word(int m)
     for (int pol = 0; pol < MH_NUM_POL; pol++) {
       in.y_re[pol] = w->y_re[sc][pol][0];
       in.y_im[pol] = w->y_im[sc][pol][0];
-      in.z_re[pol] = w->z_re[sc][pol][0];
-      in.z_im[pol] = w->z_im[sc][pol][0];
+      memcpy(in.z_re[pol], w->z_re[sc][pol], sizeof in.z_re[pol]);
+      memcpy(in.z_im[pol], w->z_im[sc][pol], sizeof in.z_im[pol]);
     }
     in.nco_phase = w->nco_phase[0];
     mh_adapt_word(m, sc, &in, w->locked);
