@@ -18,16 +18,79 @@ Part                 Contents
 Channel              16QAM with pilots, raised-cosine pulse at 2 samples per symbol, transmit
                      laser phase noise, per-subcarrier skew, local-oscillator phase noise,
                      frequency offset and drift, polarization rotation, power tilt, AWGN,
-                     10-bit quantization, fixed taps from the channel
-Fixed-point chain    the bit-exact form of every unit and of the chain, stepped one word per
-                     clock with the exact feedback delays of the specification
-Double precision     the same algorithms without quantization, for the accuracy targets
+                     10-bit quantization, fixed taps from the channel, and events scheduled at
+                     a symbol or word (phase steps and quarter-turn slips on one subcarrier or
+                     all, loss and return of valid, noise in place of the signal, a common
+                     phase ramp or frequency step), start quadrants and pilot phases per
+                     subcarrier, and the true channel phase of every symbol
+Fixed-point chain    the bit-exact form of every unit and of the chain, stepped one clock at a
+                     time with the exact feedback delays of the specification, with unit entry
+                     points for mh_align with mh_wavg and for mh_slice
+Double precision     the same algorithms and delays without quantization, for the accuracy
+                     targets
 ===================  ===========================================================================
 
+The fixed-point chain returns output word T - 28 when it takes input word T,
+because mh_wavg in a clock depends on the adaptation state of that clock,
+which depends on every commit up to it. The pilot sequence of the channel
+pauses over gaps in valid, as the specification describes.
+
 The model's own self-test (part of ``make test``) checks error-free
-decisions without impairments, frequency lock from every offset of the test
-plan, agreement of the fixed-point and double-precision BER, and spot values
-of the phasor table, the CORDIC and the phase-search window.
+decisions without impairments at the register reset values, frequency lock
+from every offset of the test plan, agreement of the fixed-point and
+double-precision BER over a short run, and quarter and half-turn slips on
+single subcarriers with three subcarriers starting in other quadrants. Each
+slip must cost exactly the symbols up to the next pilot and count once, also
+for two slips in one direction and for a slip and its reverse. It checks the
+mh_align and mh_wavg entry point against the chain, and spot values of the
+phasor table, the CORDIC, the phase-search window, the pilot sequence, the
+pilot tracker under each quadrant hypothesis and on loss of sync, the
+reciprocal unit and the normalized weight vector.
+
+Accuracy run
+------------
+
+``make accuracy`` holds the accuracy and slip targets on the C model alone.
+It takes about two and a half minutes, so it is not part of ``make test``.
+The channel has 150 kHz linewidth per laser, a 40 MHz offset with a drift of
+2 Hz per symbol, a fixed polarization rotation, a 3 dB tilt and a
+transmit-laser skew of 3k symbols on subcarrier k, which skew registers of
+21 - 3k cancel. Taps are fixed and every register is at its reset value. The
+run searches for the Es/N0 at which the double-precision chain has a BER of
+1e-2 (bisection to 0.01 dB over 16,384 words), then runs both chains over
+2^20 words, which is 2^22 symbols per subcarrier and polarization, after
+9,000 words of acquisition.
+
+Slips are counted against the channel's true phase less the NCO phase. The
+phase estimate slips when its error moves more than 67.5 degrees away from
+the quadrant it held. A slip of the output is a run of symbols whose
+derotation, pilot correction included, is off by more than 67.5 degrees. It
+is corrected when the output error is back within 45 degrees, and
+uncorrected when the run is still open at the end. Two slips that a pilot
+falls between therefore count as two.
+
+The table gives three runs at the Es/N0 found with seed 21, on seeds 21, 22
+and 23 (``make accuracy ACCURACY_ARGS="1048576 14.59 22"`` for seed 22).
+Slips are counted per subcarrier and polarization stream and summed over the
+16 streams.
+
+=============================================  ======================  =============================================
+Quantity                                       Target                  Measured (seeds 21, 22, 23)
+=============================================  ======================  =============================================
+Es/N0 for double-precision BER 1e-2            set by the search       14.59 dB
+BER, fixed point against double precision      within 10 %             1.0063e-2 / 1.0016e-2, 1.0160e-2 /
+                                                                       1.0080e-2, 1.0186e-2 / 1.0053e-2
+                                                                       (+0.5 %, +0.8 %, +1.3 %)
+Slips of the phase estimate                    none given              224, 500, 576
+Output slips corrected                                                 184, 413, 475
+Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
+Longest correction                             64 symbols              83, 76, 63 symbols (missed in two runs)
+=============================================  ======================  =============================================
+
+The late correction of seed 21 was traced. The common phase was in a
+transient excursion of about 45 degrees at the pilot that followed a slip,
+so that pilot set a half-turn correction where a quarter turn was due, and
+the next pilot set the right one. The one of seed 22 was not traced.
 
 Testbench
 ---------
@@ -51,47 +114,112 @@ Tests
 -----
 
 Each test runs 2^16 symbols per subcarrier unless the table says otherwise.
+Tests marked with a minimum of 2 fail at once when built with fewer
+subcarriers.
 
-=================  ===============================================================================
-Test               Stimulus and checks
-=================  ===============================================================================
-t_smoke            noise only, identity taps, bit exact
-t_channel          every channel impairment with matching skews and fixed taps, bit exact
-t_random           random enables, skews, soft scales and gains from the seed, valid gaps
-t_valid_gaps       random valid gaps with a skew that is not a multiple of 4, lane valids exact
-t_latency          latency at skews 0, 1, 2, 3, 17 and 63 measured on the outputs
-t_commit_skew      skew increases and decreases committed mid-traffic, also on subcarrier 0
-t_coef_load        an unrelated commit keeps the taps, a commit with one load bit reloads one
-t_fo_lock          lock from -100, -50, 0, 50 and 100 MHz within 9,000 clocks, status bit exact
-t_fo_delay         probe of the frequency loop delay on the applied NCO phase
-t_reacquire        all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
-t_resets           each reset alone in mid-traffic, an access in the first clock after each
-t_apb              every register, reset values, strobes, error responses, held writes
-model_selftest     the model's own checks, run as one more result of ``make test``
-=================  ===============================================================================
+=====================  ===========================================================================
+Test                   Stimulus and checks
+=====================  ===========================================================================
+t_smoke                noise only, identity taps, bit exact
+t_channel              every channel impairment with matching skews and fixed taps, bit exact
+t_random               random enables, skews, soft scales and gains from the seed, valid gaps
+t_valid_gaps           random valid gaps with a skew that is not a multiple of 4, lane valids exact
+t_latency              latency at skews 0, 1, 2, 3, 17 and 63 measured on the outputs
+t_commit_skew          skew increases and decreases committed mid-traffic, also on subcarrier 0,
+                       pilot sync drops and returns on each changed subcarrier, no slip counted
+t_coef_load            an unrelated commit keeps the taps, a commit with one load bit reloads one
+t_fo_lock              lock from -100, -50, 0, 50 and 100 MHz within 9,000 clocks, status bit exact
+t_fo_delay             probe of the frequency loop delay on the applied NCO phase
+t_reacquire            all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
+t_resets               each reset alone in mid-traffic, an access in the first clock after each
+t_apb                  every register, reset values, strobes, error responses, held writes
+t_quadrant_start       start-up at 50 MHz residual offset, the quadrant of every output word
+                       judged against the transmitted symbols from 300 words after lock
+t_quadrant_disagree    every subcarrier but the reference starts one to three quarter turns off
+                       (minimum 2), no slip counted
+t_phase_wrap           300 kHz offset with the slowest loop gains, the common phase crosses plus
+                       or minus pi at least twice
+t_slip_one             one slip, two slips in one direction, a slip and its reverse on one
+                       subcarrier, SC_SLIPS equals the slips injected on every subcarrier
+t_max_skew_tilt        skew 63 on every subcarrier with a 6 dB power tilt, the weakest
+                       subcarrier has the smallest weight
+t_sc_dies              a subcarrier loses valid for 3,000 words, another turns to noise for
+                       3,000 words (minimum 2), both fail and restore, the others' symbol error
+                       rate at most doubles
+t_reference_dies       the reference loses valid for 4,000 words (minimum 2), the reference is
+                       handed over and returns to the preferred subcarrier
+t_handover             PREF_REF moved to a subcarrier with another pilot phase and back
+                       (minimum 2)
+t_all_fail             every subcarrier loses valid, later every subcarrier turns to noise,
+                       PHASE_VALID clears and every subcarrier restores
+t_restore              a subcarrier fails and restores, then restores after a true phase step of
+                       45 degrees plus or minus 2 (minimum 2), its new offset within pi/32 of
+                       the truth modulo a quarter turn
+t_skew_reference       four skew changes on the reference, pilot sync restarts, no slip counted
+model_selftest         the model's own checks, run as one more result of ``make test``
+=====================  ===========================================================================
+
+Checks in every test
+--------------------
+
+Besides the scoreboard, every test checks the following in every clock, on
+probes of mh_wavg and mh_slice.
+
+=============================  ===========================================================================
+Check                          Rule
+=============================  ===========================================================================
+Latency                        output lane valids and pilot flags predicted from the input stream and the
+                               committed skews and enables, across every commit
+Weight sum                     the weights in use sum to exactly 2^20, or are all zero together with the
+                               all-zero flag
+Zero weights                   a failed or disabled subcarrier has weight zero within 81 clocks, which covers the
+                               longest interval, the decision and the ramp
+Model state                    weights, reference, PHASE_VALID, common phase of every lane, failed flags,
+                               offsets, quadrant corrections and pilot sync equal the model's
+Common phase step              after a weight leaves or returns to zero, a failure, a restore or a
+                               handover, the mean deviation of the common phase from the channel's phase
+                               over 16 words moves by at most 64 LSB (pi/32) for 64 words
+Quadrant                       where a test enables it, no polarization's decisions sit in another quadrant
+                               than the transmitted symbols for more than 17 words, one pilot interval
+Status reads                   every field of STATUS and the subcarrier registers that the model predicts
+=============================  ===========================================================================
+
+The common phase is compared with the channel phase of subcarrier 0 at the
+first symbol of each word, less the NCO phase applied to that word, modulo a
+quarter turn.
+
+Unit testbenches
+----------------
+
+Two units have testbenches of their own in ``dv/unit``. Each drives the unit
+through its interfaces, compares every output in every clock with the model's
+unit entry point and runs in ``make test`` at its own size.
+
+=================  =======  ====================================================================
+Testbench          NUM_SC   Stimulus and checks
+=================  =======  ====================================================================
+unit_slice         2        symbols under each of the four quadrant hypotheses, one slip, two
+                            slips in one direction, a slip and its reverse, corrupted pilots
+                            until sync is lost, a restart; outputs, k_c, sync and slip pulses
+                            bit exact, slip pulses equal the slips injected, none before word
+                            1,000
+unit_align_wavg    3        mh_align and mh_wavg together with skews 5, 0 and 13, a silent and
+                            a noisy subcarrier, 400 words unlocked, a restore pulse, a handover
+                            commit, a subcarrier disabled and enabled; phases, pilots, weights,
+                            failures, offsets, SNR and reference bit exact, delayed data exact
+=================  =======  ====================================================================
 
 Planned tests
 -------------
 
-The following tests wait for the averaging, pilot and adaptation units. The
-rules they check are already in the specification.
+The following tests wait for the adaptation. The rules they check are
+already in the specification.
 
 =====================  ==========================================================================
 Test                   Stimulus and checks
 =====================  ==========================================================================
-t_quadrant_start       start-up at 50 MHz residual offset, every word's quadrant checked against
-                       the pilots, so no interleaved word settles in another quadrant
 t_reference_late       the preferred reference leaves CMA after the others, and a coefficient
                        load on a running reference, both restored before they anchor the phase
-t_restore_45           a subcarrier restored with a true deviation of 45 degrees plus or minus 2,
-                       offset re-initialized within one quarter turn of the truth
-t_sc_dies              a subcarrier loses valid, and turns to noise, in mid-traffic
-t_quadrant_disagree    all subcarriers but the reference start in other quadrants
-t_phase_wrap           the averaged phase wraps through plus or minus pi
-t_slip_one             a slip on one subcarrier, two slips in one direction, a slip and its reverse
-t_max_skew_tilt        skew 63 with a 6 dB power tilt
-t_reference_dies       the reference loses valid, and a handover to another pilot phase
-t_all_fail             every subcarrier fails and recovers
 t_cma, t_dd_offset     CMA from identity taps under polarization rotation, DD-LMS at 50 MHz
 t_degenerate           a forced degenerate solution is re-seeded, counted and recovered
 =====================  ==========================================================================

@@ -15,6 +15,8 @@ typedef struct {
   double loop_f;
   int locked;
   int u[MH_NUM_SC];
+  double quality[MH_NUM_SC];
+  int out_symbol[MH_NUM_SC][MH_NUM_LANES];
 } dword_t;
 
 static dword_t ring[RING];
@@ -26,6 +28,8 @@ static double nco, loop_f, loop_r, smooth;
 static int locked, in_band_count, out_band_count;
 static double complex prev_z[MH_NUM_SC][MH_NUM_POL];
 static int unwrap_u[MH_NUM_SC];
+static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
+static mh_dwavg_t wavg;
 
 static dword_t *at(int word) { return &ring[mh_mod(word, RING)]; }
 
@@ -40,6 +44,8 @@ void mh_double_init(int sc_count)
   memset(half_sums, 0, sizeof half_sums);
   memset(prev_z, 0, sizeof prev_z);
   memset(unwrap_u, 0, sizeof unwrap_u);
+  memset(pilots, 0, sizeof pilots);
+  mh_dwavg_reset(&wavg, num_sc);
   nco = loop_f = loop_r = smooth = 0.0;
   locked = in_band_count = out_band_count = 0;
   next_word = 0;
@@ -64,6 +70,7 @@ static void process(int m)
   double f = m >= 14 ? at(m - 14)->loop_f : 0.0;
   double complex sum = 0.0;
   int included = 0;
+  int excluded = m >= 6 && at(m - 6)->locked ? mh_dwavg_failed(&wavg, m + 12) : 0;
 
   /* equalizer and derotation */
   for (int sc = 0; sc < num_sc; sc++)
@@ -87,7 +94,7 @@ static void process(int m)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         double complex z = w->z[sc][pol][lane];
         int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
-        if (cfg.enable[sc] && w->valid[sc] && prev_valid) {
+        if (cfg.enable[sc] && w->valid[sc] && prev_valid && !((excluded >> sc) & 1)) {
           double complex d = z * conj(prev_z[sc][pol]);
           d = d * d;
           sum += d * d;
@@ -168,13 +175,107 @@ static void process(int m)
       if (at(block)->valid[sc])
         unwrap_u[sc] = mh_model_unwrap(unwrap_u[sc], best);
       at(block)->u[sc] = unwrap_u[sc];
+      at(block)->quality[sc] = 256.0 * best_sum;
     }
+}
+
+static int io_locked(void *context, int clock)
+{
+  (void)context;
+  return clock >= 18 ? at(clock - 18)->locked : 0;
+}
+
+static int io_none(void *context, int clock, int sc)
+{
+  (void)context;
+  (void)clock;
+  (void)sc;
+  return 0;
+}
+
+static const mh_wavg_io_t double_io = {0, io_locked, io_none, io_none, 0};
+
+/* skew of output word a, which is fixed at its value when the model was started */
+static void align_word(int a)
+{
+  mh_dwavg_word_t *aw = mh_dwavg_word(&wavg, a);
+
+  memset(aw, 0, sizeof *aw);
+  aw->cfg = cfg;
+  for (int sc = 0; sc < num_sc; sc++)
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int symbol = 4 * a + lane - cfg.skew[sc];
+      dword_t *src;
+      at(a)->out_symbol[sc][lane] = symbol;
+      if (symbol < 0)
+        continue;
+      src = at(symbol >> 2);
+      aw->u[sc][lane] = src->u[sc];
+      aw->quality[sc][lane] = src->quality[sc];
+      if (src->valid[sc]) {
+        aw->lane_valid[sc] |= 1 << lane;
+        aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      }
+    }
+}
+
+/* derotation by the common phase, pilot check, quadrant correction and decisions of output word w */
+static void slice_word(int word, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
+{
+  mh_dwavg_word_t *aw = mh_dwavg_word(&wavg, word);
+
+  for (int sc = 0; sc < num_sc; sc++) {
+    double complex v[MH_NUM_POL][MH_NUM_LANES];
+    int kc_before[MH_NUM_POL], pilot_lane = -1;
+
+    out_valid[sc] = cfg.enable[sc] ? aw->lane_valid[sc] : 0;
+    out_pilot[sc] = cfg.enable[sc] ? aw->pilot[sc] : 0;
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int symbol = at(word)->out_symbol[sc][lane];
+      for (int pol = 0; pol < MH_NUM_POL; pol++)
+        v[pol][lane] = symbol < 0 ? 0.0
+                                  : at(symbol >> 2)->z[sc][pol][symbol & 3] *
+                                        cexp(-2.0 * M_PI * I * aw->phase[sc][lane] / 4096.0);
+      if (pilot_lane < 0 && ((out_valid[sc] & out_pilot[sc]) >> lane & 1))
+        pilot_lane = lane;
+    }
+
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      kc_before[pol] = pilots[sc][pol].kc;
+      if (pilot_lane >= 0) {
+        double complex p = v[pol][pilot_lane];
+        int g = creal(p) >= 0.0 ? (cimag(p) >= 0.0 ? 0 : 3) : (cimag(p) >= 0.0 ? 1 : 2);
+        mh_pilot_check(&pilots[sc][pol], g, cfg.sync_count, cfg.loss_count);
+      }
+    }
+
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      if (!((out_valid[sc] >> lane) & 1))
+        continue;
+      for (int pol = 0; pol < MH_NUM_POL; pol++) {
+        int kc = pilot_lane >= 0 && lane >= pilot_lane ? pilots[sc][pol].kc : kc_before[pol];
+        double complex c = v[pol][lane] * cpow(-I, kc);
+        double comp[2] = {creal(c), cimag(c)};
+        int gray[2], soft[2];
+        for (int k = 0; k < 2; k++) {
+          int level = comp[k] < -2.0 ? 0 : (comp[k] < 0.0 ? 1 : (comp[k] < 2.0 ? 2 : 3));
+          double scaled = round(comp[k] * 64.0 * cfg.soft_scale[sc] / 128.0);
+          gray[k] = ((level >> 1) << 1) | ((level >> 1) ^ (level & 1));
+          soft[k] = (int)(scaled > 127.0 ? 127.0 : (scaled < -127.0 ? -127.0 : scaled));
+        }
+        out_i[sc * 8 + pol * 4 + lane] = soft[0];
+        out_q[sc * 8 + pol * 4 + lane] = soft[1];
+        out_hard[sc * 8 + pol * 4 + lane] = (gray[0] << 2) | gray[1];
+      }
+    }
+  }
 }
 
 void mh_double_step(const int *valid, const int *pilot, const int *in_i, const int *in_q, int *out_valid,
                     int *out_pilot, int *out_i, int *out_q, int *out_hard, int *fo_locked, double *fo_freq)
 {
   int n = next_word++;
+  int aligned = n - 5;
   int word = n - MH_MODEL_LAG;
   dword_t *w = at(n);
 
@@ -189,40 +290,17 @@ void mh_double_step(const int *valid, const int *pilot, const int *in_i, const i
   }
   if (n >= 1)
     process(n - 1);
+  if (aligned >= 0) {
+    align_word(aligned);
+    mh_dwavg_run(&wavg, aligned + 21, &double_io);
+  }
 
   mh_clear_outputs(out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = 0;
   *fo_freq = 0.0;
   if (word < 0)
     return;
-
-  /* skew is fixed at its value when the model was started */
-  for (int sc = 0; sc < num_sc; sc++)
-    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
-      int symbol = 4 * word + lane - cfg.skew[sc];
-      dword_t *src;
-      if (symbol < 0 || !cfg.enable[sc])
-        continue;
-      src = at(symbol >> 2);
-      if (!src->valid[sc])
-        continue;
-      out_valid[sc] |= 1 << lane;
-      out_pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
-      for (int pol = 0; pol < MH_NUM_POL; pol++) {
-        double complex v = src->z[sc][pol][symbol & 3] * cexp(-2.0 * M_PI * I * src->u[sc] / 4096.0);
-        double comp[2] = {creal(v), cimag(v)};
-        int gray[2], soft[2];
-        for (int k = 0; k < 2; k++) {
-          int level = comp[k] < -2.0 ? 0 : (comp[k] < 0.0 ? 1 : (comp[k] < 2.0 ? 2 : 3));
-          double scaled = round(comp[k] * 64.0 * cfg.soft_scale[sc] / 128.0);
-          gray[k] = ((level >> 1) << 1) | ((level >> 1) ^ (level & 1));
-          soft[k] = (int)(scaled > 127.0 ? 127.0 : (scaled < -127.0 ? -127.0 : scaled));
-        }
-        out_i[sc * 8 + pol * 4 + lane] = soft[0];
-        out_q[sc * 8 + pol * 4 + lane] = soft[1];
-        out_hard[sc * 8 + pol * 4 + lane] = (gray[0] << 2) | gray[1];
-      }
-    }
+  slice_word(word, out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = at(word)->locked;
   *fo_freq = at(word)->loop_f;
 }

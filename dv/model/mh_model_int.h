@@ -20,9 +20,182 @@ typedef struct {
   int adapt_mode[MH_NUM_SC];
   int acq_kp, acq_ki, trk_kp, trk_ki;
   int lock_band, lock_count;
+  int mu_cma, mu_dd, leak_shift;
+  int cma_radius, cma_threshold, cma_intervals, degen_threshold;
+  int pref_ref;
+  int outlier_phase, min_valid, track_shift, outlier_quality;
+  int var_threshold, fail_count, restore_count;
+  int sync_count, loss_count;
   int coef_re[MH_NUM_SC][MH_NUM_COEF];
   int coef_im[MH_NUM_SC][MH_NUM_COEF];
 } mh_cfg_t;
+
+typedef struct {
+  int sync;
+  int kc;
+  uint32_t s;
+  int fill;
+  uint32_t history[4];
+  int hits[4];
+  int fails;
+} mh_pilot_t;
+
+int mh_pilot_quadrant(int re, int im);
+void mh_pilot_reset(mh_pilot_t *p);
+void mh_pilot_restart(mh_pilot_t *p);
+int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count);
+void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im);
+
+/* one output word of one subcarrier, symbols and outputs indexed pol * 4 + lane; returns the slip pulse */
+int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pilot, const int *sym_re,
+                const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
+                int *out_q, int *out_hard);
+
+typedef struct {
+  int active;
+  int word;
+  int d_old;
+  int d_new;
+} skew_restart_t;
+
+#define MH_WAVG_RING 128
+
+/* an mh_align output word as it passes mh_wavg */
+typedef struct {
+  mh_cfg_t cfg;
+  int lane_valid[MH_NUM_SC];
+  int pilot[MH_NUM_SC];
+  int restart[MH_NUM_SC];
+  int u[MH_NUM_SC][MH_NUM_LANES];
+  int quality[MH_NUM_SC][MH_NUM_LANES];
+
+  int v[MH_NUM_SC][MH_NUM_LANES];
+  int psi;
+  int usable[MH_NUM_SC][MH_NUM_LANES];
+  int ok[MH_NUM_SC][MH_NUM_LANES];
+  int keep[MH_NUM_SC][MH_NUM_LANES];
+  int delta[MH_NUM_SC][MH_NUM_LANES];
+  int phi[MH_NUM_LANES];
+  int phase[MH_NUM_SC][MH_NUM_LANES];
+  int position;
+  int boundary;
+} mh_wavg_word_t;
+
+typedef struct {
+  int in_use;
+  int clock;
+  int count[MH_NUM_SC];
+  int quality_sum[MH_NUM_SC];
+  int deviation_sum[MH_NUM_SC];
+  int variance[MH_NUM_SC];
+  int mean[MH_NUM_SC];
+  int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
+  int raw[MH_NUM_SC];
+  int weight[MH_NUM_SC];
+} mh_wavg_boundary_t;
+
+typedef struct {
+  int weight[MH_NUM_SC];
+  int weight_raw[MH_NUM_SC];
+  int offset[MH_NUM_SC];
+  int snr[MH_NUM_SC];
+  int failed[MH_NUM_SC];
+  int state[MH_NUM_SC];
+  int phase_valid;
+  int reference;
+  int ref_live;
+} mh_wavg_status_t;
+
+/* inputs of mh_wavg that come from other units, by clock */
+typedef struct {
+  void *context;
+  int (*locked)(void *context, int clock);
+  int (*acquiring)(void *context, int clock, int sc);
+  int (*restore)(void *context, int clock, int sc);
+  void (*failed)(void *context, int clock, int sc, int failed);
+} mh_wavg_io_t;
+
+typedef struct {
+  int num_sc;
+  int clock;
+  mh_wavg_word_t words[MH_WAVG_RING];
+
+  int offset[MH_NUM_SC];
+  int64_t weight[MH_NUM_SC];
+  int64_t ramp_step[MH_NUM_SC];
+  int ramp_left;
+  int reference, ref_live;
+  int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC];
+  int restore_pending[MH_NUM_SC];
+  int snr[MH_NUM_SC];
+
+  int position, rephased;
+  int count[MH_NUM_SC], quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC], quarter[MH_NUM_SC];
+  mh_wavg_boundary_t boundaries[4];
+  int next_boundary;
+
+  int failed_at[MH_WAVG_RING];
+  mh_wavg_status_t status_now;
+  mh_wavg_status_t status[MH_WAVG_RING];
+} mh_wavg_t;
+
+void mh_wavg_reset(mh_wavg_t *a, int num_sc);
+mh_wavg_word_t *mh_wavg_word(mh_wavg_t *a, int n);
+void mh_wavg_run(mh_wavg_t *a, int last_clock, const mh_wavg_io_t *io);
+void mh_wavg_snapshot(const mh_wavg_t *a, mh_wavg_status_t *s);
+int mh_wavg_failed(const mh_wavg_t *a, int clock);
+const mh_wavg_status_t *mh_wavg_status(const mh_wavg_t *a, int clock);
+void mh_wavg_reciprocal(uint32_t x, uint32_t *y, int *z);
+int mh_wavg_reciprocal_entry(int i);
+
+/* double-precision mh_wavg: phases in 4096ths of a turn, weights as fractions of one */
+typedef struct {
+  mh_cfg_t cfg;
+  int lane_valid[MH_NUM_SC];
+  int pilot[MH_NUM_SC];
+  double u[MH_NUM_SC][MH_NUM_LANES];
+  double quality[MH_NUM_SC][MH_NUM_LANES];
+  double v[MH_NUM_SC][MH_NUM_LANES];
+  double psi;
+  int usable[MH_NUM_SC][MH_NUM_LANES];
+  int ok[MH_NUM_SC][MH_NUM_LANES];
+  int keep[MH_NUM_SC][MH_NUM_LANES];
+  double delta[MH_NUM_SC][MH_NUM_LANES];
+  double phi[MH_NUM_LANES];
+  double phase[MH_NUM_SC][MH_NUM_LANES];
+} mh_dwavg_word_t;
+
+typedef struct {
+  int in_use;
+  int clock;
+  int count[MH_NUM_SC];
+  double quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC];
+  double variance[MH_NUM_SC], mean[MH_NUM_SC];
+  int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
+  double weight[MH_NUM_SC];
+} mh_dwavg_boundary_t;
+
+typedef struct {
+  int num_sc;
+  int clock;
+  mh_dwavg_word_t words[MH_WAVG_RING];
+  double offset[MH_NUM_SC];
+  double weight[MH_NUM_SC], ramp_step[MH_NUM_SC], ramp_target[MH_NUM_SC];
+  int ramp_left;
+  int reference, ref_live;
+  int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC], restore_pending[MH_NUM_SC];
+  int position, rephased;
+  int count[MH_NUM_SC], quarter[MH_NUM_SC];
+  double quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC];
+  mh_dwavg_boundary_t boundaries[4];
+  int next_boundary;
+  int failed_at[MH_WAVG_RING];
+} mh_dwavg_t;
+
+void mh_dwavg_reset(mh_dwavg_t *a, int num_sc);
+mh_dwavg_word_t *mh_dwavg_word(mh_dwavg_t *a, int n);
+void mh_dwavg_run(mh_dwavg_t *a, int last_clock, const mh_wavg_io_t *io);
+int mh_dwavg_failed(const mh_dwavg_t *a, int clock);
 
 void mh_regs_init(int num_sc);
 void mh_regs_decode(mh_cfg_t *cfg);
@@ -48,5 +221,7 @@ static inline void mh_clear_outputs(int *out_valid, int *out_pilot, int *out_i, 
   memset(out_q, 0, 64 * sizeof(int));
   memset(out_hard, 0, 64 * sizeof(int));
 }
+
+#include "mh_adapt.h"
 
 #endif

@@ -10,6 +10,10 @@ package mh_tb_pkg;
                                             output int in_i[16], output int in_q[16]);
   import "DPI-C" function void mh_chan_taps(input int sc, output int coef_re[28], output int coef_im[28]);
   import "DPI-C" function real mh_chan_true_phase(input int sc, input int pol);
+  import "DPI-C" function void mh_chan_schedule(input int sc, input string name, input int at, input real value);
+  import "DPI-C" function real mh_chan_true_phase_at(input int sc, input int symbol);
+  import "DPI-C" function int mh_chan_tx_symbol(input int sc, input int pol, input int symbol,
+                                                output int level_i, output int level_q);
   import "DPI-C" function void mh_model_init(input int num_sc);
   import "DPI-C" function void mh_model_shadow_reset();
   import "DPI-C" function void mh_model_shadow_write(input int addr, input int data, input int strb);
@@ -20,12 +24,30 @@ package mh_tb_pkg;
                                              output int out_pilot[8], output int out_i[64],
                                              output int out_q[64], output int out_hard[64],
                                              output int fo_locked, output int fo_freq);
+  import "DPI-C" function int mh_model_probe(input string name, input int word, input int sc, input int pol,
+                                             input int lane);
+  import "DPI-C" function int mh_model_read(input int addr, input int word);
   import "DPI-C" function int mh_tb_model_lag();
 
   localparam int RING = 128;
   localparam int STATUS_DELAY = 19;
   localparam int NUM_COEF = NUM_ROWS * NUM_TAPS;
   localparam int APB_TIMEOUT = 64;
+  localparam real TWO_PI = 6.283185307179586;
+
+  // clocks from a word at the input to its value on the probes
+  localparam int PROBE_NCO_CLOCK = LAT_EQ + LAT_FO;
+  localparam int PROBE_WEIGHT_CLOCK = LAT_EQ + LAT_FO + LAT_BPS + LAT_ALIGN_PHASE + 1;
+  localparam int PROBE_PHASE_CLOCK = LAT_EQ + LAT_FO + LAT_BPS + LAT_ALIGN_PHASE + LAT_WAVG - 1;
+  localparam int PROBE_PILOT_CLOCK = LAT_TOTAL - LAT_BALANCE - 2;
+
+  localparam int WEIGHT_ONE = 1 << WEIGHT_FRAC;
+  localparam int WEIGHT_RAMP_BITS = 4;
+  localparam int ZERO_WEIGHT_GRACE = 2 * PILOT_PERIOD_WORDS + 49;
+  localparam int PHASE_STEP_LIMIT = 64;
+  localparam int PHASE_MEAN_WORDS = 4 * PILOT_PERIOD_WORDS;
+  localparam int PHASE_SETTLE_WORDS = ZERO_WEIGHT_GRACE;
+  localparam int REACQUIRE_WORDS = 400;
 
   // register map
   localparam int ADDR_ID = 'h000;
@@ -61,6 +83,9 @@ package mh_tb_pkg;
   localparam bit [31:0] COMMIT_PENDING_BIT = 32'h2;
   localparam bit [31:0] PHASE_VALID_BIT = 32'h4;
   localparam bit [31:0] REFERENCE_FIELD = 32'h70;
+  localparam bit [31:0] SC_FAILED_BIT = 32'h10;
+  localparam bit [31:0] SC_SYNC_BITS = 32'hC0;
+  localparam bit [31:0] SC_REFERENCE_BIT = 32'h100;
 
   typedef enum int {
     REG_NONE,
@@ -97,6 +122,26 @@ package mh_tb_pkg;
 
   function automatic int sext(bit [31:0] value, int bits);
     return int'(value << (32 - bits)) >>> (32 - bits);
+  endfunction
+
+  // phase difference reduced to the nearest quarter turn, -512 to 511
+  function automatic int quarter_distance(int difference);
+    return ((difference % QUARTER_TURN + QUARTER_TURN + QUARTER_TURN / 2) % QUARTER_TURN) - QUARTER_TURN / 2;
+  endfunction
+
+  function automatic int phase_word(real radians);
+    int value = int'($floor(radians / TWO_PI * 4096.0 + 0.5));
+    return ((value % 4096) + 4096) % 4096;
+  endfunction
+
+  // gray code of one component to its level -3, -1, 1 or 3
+  function automatic int gray_level(bit [1:0] code);
+    case (code)
+      2'b00: return -3;
+      2'b01: return -1;
+      2'b11: return 1;
+      default: return 3;
+    endcase
   endfunction
 
   class mh_rng;
@@ -169,11 +214,11 @@ package mh_tb_pkg;
       global_mask[ADDR_FAIL_CFG] = 32'hFF_FFFF;
       global_reset[ADDR_PILOT_CFG] = 32'h43;
       global_mask[ADDR_PILOT_CFG] = 32'hFF;
-      global_reset[ADDR_ADAPT_STEP] = 32'hEAC;
+      global_reset[ADDR_ADAPT_STEP] = 32'hE97;
       global_mask[ADDR_ADAPT_STEP] = 32'hFFF;
       global_reset[ADDR_CMA_RADIUS] = 32'h34D;
       global_mask[ADDR_CMA_RADIUS] = 32'hFFFF;
-      global_reset[ADDR_CMA_SWITCH] = 32'h8_0100;
+      global_reset[ADDR_CMA_SWITCH] = 32'h8_01A0;
       global_mask[ADDR_CMA_SWITCH] = 32'hFF_FFFF;
       global_reset[ADDR_DEGEN_CFG] = 32'h100;
       global_mask[ADDR_DEGEN_CFG] = 32'hFFF;
@@ -371,8 +416,8 @@ package mh_tb_pkg;
       locked = 0;
       freq = 0;
       if (word - STATUS_DELAY >= 0) begin
-        locked = ring[(word-STATUS_DELAY)%RING].fo_locked;
-        freq = ring[(word-STATUS_DELAY)%RING].fo_freq;
+        locked = mh_model_probe("locked", word - STATUS_DELAY, 0, 0, 0);
+        freq = mh_model_probe("loop_f", word - STATUS_DELAY, 0, 0, 0) >>> 8;
       end
     endfunction
   endclass
@@ -425,26 +470,347 @@ package mh_tb_pkg;
       end
     endfunction
 
-    // output word o, lane l carries position 4o + l
-    function void predict(int out_word, int sc, int lane, output bit valid, output bit pilot);
+    // input symbol at output position 4o + l of output word o, or -1 for none
+    function int source_symbol(int out_word, int sc, int lane);
       int position = 4 * out_word + lane;
       int regime;
       int symbol;
-      int source_word;
-      int e;
-      valid = 0;
-      pilot = 0;
-      if (out_word < 0) return;
+      if (out_word < 0) return -1;
       regime = skew_word[sc].size() - 1;
       while (regime > 0 && position < 4 * skew_word[sc][regime] + skew_value[sc][regime-1]) regime--;
       symbol = position - skew_value[sc][regime];
-      if (symbol < 0 || (regime > 0 && symbol < 4 * skew_word[sc][regime])) return;
-      e = enable_word.size() - 1;
+      if (symbol < 0 || (regime > 0 && symbol < 4 * skew_word[sc][regime])) return -1;
+      return symbol;
+    endfunction
+
+    function bit enabled(int out_word, int sc);
+      int e = enable_word.size() - 1;
       while (e > 0 && enable_word[e] > out_word) e--;
-      if (!enable_value[e][sc]) return;
+      return enable_value[e][sc];
+    endfunction
+
+    function void predict(int out_word, int sc, int lane, output bit valid, output bit pilot);
+      int symbol = source_symbol(out_word, sc, lane);
+      int source_word;
+      valid = 0;
+      pilot = 0;
+      if (symbol < 0 || !enabled(out_word, sc)) return;
       source_word = symbol / 4;
       valid = input_valid[sc][source_word%RING];
       pilot = input_pilot[sc][source_word%RING][symbol%4];
+    endfunction
+  endclass
+
+  typedef class mh_env;
+
+  // Decisions against the transmitted symbols, judged per output word and polarization. A word
+  // whose decisions fit a rotated copy better sits in another quadrant. Such a run must end within
+  // one pilot interval (64 symbols), because a slip is corrected at the first pilot after it.
+  class mh_symbol_checker;
+    mh_env env;
+    bit active;
+    int start_word;
+    int run[8][NUM_POL];
+    longint judged[8];
+    longint wrong[8];
+    longint runs[8];
+    longint symbols[8];
+    longint symbol_errors[8];
+    int ignore_first[8][$];
+    int ignore_last[8][$];
+
+    function new(mh_env env);
+      this.env = env;
+    endfunction
+
+    // input words that carry no signal, and the reacquisition after them
+    function void ignore(int sc, int first_word, int last_word);
+      ignore_first[sc].push_back(first_word);
+      ignore_last[sc].push_back(last_word);
+    endfunction
+
+    function bit ignored(int sc, int word);
+      foreach (ignore_first[sc][k]) if (word >= ignore_first[sc][k] && word <= ignore_last[sc][k]) return 1;
+      return 0;
+    endfunction
+
+    function void judge(int out_word, mh_outputs seen);
+      int hits[4];
+      int count;
+      int symbol;
+      int tx_i;
+      int tx_q;
+      int rotated_i;
+      int rotated_q;
+      int level_i;
+      int level_q;
+      int best;
+      int index;
+      if (!active || out_word < start_word) return;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        for (int pol = 0; pol < NUM_POL; pol++) begin
+          hits = '{default: 0};
+          count = 0;
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            if (!seen.valid[sc][lane]) continue;
+            symbol = env.predictor.source_symbol(out_word, sc, lane);
+            if (symbol < 0 || ignored(sc, symbol / 4) || mh_chan_tx_symbol(sc, pol, symbol, tx_i, tx_q) == 0) continue;
+            index = sc * 8 + pol * 4 + lane;
+            level_i = gray_level(seen.hard[index][3:2]);
+            level_q = gray_level(seen.hard[index][1:0]);
+            count++;
+            for (int turn = 0; turn < 4; turn++) begin
+              if (level_i == tx_i && level_q == tx_q) hits[turn]++;
+              rotated_i = -tx_q;
+              rotated_q = tx_i;
+              tx_i = rotated_i;
+              tx_q = rotated_q;
+            end
+          end
+          if (count == 0) continue;
+          symbols[sc] += count;
+          symbol_errors[sc] += count - hits[0];
+          judged[sc]++;
+          best = 0;
+          for (int turn = 1; turn < 4; turn++) if (hits[turn] > hits[best]) best = turn;
+          if (best == 0) begin
+            if (run[sc][pol] > 0) runs[sc]++;
+            run[sc][pol] = 0;
+            continue;
+          end
+          wrong[sc]++;
+          if (++run[sc][pol] == PILOT_PERIOD_WORDS + 2)
+            env.error($sformatf("sc %0d pol %0d: decisions %0d quarter turns off for more than %0d words, up to output word %0d",
+                                sc, pol, best, PILOT_PERIOD_WORDS + 1, out_word));
+        end
+      end
+    endfunction
+
+    function real error_rate(int sc);
+      return symbols[sc] == 0 ? 0.0 : real'(symbol_errors[sc]) / real'(symbols[sc]);
+    endfunction
+  endclass
+
+  // Weight sum, zero weights, the pilot state and the common phase against the channel across
+  // drops, restores and handovers. Probes of aligned word m are read in clock m + 23 (weights in
+  // use, reference), m + 28 (common phase, failed flags, offsets) and m + 33 (pilot state), and
+  // compared with the model once it has stepped past word m.
+  class mh_invariants;
+    mh_env env;
+    lane_phase_t nco_phase[RING];
+    bit phase_valid[RING];
+    int deviation[RING];
+    bit deviation_valid[RING];
+    bit [WEIGHT_W+3:0] seen_weight[RING][8];
+    int seen_reference[RING];
+    int seen_phase[RING][NUM_LANES];
+    bit seen_failed[RING][8];
+    int seen_offset[RING][8];
+    int seen_correction[RING][8][NUM_POL];
+    bit seen_sync[RING][8][NUM_POL];
+    bit [WEIGHT_W+3:0] last_weight[8];
+    int last_reference;
+    int zero_clocks[8];
+    int measure_word;
+    int baseline;
+    bit baseline_valid;
+    int largest_step;
+    int events;
+    int wraps;
+    int last_lane3;
+    longint weight_checks;
+    longint phase_checks;
+    longint failed_clocks[8];
+
+    function new(mh_env env);
+      this.env = env;
+      restart();
+    endfunction
+
+    function void restart();
+      measure_word = -1;
+      baseline_valid = 0;
+      last_reference = -1;
+      last_lane3 = -1;
+      foreach (deviation_valid[n]) deviation_valid[n] = 0;
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        last_weight[sc] = '0;
+        zero_clocks[sc] = 0;
+      end
+    endfunction
+
+    // mean deviation over the last words, relative to the latest one
+    function bit window_mean(int word, output int mean);
+      int sum = 0;
+      int anchor = deviation[word%RING];
+      for (int n = word - PHASE_MEAN_WORDS + 1; n <= word; n++) begin
+        if (n < 0 || !deviation_valid[n%RING]) return 0;
+        sum += quarter_distance(deviation[n%RING] - anchor);
+      end
+      mean = anchor + sum / PHASE_MEAN_WORDS;
+      return 1;
+    endfunction
+
+    // Common phase of an aligned word against the channel phase of subcarrier 0, less the NCO
+    // phase applied to the same symbol, averaged over the lanes modulo a quarter turn. Words
+    // without any valid input carry no phase to compare.
+    function bit word_deviation(int aligned, output int value);
+      int symbol;
+      int source_word;
+      int count = 0;
+      int sum = 0;
+      int anchor = 0;
+      int difference;
+      bit any_valid;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        symbol = env.predictor.source_symbol(aligned, 0, l);
+        if (symbol < 0) continue;
+        source_word = symbol / 4;
+        any_valid = 0;
+        for (int sc = 0; sc < env.num_sc; sc++) any_valid |= env.predictor.input_valid[sc][source_word%RING];
+        if (!any_valid) continue;
+        difference = int'(env.vif.common_phase[l]) - phase_word(mh_chan_true_phase_at(0, symbol)) +
+                     int'(nco_phase[source_word%RING][symbol%4]);
+        if (count == 0) anchor = difference;
+        sum += quarter_distance(difference - anchor);
+        count++;
+      end
+      if (count == 0) return 0;
+      value = quarter_distance(anchor + sum / count);
+      return 1;
+    endfunction
+
+    function void check(int word);
+      int nco_word = word - PROBE_NCO_CLOCK;
+      int weight_word = word - PROBE_WEIGHT_CLOCK;
+      int phase_index = word - PROBE_PHASE_CLOCK;
+      int pilot_word = word - PROBE_PILOT_CLOCK;
+      int mean;
+      int step;
+      longint sum;
+      bit event_seen;
+
+      if (nco_word >= 0) nco_phase[nco_word%RING] = env.vif.nco_phase;
+
+      // weights in use and the reference
+      if (weight_word >= 0) begin
+        sum = 0;
+        event_seen = 0;
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          seen_weight[weight_word%RING][sc] = env.vif.weight[sc];
+          sum += longint'(env.vif.weight[sc]);
+          if ((env.vif.weight[sc] == 0) != (last_weight[sc] == 0)) event_seen = 1;
+          last_weight[sc] = env.vif.weight[sc];
+          if (env.vif.failed[sc] || !env.predictor.enabled(weight_word, sc)) zero_clocks[sc]++;
+          else zero_clocks[sc] = 0;
+          if (zero_clocks[sc] > ZERO_WEIGHT_GRACE && env.vif.weight[sc] != 0)
+            env.error($sformatf("sc %0d: weight %0d while %s for %0d clocks", sc, env.vif.weight[sc],
+                                env.vif.failed[sc] ? "failed" : "disabled", zero_clocks[sc]));
+        end
+        weight_checks++;
+        if (sum != 0 && sum != longint'(WEIGHT_ONE) << WEIGHT_RAMP_BITS)
+          env.error($sformatf("aligned word %0d: weights in use sum to %0d", weight_word, sum));
+        if (env.vif.weights_zero != (sum == 0))
+          env.error($sformatf("aligned word %0d: all-zero flag %0b with a weight sum of %0d", weight_word,
+                              env.vif.weights_zero, sum));
+        phase_valid[weight_word%RING] = sum != 0;
+        seen_reference[weight_word%RING] = int'(env.vif.reference_sc);
+        if (last_reference >= 0 && int'(env.vif.reference_sc) != last_reference) event_seen = 1;
+        last_reference = int'(env.vif.reference_sc);
+        if (event_seen) begin
+          if (measure_word < 0) begin
+            baseline_valid = window_mean(phase_index, baseline);
+            if (baseline_valid) events++;
+          end
+          measure_word = weight_word + PHASE_SETTLE_WORDS + PHASE_MEAN_WORDS;
+        end
+      end
+
+      // pilot state after the pilots of an output word
+      if (pilot_word >= 0) begin
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          for (int pol = 0; pol < NUM_POL; pol++) begin
+            seen_correction[pilot_word%RING][sc][pol] = int'(env.vif.correction[sc][pol]);
+            seen_sync[pilot_word%RING][sc][pol] = env.vif.pilot_sync[sc][pol];
+          end
+        end
+      end
+      compare_model(word - (env.model.lag + 1 > PROBE_PILOT_CLOCK ? env.model.lag + 1 : PROBE_PILOT_CLOCK));
+      if (phase_index < 0) return;
+
+      // common phase, failed flags and offsets
+      for (int l = 0; l < NUM_LANES; l++) seen_phase[phase_index%RING][l] = int'(env.vif.common_phase[l]);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        seen_failed[phase_index%RING][sc] = env.vif.failed[sc];
+        seen_offset[phase_index%RING][sc] = int'(env.vif.offset[sc]);
+        if (env.vif.failed[sc]) failed_clocks[sc]++;
+      end
+
+      // crossings of plus or minus pi
+      if (phase_valid[phase_index%RING]) begin
+        if (last_lane3 >= 0 && (last_lane3 < 2048) != (env.vif.common_phase[NUM_LANES-1] < 2048) &&
+            last_lane3 >= 1024 && last_lane3 < 3072)
+          wraps++;
+        last_lane3 = int'(env.vif.common_phase[NUM_LANES-1]);
+      end
+
+      // common phase against the channel
+      deviation_valid[phase_index%RING] = 0;
+      if (phase_valid[phase_index%RING] && word_deviation(phase_index, deviation[phase_index%RING]))
+        deviation_valid[phase_index%RING] = 1;
+      // one interval after the ramp has ended, against the mean before the first change
+      if (phase_index == measure_word) begin
+        measure_word = -1;
+        if (baseline_valid && window_mean(phase_index, mean)) begin
+          step = quarter_distance(mean - baseline);
+          if (step < 0) step = -step;
+          phase_checks++;
+          if (step > largest_step) largest_step = step;
+          if (step > PHASE_STEP_LIMIT)
+            env.error($sformatf("aligned word %0d: common phase moved %0d LSB across a drop, restore or handover",
+                                phase_index, step));
+        end
+      end
+    endfunction
+
+    // recorded probes of word m against the model
+    function void compare_model(int m);
+      int expected;
+      int slot = m % RING;
+      if (m < 0) return;
+      expected = mh_model_probe("reference", m, 0, 0, 0);
+      if (seen_reference[slot] != expected)
+        env.error($sformatf("aligned word %0d: reference %0d, model %0d", m, seen_reference[slot], expected));
+      if (int'(phase_valid[slot]) != mh_model_probe("common_valid", m, 0, 0, 0))
+        env.error($sformatf("aligned word %0d: weights in use %s, model disagrees", m,
+                            phase_valid[slot] ? "set" : "all zero"));
+      for (int l = 0; l < NUM_LANES; l++) begin
+        expected = mh_model_probe("common_phase", m, 0, 0, l);
+        if (seen_phase[slot][l] != expected)
+          env.error($sformatf("aligned word %0d lane %0d: common phase %0d, model %0d", m, l, seen_phase[slot][l], expected));
+      end
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        expected = mh_model_probe("weight", m, sc, 0, 0);
+        if (int'(seen_weight[slot][sc] >> WEIGHT_RAMP_BITS) != expected)
+          env.error($sformatf("aligned word %0d sc %0d: weight %0d, model %0d", m, sc,
+                              seen_weight[slot][sc] >> WEIGHT_RAMP_BITS, expected));
+        expected = mh_model_probe("failed", m, sc, 0, 0);
+        if (int'(seen_failed[slot][sc]) != expected)
+          env.error($sformatf("aligned word %0d sc %0d: failed %0b, model %0d", m, sc, seen_failed[slot][sc], expected));
+        expected = mh_model_probe("offset", m, sc, 0, 0);
+        if (seen_offset[slot][sc] != expected)
+          env.error($sformatf("aligned word %0d sc %0d: offset %0d, model %0d", m, sc, seen_offset[slot][sc], expected));
+        for (int pol = 0; pol < NUM_POL; pol++) begin
+          expected = mh_model_probe("kc", m, sc, pol, 0);
+          if (seen_correction[slot][sc][pol] != expected)
+            env.error($sformatf("output word %0d sc %0d pol %0d: quadrant correction %0d, model %0d", m, sc, pol,
+                                seen_correction[slot][sc][pol], expected));
+          expected = mh_model_probe("sync", m, sc, pol, 0);
+          if (int'(seen_sync[slot][sc][pol]) != expected)
+            env.error($sformatf("output word %0d sc %0d pol %0d: pilot sync %0b, model %0d", m, sc, pol,
+                                seen_sync[slot][sc][pol], expected));
+        end
+      end
     endfunction
   endclass
 
@@ -459,6 +825,8 @@ package mh_tb_pkg;
     mh_lane_predictor predictor;
     mh_word drive_word;
     mh_outputs seen;
+    mh_symbol_checker symbols;
+    mh_invariants invariants;
 
     // controls applied from the next clock
     bit rst_n_ctl;
@@ -493,6 +861,8 @@ package mh_tb_pkg;
     // results
     int errors;
     int errors_shown;
+    bit stop_on_error;
+    bit reported;
     longint compared;
     longint valid_lanes_seen;
     longint invalid_lanes_seen;
@@ -503,6 +873,7 @@ package mh_tb_pkg;
       max_cycles = 400_000;
       errors_shown = 20;
       void'($value$plusargs("ERRORS=%d", errors_shown));
+      stop_on_error = $test$plusargs("STOP_ON_ERROR");
       word = -1;
       apb_phase = APB_IDLE;
       first_lock_word = -1;
@@ -510,6 +881,8 @@ package mh_tb_pkg;
       seen = new();
       regs = new(num_sc);
       predictor = new(num_sc);
+      symbols = new(this);
+      invariants = new(this);
     endfunction
 
     function void start(string test_name, int seed);
@@ -529,6 +902,7 @@ package mh_tb_pkg;
       errors++;
       if (errors <= errors_shown) $display("ERROR clock %0d word %0d: %s", cycle, word, message);
       else if (errors == errors_shown + 1) $display("further errors not shown");
+      if (stop_on_error) report();
     endfunction
 
     function void note(string message);
@@ -627,6 +1001,8 @@ package mh_tb_pkg;
         if (word % SUPERFRAME_CLOCKS == 0) take_commit();
         model.step(word, drive_word);
         predictor.record(word, drive_word);
+        if (word == 0) invariants.restart();
+        if (vif.checks_on) invariants.check(word);
       end else begin
         reset_run++;
       end
@@ -691,8 +1067,8 @@ package mh_tb_pkg;
       mh_model_shadow_write(item.addr, int'(item.data), int'(item.strb));
       if (item.addr != ADDR_COMMIT) return;
       request = item.strb[0] && item.data[0];
-      if (item.strb[1] && !pending) commit_load = item.data[15:8];
-      else if (item.strb[1]) commit_load |= item.data[15:8];
+      if (item.strb[1] && !pending) commit_load = item.data[15:8] & 8'((1 << num_sc) - 1);
+      else if (item.strb[1]) commit_load |= item.data[15:8] & 8'((1 << num_sc) - 1);
       if (request) pending = 1;
     endfunction
 
@@ -714,12 +1090,11 @@ package mh_tb_pkg;
       int freq;
       int relative;
       int sc;
+      int modelled;
       bit in_reset = !rst_n_ctl;
       bit commit_clock = word >= 0 && word % SUPERFRAME_CLOCKS == 0;
       value = '0;
       check_mask = '1;
-      if (!in_reset && word >= STATUS_DELAY && !model.ready(word - STATUS_DELAY))
-        error($sformatf("model loop state of word %0d is not available", word - STATUS_DELAY));
       model.status(word, locked, freq);
       case (regs.kind(addr))
         REG_RW: value = regs.get(addr);
@@ -731,21 +1106,29 @@ package mh_tb_pkg;
           if (addr == ADDR_ID) begin
             value = {16'h4D48, 8'(num_sc), 8'h01};
           end else if (addr == ADDR_STATUS) begin
-            check_mask = ~(PHASE_VALID_BIT | REFERENCE_FIELD);
             if (in_reset || commit_clock) check_mask &= ~COMMIT_PENDING_BIT;
-            if (!in_reset) value = {30'h0, pending, locked[0]};
+            if (!in_reset) begin
+              value = {30'h0, pending, locked[0]};
+              modelled = mh_model_read(addr, word);
+              if (modelled < 0) check_mask &= ~(PHASE_VALID_BIT | REFERENCE_FIELD);
+              else value |= 32'(modelled) & (PHASE_VALID_BIT | REFERENCE_FIELD);
+            end
           end else if (addr == ADDR_FO_FREQ) begin
             if (!in_reset) value = {8'h0, freq[23:0]};
           end else if (addr < ADDR_TAP_BASE) begin
             relative = (addr - ADDR_SC_BASE) % SC_STRIDE;
-            if (!in_reset && !(relative inside {SC_SLIPS, SC_RESEEDS, SC_OFFSET})) check_mask = '0;
+            modelled = in_reset ? -1 : mh_model_read(addr, word);
+            if (modelled >= 0) value = modelled;
+            else if (!in_reset && !(relative inside {SC_SLIPS, SC_RESEEDS, SC_OFFSET})) check_mask = '0;
           end else begin
             relative = addr - ADDR_ADAPTED_BASE;
             sc = relative / 'h80;
             relative = relative % 'h80;
+            modelled = in_reset ? -1 : mh_model_read(addr, word);
             if (in_reset) value = identity_tap(relative / 'h20, (relative % 'h20) / 4);
+            else if (modelled >= 0) value = modelled;
             else value = active_coef[sc][(relative/'h20)*NUM_TAPS+(relative%'h20)/4];
-            if (!in_reset && last_commit_load[sc] && word - last_commit_word < 8) check_mask = '0;
+            if (modelled < 0 && !in_reset && last_commit_load[sc] && word - last_commit_word < 8) check_mask = '0;
           end
         end
         default: ;
@@ -835,6 +1218,7 @@ package mh_tb_pkg;
           end
         end
       end
+      symbols.judge(out_word, seen);
     endfunction
 
     function void assertion_failed(string name);
@@ -842,8 +1226,17 @@ package mh_tb_pkg;
     endfunction
 
     function void report();
+      if (reported) return;
+      reported = 1;
       $display("%s: %0d symbols compared, %0d valid and %0d invalid lanes, %0d commits, %0d clocks",
                test_name, compared, valid_lanes_seen, invalid_lanes_seen, commits_taken, cycle);
+      $display("%s: %0d weight checks, %0d drops, restores or handovers, %0d measured, largest common phase step %0d LSB",
+               test_name, invariants.weight_checks, invariants.events, invariants.phase_checks, invariants.largest_step);
+      if (symbols.active)
+        for (int sc = 0; sc < num_sc; sc++)
+          $display("%s: sc %0d symbol error rate %0.2e, %0d of %0d polarization words in another quadrant in %0d runs",
+                   test_name, sc, symbols.error_rate(sc), symbols.wrong[sc], symbols.judged[sc], symbols.runs[sc]);
+      if (invariants.weight_checks == 0) error("the invariant checks never ran");
       if (errors == 0) $display("%s PASSED", test_name);
       else $display("%s FAILED with %0d errors", test_name, errors);
       $finish;

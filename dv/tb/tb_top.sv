@@ -66,6 +66,35 @@ module tb_top
 
   assign bus.nco_phase = dut.nco_bus.phase;
 
+  // averaging probes
+  assign bus.common_phase = dut.u_wavg.common_phase;
+  assign bus.weights_zero = dut.u_wavg.weights_zero;
+  assign bus.reference_sc = dut.u_wavg.reference;
+  for (genvar sc = 0; sc < NUM_SC_MAX; sc++) begin : g_wavg_probe
+    if (sc < NUM_SC) begin : g_used
+      assign bus.weight[sc] = dut.u_wavg.weight_in_use[sc];
+      assign bus.failed[sc] = dut.u_wavg.failed[sc];
+      assign bus.offset[sc] = dut.u_wavg.offset[sc];
+    end else begin : g_unused
+      assign bus.weight[sc] = '0;
+      assign bus.failed[sc] = 1'b0;
+      assign bus.offset[sc] = '0;
+    end
+  end
+
+  // pilot probes
+  for (genvar sc = 0; sc < NUM_SC_MAX; sc++) begin : g_pilot_probe
+    for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
+      if (sc < NUM_SC) begin : g_used
+        assign bus.correction[sc][pol] = dut.u_slice.g_sc[sc].u_sc.g_pol[pol].u_pilot.correction;
+        assign bus.pilot_sync[sc][pol] = dut.u_slice.g_sc[sc].u_sc.g_pol[pol].u_pilot.in_sync;
+      end else begin : g_unused
+        assign bus.correction[sc][pol] = '0;
+        assign bus.pilot_sync[sc][pol] = 1'b0;
+      end
+    end
+  end
+
   initial begin
     env = new(bus, NUM_SC);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "t_smoke";
