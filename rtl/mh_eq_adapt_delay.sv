@@ -15,6 +15,8 @@ module mh_eq_adapt_delay
   localparam int ADDR_W = $clog2(ADAPT_DELAY_DEPTH);
   localparam int READ_LAG = 20;
   localparam int WINDOW_W = NUM_POL * ADAPT_WINDOW * $bits(sample_t);
+  localparam int SLICE_W = 4096 / ADAPT_DELAY_DEPTH;
+  localparam int NUM_SLICES = (WINDOW_W + SLICE_W - 1) / SLICE_W;
 
   typedef sample_t [NUM_POL-1:0][ADAPT_WINDOW-1:0] window_t;
 
@@ -22,6 +24,7 @@ module mh_eq_adapt_delay
   sample_t [NUM_POL-1:0][LOOK_BACK-1:0] tail;
   sample_t [NUM_POL-1:0][LOOK_BACK-1:0] previous_tail;
   window_t write_window;
+  logic [WINDOW_W-1:0] write_bits;
   logic [WINDOW_W-1:0] read_data;
   logic [ADDR_W-1:0] write_address;
   logic [ADDR_W-1:0] read_address;
@@ -70,19 +73,26 @@ module mh_eq_adapt_delay
   end
 
   assign read_address = write_address - ADDR_W'(READ_LAG);
+  assign write_bits   = write_window;
 
-  mh_ram_1r1w #(
-      .WIDTH(WINDOW_W),
-      .DEPTH(ADAPT_DELAY_DEPTH)
-  ) u_ram (
-      .clk          (clk),
-      .write_enable (1'b1),
-      .write_address(write_address),
-      .write_data   (write_window),
-      .read_enable  (1'b1),
-      .read_address (read_address),
-      .read_data    (read_data)
-  );
+  // slices of at most 4,096 bits, the largest memory the flow accepts
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    localparam int LOW = slice * SLICE_W;
+    localparam int WIDTH = (LOW + SLICE_W <= WINDOW_W) ? SLICE_W : WINDOW_W - LOW;
+
+    mh_ram_1r1w #(
+        .WIDTH(WIDTH),
+        .DEPTH(ADAPT_DELAY_DEPTH)
+    ) u_ram (
+        .clk          (clk),
+        .write_enable (1'b1),
+        .write_address(write_address),
+        .write_data   (write_bits[LOW+:WIDTH]),
+        .read_enable  (1'b1),
+        .read_address (read_address),
+        .read_data    (read_data[LOW+:WIDTH])
+    );
+  end
 
   assign window = window_t'(read_data);
 
