@@ -209,6 +209,55 @@ unit_align_wavg    3        mh_align and mh_wavg together with skews 5, 0 and 13
                             failures, offsets, SNR and reference bit exact, delayed data exact
 =================  =======  ====================================================================
 
+Adaptation tests
+----------------
+
+The adaptation model steps mh_eq_adapt one clock at a time, with the update,
+interval, alignment, re-seed and load rules of the specification, and is
+called by the fixed-point chain for the taps of every word. The adaptation
+tests add three checks to the scoreboard. A probe module bound into the
+testbench compares the 20-bit coefficient state of every tap of every
+subcarrier with the model in every clock. Every read of SC_STATE, SC_RESEEDS
+and the adapted taps is compared with the model's value for the clock in which
+it completes. The register tests reach the registers through a DPI view of the
+register header, so every address and field macro of the header is used.
+
+Convergence is judged against the channel. The adapted taps, summed per row,
+are multiplied by the channel's Jones matrix, and the crosstalk is the power
+off the better of the two diagonals divided by the power on it. The BER is
+counted against the transmitted symbols with the polarizations taken in either
+order, because blind equalization may exchange them. The tests program
+ADAPT_STEP to 0xF97 (MU_CMA 7, MU_DD 9, LEAK_SHIFT 15) unless the table says
+otherwise.
+
+=================  ===============================================================================
+Test               Stimulus and checks
+=================  ===============================================================================
+t_regs             header against the register map, reset values during ``rst_n``, each field
+                   alone, reserved bits, byte strobes, errors on every unmapped and misaligned
+                   address, COMMIT request and load mask, COUNT_CLEAR
+t_cma              CMA from identity taps at 30 MHz under a rotation drawn from the seed,
+                   crosstalk below 0.1
+t_auto_switch      automatic mode from identity taps with a 45 degree X/Y phase difference, a
+                   rotation from the seed at -20 MHz and 1.2 rad at 25 MHz, DD-LMS reached, BER
+                   below 1e-2 and crosstalk below 0.05
+t_dd_offset        DD-LMS from the channel taps with a turning polarization, at 50 and 90 MHz from
+                   the reset and at 90 MHz switched on after lock, BER below 1e-2
+t_degenerate       degenerate taps loaded in automatic mode, re-seed counted in SC_RESEEDS,
+                   recovery, COUNT_CLEAR, a degenerate load on one subcarrier mid-traffic
+t_leakage          taps shrink under LEAK_SHIFT 6 against MU_DD 15, then DD-LMS from the
+                   programmed taps with LEAK_SHIFT 15, BER below 1e-2
+t_coef_load_adapt  DD-LMS converged after lock, an unrelated commit moves the taps by at most
+                   8 LSB per tap and keeps the BER, a commit with one load bit reloads only that
+                   subcarrier
+t_resets_adapt     each reset alone with automatic mode running, a tap read completing in the
+                   first clock after ``rst_n``, a read held over ``presetn``, re-convergence
+t_adapt_delay      one valid word after silence, loop delay on the update probe exactly 24 clocks
+t_reference_late   the preferred reference acquires from identity taps while the others run
+                   DD-LMS, then a load on it while it is the reference, both restored before it
+                   anchors the phase again
+=================  ===============================================================================
+
 Planned tests
 -------------
 
@@ -218,10 +267,6 @@ already in the specification.
 =====================  ==========================================================================
 Test                   Stimulus and checks
 =====================  ==========================================================================
-t_reference_late       the preferred reference leaves CMA after the others, and a coefficient
-                       load on a running reference, both restored before they anchor the phase
-t_cma, t_dd_offset     CMA from identity taps under polarization rotation, DD-LMS at 50 MHz
-t_degenerate           a forced degenerate solution is re-seeded, counted and recovered
 =====================  ==========================================================================
 
 Bound checkers

@@ -1037,6 +1037,86 @@ package mh_tb_adapt_pkg;
     endtask
   endclass
 
+  // the preferred reference acquires after the others, then a load on it while it is the reference
+  class t_reference_late extends mh_adapt_test;
+    int preferred;
+    int seen_away;
+    int seen_zero_weight;
+    int first_anchor;
+
+    function new(mh_env env);
+      super.new(env, "t_reference_late");
+    endfunction
+
+    // One look at the reference state. The model checks every read to the clock, so only the
+    // order of events is judged here, because handovers and weights follow with their own delays.
+    task look();
+      bit [31:0] status;
+      bit [31:0] state;
+      bit [31:0] weight;
+      int reference;
+      read_value(reg_addr_of("STATUS"), status);
+      read_value(mh_hdr_sc_state_addr(preferred), state);
+      read_value(mh_hdr_sc_weight_addr(preferred), weight);
+      reference = int'(status[6:4]);
+      if (reference != preferred) seen_away++;
+      if (weight == 0) seen_zero_weight++;
+      if (!state[2] && reference == preferred && state[8] && first_anchor < 0) first_anchor = env.word;
+    endtask
+
+    task watch(int count);
+      int start = env.word;
+      while (env.word - start < count) begin
+        look();
+        clocks(24);
+      end
+    endtask
+
+    task body();
+      real theta = 0.6;
+      real phi = 3.14159265 / 8.0;
+      int coef_re[NUM_COEF];
+      int coef_im[NUM_COEF];
+      preferred = env.num_sc - 1;
+      first_anchor = -1;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 20e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+
+      // the others run DD-LMS from the channel taps, the preferred one starts from identity
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (sc == preferred) continue;
+        mh_chan_taps(sc, coef_re, coef_im);
+        write_taps(sc, coef_re, coef_im);
+        set_mode(sc, int'(MODE_DD));
+      end
+      set_mode(preferred, int'(MODE_AUTO));
+      write(reg_addr_of("REF_CFG"), preferred);
+      set_steps();
+      release_datapath();
+      watch(7000);
+      if (first_anchor < 0) env.error($sformatf("sc %0d never became the reference after acquiring", preferred));
+      else env.note($sformatf("sc %0d anchors the phase from word %0d", preferred, first_anchor));
+
+      // a load on the running reference sends it back through CMA and restore
+      seen_away = 0;
+      seen_zero_weight = 0;
+      first_anchor = -1;
+      commit(8'(1 << preferred));
+      watch(7000);
+      env.note($sformatf("after the load: %0d looks away from sc %0d, %0d with weight zero", seen_away, preferred,
+                         seen_zero_weight));
+      if (seen_away == 0) env.error($sformatf("sc %0d stayed the reference across its coefficient load", preferred));
+      if (seen_zero_weight == 0) env.error($sformatf("sc %0d kept weight across its coefficient load", preferred));
+      if (first_anchor < 0) env.error($sformatf("sc %0d did not return as the reference after its load", preferred));
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
   function automatic mh_test create_adapt_test(string name, mh_env env);
     t_regs regs;
     t_cma cma;
@@ -1047,6 +1127,7 @@ package mh_tb_adapt_pkg;
     t_coef_load_adapt coef_load_adapt;
     t_resets_adapt resets_adapt;
     t_adapt_delay adapt_delay;
+    t_reference_late reference_late;
     case (name)
       "t_regs": begin regs = new(env); return regs; end
       "t_cma": begin cma = new(env); return cma; end
@@ -1057,6 +1138,7 @@ package mh_tb_adapt_pkg;
       "t_coef_load_adapt": begin coef_load_adapt = new(env); return coef_load_adapt; end
       "t_resets_adapt": begin resets_adapt = new(env); return resets_adapt; end
       "t_adapt_delay": begin adapt_delay = new(env); return adapt_delay; end
+      "t_reference_late": begin reference_late = new(env); return reference_late; end
       default: return null;
     endcase
   endfunction

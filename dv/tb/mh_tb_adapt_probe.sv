@@ -34,20 +34,23 @@ module mh_tb_adapt_probe
 
   // coefficient state against the model in every clock
   always @(negedge tb_top.bus.clk) begin
+    int seen_re;
+    int seen_im;
+    int model_re;
+    int model_im;
     if (tb_top.bus.rst_n && clock_count >= 2 && mh_tb_adapt_pkg::state_checks) begin
       for (int sc = 0; sc < NUM_SC; sc++) begin
         for (int c = 0; c < NUM_ROWS * NUM_TAPS; c++) begin
-          if ($signed(state_re[sc][c/NUM_TAPS][c%NUM_TAPS]) != mh_tb_adapt_pkg::mh_adapt_probe("adapt_state_re", clock_count - 2, sc, c / NUM_TAPS, c % NUM_TAPS) ||
-              $signed(state_im[sc][c/NUM_TAPS][c%NUM_TAPS]) != mh_tb_adapt_pkg::mh_adapt_probe("adapt_state_im", clock_count - 2, sc, c / NUM_TAPS, c % NUM_TAPS)) begin
-            mh_tb_adapt_pkg::state_errors++;
-            if (shown < 10) begin
-              shown++;
-              $display("ERROR coefficient state after clock %0d sc %0d row %0d tap %0d: model %0d,%0d seen %0d,%0d",
-                       clock_count - 1, sc, c / NUM_TAPS, c % NUM_TAPS,
-                       mh_tb_adapt_pkg::mh_adapt_probe("adapt_state_re", clock_count - 2, sc, c / NUM_TAPS, c % NUM_TAPS),
-                       mh_tb_adapt_pkg::mh_adapt_probe("adapt_state_im", clock_count - 2, sc, c / NUM_TAPS, c % NUM_TAPS),
-                       $signed(state_re[sc][c/NUM_TAPS][c%NUM_TAPS]), $signed(state_im[sc][c/NUM_TAPS][c%NUM_TAPS]));
-            end
+          seen_re = int'($signed(state_re[sc][c/NUM_TAPS][c%NUM_TAPS]));
+          seen_im = int'($signed(state_im[sc][c/NUM_TAPS][c%NUM_TAPS]));
+          model_re = mh_tb_adapt_pkg::mh_adapt_probe("adapt_state_re", clock_count - 2, sc, c / NUM_TAPS, c % NUM_TAPS);
+          model_im = mh_tb_adapt_pkg::mh_adapt_probe("adapt_state_im", clock_count - 2, sc, c / NUM_TAPS, c % NUM_TAPS);
+          if (seen_re == model_re && seen_im == model_im) continue;
+          mh_tb_adapt_pkg::state_errors++;
+          if (shown < 10) begin
+            shown++;
+            $display("ERROR coefficient state after clock %0d sc %0d row %0d tap %0d: model %0d %0d, seen %0d %0d",
+                     clock_count - 1, sc, c / NUM_TAPS, c % NUM_TAPS, model_re, model_im, seen_re, seen_im);
           end
         end
       end
