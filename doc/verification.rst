@@ -226,9 +226,8 @@ Convergence is judged against the channel. The adapted taps, summed per row,
 are multiplied by the channel's Jones matrix, and the crosstalk is the power
 off the better of the two diagonals divided by the power on it. The BER is
 counted against the transmitted symbols with the polarizations taken in either
-order, because blind equalization may exchange them. The tests program
-ADAPT_STEP to 0xF97 (MU_CMA 7, MU_DD 9, LEAK_SHIFT 15) unless the table says
-otherwise.
+order, because blind equalization may exchange them. The tests run with the
+reset value of ADAPT_STEP unless the table says otherwise.
 
 =================  ===============================================================================
 Test               Stimulus and checks
@@ -246,7 +245,7 @@ t_dd_offset        DD-LMS from the channel taps with a turning polarization, at 
 t_degenerate       degenerate taps loaded in automatic mode, re-seed counted in SC_RESEEDS,
                    recovery, COUNT_CLEAR, a degenerate load on one subcarrier mid-traffic
 t_leakage          taps shrink under LEAK_SHIFT 6 against MU_DD 15, then DD-LMS from the
-                   programmed taps with LEAK_SHIFT 15, BER below 1e-2
+                   programmed taps with the reset steps, BER below 1e-2
 t_coef_load_adapt  DD-LMS converged after lock, an unrelated commit moves the taps by at most
                    8 LSB per tap and keeps the BER, a commit with one load bit reloads only that
                    subcarrier

@@ -16,6 +16,7 @@
 #define DISPERSION_CLOCK 10
 #define STATS_CLOCK 12
 #define LOCK_WORD 18
+#define LEAK_OFFSET 4
 
 enum { MODE_FROZEN, MODE_CMA, MODE_DD, MODE_AUTO };
 enum { ALIGN_IDLE, ALIGN_WAITING, ALIGN_RUNNING };
@@ -312,7 +313,8 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     int n = t - UPDATE_CLOCK;
     clock_t_ *sel = clock_at(s, t - 2);
     const word_t *w = word_at(s, n);
-    if (n >= 0 && w->in.valid && (sel->mode_in_use == MODE_CMA || sel->mode_in_use == MODE_DD)) {
+    int locked = word_at(s, t - 2 - LOCK_WORD)->locked;
+    if (n >= 0 && w->in.valid && (sel->mode_in_use == MODE_CMA || (sel->mode_in_use == MODE_DD && locked))) {
       int mu = sel->mode_in_use == MODE_CMA ? sel->mu_cma : sel->mu_dd;
       int leak = sel->leak_shift;
       const word_t *prev = word_at(s, n - 1);
@@ -339,8 +341,8 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
             x_im = n >= 1 ? prev->in.x_im[in][k + 8] : 0;
           }
           if (leak) {
-            l_re = mh_asr(s->h_re[c], leak);
-            l_im = mh_asr(s->h_im[c], leak);
+            l_re = mh_asr(s->h_re[c], leak + LEAK_OFFSET);
+            l_im = mh_asr(s->h_im[c], leak + LEAK_OFFSET);
           }
           new_re[c] = mh_sat(s->h_re[c] + mh_asr(e_re[out] * x_re, mu) + mh_asr(e_im[out] * x_im, mu) - l_re, STATE_W);
           new_im[c] = mh_sat(s->h_im[c] + mh_asr(e_im[out] * x_re, mu) - mh_asr(e_re[out] * x_im, mu) - l_im, STATE_W);

@@ -40,7 +40,6 @@ package mh_tb_adapt_pkg;
 
   localparam int SCORE_ID = 3;
   localparam int SWAP_SCORE_ID = 2;
-  localparam bit [31:0] ACQUIRE_STEPS = 32'hF97;
   localparam int ADAPT_INTERVAL_WORDS = PILOT_PERIOD_WORDS;
 
   import "DPI-C" function int mh_adapt_read(input int addr, input int clock);
@@ -176,12 +175,6 @@ package mh_tb_adapt_pkg;
 
     task set_all_modes(int mode);
       for (int sc = 0; sc < env.num_sc; sc++) set_mode(sc, mode);
-    endtask
-
-    // The reset steps (0xEAC) leave CMA far from converged within a test and their leakage shrinks
-    // the DD-LMS taps, so MU_CMA 7, MU_DD 9 and LEAK_SHIFT 15 are programmed.
-    task set_steps();
-      write(reg_addr_of("ADAPT_STEP"), ACQUIRE_STEPS);
     endtask
 
     // Clocks with the output words counted against the transmitted symbols. Blind equalization
@@ -610,7 +603,6 @@ package mh_tb_adapt_pkg;
       env.note($sformatf("polarization angle %0.3f rad, phase %0.3f rad", theta, phi));
       power_up();
       set_all_modes(int'(MODE_CMA));
-      set_steps();
       release_datapath();
       clocks(words - 2000);
       check_mode("after CMA", int'(MODE_CMA));
@@ -647,7 +639,6 @@ package mh_tb_adapt_pkg;
         mh_chan_set("snr_db", 18.0);
         env.note($sformatf("polarization angle %0.3f rad, X/Y phase difference 45 degrees", thetas[k]));
         set_all_modes(int'(MODE_AUTO));
-        set_steps();
         release_datapath();
         clocks(segment - 3400);
         check_mode("after the switch", int'(MODE_DD));
@@ -691,7 +682,6 @@ package mh_tb_adapt_pkg;
         mh_chan_set("snr_db", 18.0);
         program_channel_taps();
         set_all_modes(k == 2 ? int'(MODE_FROZEN) : int'(MODE_DD));
-        set_steps();
         release_datapath();
         if (k == 2) begin
           env.clear_lock_tracking();
@@ -742,7 +732,6 @@ package mh_tb_adapt_pkg;
       power_up();
       for (int sc = 0; sc < env.num_sc; sc++) write_degenerate_taps(sc);
       set_all_modes(int'(MODE_AUTO));
-      set_steps();
       release_datapath();
       clocks(words / 2);
       for (int sc = 0; sc < env.num_sc; sc++) begin
@@ -810,14 +799,14 @@ package mh_tb_adapt_pkg;
       end
 
       // The taps are near zero now and a zero equalizer output drives the frequency loop away,
-      // so the datapath restarts from the programmed taps with the mildest leakage.
-      set_steps();
+      // so the datapath restarts from the programmed taps with the reset steps.
+      write(reg_addr_of("ADAPT_STEP"), reset_of("ADAPT_STEP"));
       restart_datapath(4);
       clocks(words / 2 - 3200);
       start_score();
       run_scored(3000);
-      check_ber("moderate leakage", 1e-2);
-      check_separation("moderate leakage", 0.5, 0.0, 0.05);
+      check_ber("reset leakage", 1e-2);
+      check_separation("reset leakage", 0.5, 0.0, 0.05);
       clocks(words - env.word);
       check_state();
     endtask
@@ -852,7 +841,6 @@ package mh_tb_adapt_pkg;
       mh_chan_set("snr_db", 18.0);
       power_up();
       program_channel_taps();
-      set_steps();
       release_datapath();
       env.clear_lock_tracking();
       poll_for_lock(2000);
@@ -934,7 +922,6 @@ package mh_tb_adapt_pkg;
       min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 7 / 10;
       power_up();
       set_all_modes(int'(MODE_AUTO));
-      set_steps();
       release_datapath();
       clocks(4000);
 
@@ -968,7 +955,6 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       if (item.rdata != reset_of("ADAPT_STEP"))
         env.error($sformatf("ADAPT_STEP 0x%08x after presetn, reset value 0x%08x", item.rdata, reset_of("ADAPT_STEP")));
-      set_steps();
       clocks(3000);
       if (env.commits_taken != commits) env.error("a commit was taken around presetn");
       check_separation("after presetn", theta, phi, 0.05);
@@ -1095,7 +1081,6 @@ package mh_tb_adapt_pkg;
       end
       set_mode(preferred, int'(MODE_AUTO));
       write(reg_addr_of("REF_CFG"), preferred);
-      set_steps();
       release_datapath();
       watch(7000);
       if (first_anchor < 0) env.error($sformatf("sc %0d never became the reference after acquiring", preferred));
