@@ -57,7 +57,6 @@ static int next_word;
 static pending_commit_t pending[4];
 static int num_pending;
 
-static int coef_re[MH_NUM_SC][MH_NUM_COEF], coef_im[MH_NUM_SC][MH_NUM_COEF];
 static uint32_t nco_acc;
 static int64_t loop_f, loop_r, smooth;
 static int locked, in_band_count, out_band_count;
@@ -82,12 +81,7 @@ void mh_model_datapath_reset(void)
 {
   memset(ring, 0, sizeof ring);
   memset(half_sums, 0, sizeof half_sums);
-  memset(coef_re, 0, sizeof coef_re);
-  memset(coef_im, 0, sizeof coef_im);
-  for (int sc = 0; sc < MH_NUM_SC; sc++) {
-    coef_re[sc][0 * MH_NUM_TAPS + 3] = 1024 << 8;
-    coef_re[sc][3 * MH_NUM_TAPS + 3] = 1024 << 8;
-  }
+  mh_adapt_reset();
   nco_acc = 0;
   loop_f = loop_r = smooth = 0;
   locked = in_band_count = out_band_count = 0;
@@ -168,15 +162,7 @@ static void equalize(int m)
     int h_re[MH_NUM_COEF], h_im[MH_NUM_COEF];
     int xs_re[MH_NUM_POL][24], xs_im[MH_NUM_POL][24];
 
-    if ((w->load >> sc) & 1)
-      for (int c = 0; c < MH_NUM_COEF; c++) {
-        coef_re[sc][c] = w->cfg.coef_re[sc][c] * 256;
-        coef_im[sc][c] = w->cfg.coef_im[sc][c] * 256;
-      }
-    for (int c = 0; c < MH_NUM_COEF; c++) {
-      h_re[c] = (int)mh_sat(mh_round(coef_re[sc][c], 8), 12);
-      h_im[c] = (int)mh_sat(mh_round(coef_im[sc][c], 8), 12);
-    }
+    mh_adapt_taps(m, sc, (w->load >> sc) & 1, &w->cfg, h_re, h_im);
 
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       for (int k = 0; k < MH_SAMPLES; k++) {
@@ -294,6 +280,27 @@ static void frequency_loop(int m)
   nco_acc = (nco_acc + 4u * (uint32_t)f) & 0xFFFFFFu;
 }
 
+/* word m as mh_eq_adapt takes it */
+static void adapt_word(int m)
+{
+  word_state_t *w = at(m);
+
+  for (int sc = 0; sc < num_sc; sc++) {
+    mh_adapt_in_t in;
+    in.valid = w->valid[sc];
+    memcpy(in.x_re, w->x_re[sc], sizeof in.x_re);
+    memcpy(in.x_im, w->x_im[sc], sizeof in.x_im);
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      in.y_re[pol] = w->y_re[sc][pol][0];
+      in.y_im[pol] = w->y_im[sc][pol][0];
+      memcpy(in.z_re[pol], w->z_re[sc][pol], sizeof in.z_re[pol]);
+      memcpy(in.z_im[pol], w->z_im[sc][pol], sizeof in.z_im[pol]);
+    }
+    in.nco_phase = w->nco_phase[0];
+    mh_adapt_word(m, sc, &in, w->locked);
+  }
+}
+
 /* mh_bps distances of word m, then the window and unwrap of block m - 4 */
 static void phase_search(int m)
 {
@@ -322,6 +329,7 @@ static void phase_search(int m)
         window[k * MH_NUM_PHASES + b] = half < 0 ? 0 : half_sums[mh_mod(half, HALF_RING)][sc][b];
     }
     mh_model_bps_window(window, &blk->bps_index[sc], &blk->bps_quality[sc]);
+    mh_adapt_block(block, sc, blk->bps_index[sc]);
     if (blk->valid[sc])
       unwrap_u[sc] = mh_model_unwrap(unwrap_u[sc], blk->bps_index[sc]);
     blk->u[sc] = unwrap_u[sc];
@@ -331,36 +339,18 @@ static void phase_search(int m)
 /* adaptation state at the mh_wavg input in a clock */
 static int wavg_acquiring(int clock, int sc)
 {
-#ifdef MH_ADAPT_H
   return mh_adapt_acquiring(clock, sc) > 0;
-#else
-  (void)clock;
-  (void)sc;
-  return 0;
-#endif
 }
 
 static int wavg_restore(int clock, int sc)
 {
-#ifdef MH_ADAPT_H
   return mh_adapt_restore(clock, sc) > 0;
-#else
-  (void)clock;
-  (void)sc;
-  return 0;
-#endif
 }
 
 static void io_failed(void *context, int clock, int sc, int failed)
 {
   (void)context;
-#ifdef MH_ADAPT_H
   mh_adapt_failed(clock, sc, failed);
-#else
-  (void)clock;
-  (void)sc;
-  (void)failed;
-#endif
 }
 
 /* The lock flag that mh_wavg reads in clock t is the one after word t - 18. */
@@ -485,14 +475,12 @@ void mh_model_step(const int *valid, const int *pilot, const int *in_i, const in
   int w = n - LAG;
 
   accept_word(n, valid, pilot, in_i, in_q);
-#ifdef MH_ADAPT_H
-  mh_adapt_run(n);
-#endif
   if (n >= 1)
     equalize(n - 1);
   mh_wavg_run(&wavg, n, &chain_io);
   if (detected >= 0) {
     frequency_loop(detected);
+    adapt_word(detected);
     phase_search(detected);
   }
   if (detected - 4 >= 0)
@@ -544,13 +532,11 @@ int mh_model_read(int addr, int word)
     default: break;
     }
   }
-#ifdef MH_ADAPT_H
   {
     int adapt = mh_adapt_read(addr, word);
     if (adapt != -1)
       value = value == -1 ? adapt : value | adapt;
   }
-#endif
   return value;
 }
 
@@ -572,10 +558,8 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
 {
   word_state_t *w;
 
-#ifdef MH_ADAPT_H
   if (!strncmp(name, "adapt_", 6))
     return mh_adapt_probe(name, word, sc, pol, lane);
-#endif
   if (word < 0 || word >= next_word - 1 || word < next_word - RING + 2)
     return 0;
   w = at(word);
