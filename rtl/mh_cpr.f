@@ -1,5 +1,6 @@
 rtl/mh_pkg.sv
 rtl/mh_phasor_table_pkg.sv
+rtl/mh_wavg_table_pkg.sv
 rtl/mh_sample_if.sv
 rtl/mh_sym_if.sv
 rtl/mh_nco_if.sv
@@ -16,6 +17,13 @@ rtl/mh_eq_mult.sv
 rtl/mh_eq_sum.sv
 rtl/mh_eq_sc.sv
 rtl/mh_eq.sv
+rtl/mh_eq_adapt_delay.sv
+rtl/mh_eq_adapt_error.sv
+rtl/mh_eq_adapt_stats.sv
+rtl/mh_eq_adapt_control.sv
+rtl/mh_eq_adapt_align.sv
+rtl/mh_eq_adapt_coef.sv
+rtl/mh_eq_adapt_degen.sv
 rtl/mh_eq_adapt_sc.sv
 rtl/mh_eq_adapt.sv
 rtl/mh_fo_derotator.sv
@@ -31,7 +39,11 @@ rtl/mh_bps.sv
 rtl/mh_align_data.sv
 rtl/mh_align_sc.sv
 rtl/mh_align.sv
-rtl/mh_phase_delay.sv
+rtl/mh_wavg_recip.sv
+rtl/mh_wavg_weights.sv
+rtl/mh_wavg_sc.sv
+rtl/mh_wavg.sv
+rtl/mh_slice_pilot.sv
 rtl/mh_slice_sc.sv
 rtl/mh_slice.sv
 rtl/mh_csr.sv
