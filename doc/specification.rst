@@ -547,7 +547,7 @@ input ports in clock n.
 ==========================================  ===============================
 Step for word n                             Clock
 ==========================================  ===============================
-Input from mh_align, deviation              n + 22
+Input from mh_align, anchor, deviation      n + 22
 Outlier test, weighted products             n + 23
 Sum of the products                         n + 24 to n + 26
 Common phase (quadrant unwrap)              n + 27
@@ -559,38 +559,33 @@ Phase at the mh_slice input                 n + 29
 Averaging
 ~~~~~~~~~
 
-For lane L of word n, Psi is the common phase of lane 3 of word n - 6. The
-deviation of subcarrier k is resolved to the quarter turn nearest Psi. A lane
-is usable when it is valid and its subcarrier is enabled.
+For lane L of word n, every deviation is resolved against an anchor a_L. A
+lane is usable when it is valid and its subcarrier is enabled, and ok when it
+is usable and its block quality is at most OUTLIER_QUALITY. The anchor is the
+reference's own phase v_r in that lane when the reference is live and its
+lane is ok, with the reference and its live flag read in clock n + 22.
+Otherwise the anchor is Psi, the common phase of lane 3 of word n - 6. The
+reference anchor follows a residual frequency without the lag of Psi, and
+only then is the phase outlier test made.
 
 .. code-block:: text
 
-    delta_k = ((v_k - Psi + 512) mod 1024) - 512                      10 bits
-    ok_k    = usable_k and quality_k <= OUTLIER_QUALITY
+    delta_k = ((v_k - a_L + 512) mod 1024) - 512                      10 bits
+    keep_k  = ok_k and |delta_k| <= 4 OUTLIER_PHASE                   anchor v_r
+    keep_k  = ok_k                                                    anchor Psi
+    d_k     = keep_k ? delta_k : 0
 
-The weights in use W_k (21 bits, 1.0 = 2^20), the reference r and its live
-flag are read in clock n + 23. The phase outlier test compares every
-deviation with the reference's deviation in the same lane, without reduction
-modulo a quarter turn. A phase motion common to all subcarriers since Psi is
-therefore never taken for an outlier, and a subcarrier resolved to another
-quarter turn than the reference is dropped. Without a live reference whose
-lane is ok there is no phase test.
-
-.. code-block:: text
-
-    keep_k = ok_k and |delta_k - delta_r| <= 4 OUTLIER_PHASE        r live and ok_r
-    keep_k = ok_k                                                   otherwise
-    d_k    = keep_k ? delta_k : 0
-
-While every W_k is zero, the reference alone is used with weight one,
-provided it is live (see `Reference`_).
+The weights in use W_k (21 bits, 1.0 = 2^20), the reference and its live
+flag are read again in clock n + 23 for the products. While every W_k is
+zero, the reference alone is used with weight one, provided it is live (see
+`Reference`_).
 
 .. code-block:: text
 
     G_k   = W_k                                        some W_j is not zero
     G_k   = 2^20 if k is the reference and it is live, else 0     every W_j is zero
     P     = sum over k of G_k d_k                      31 bits signed
-    A     = (Psi + ((P + 2^19) >>> 20)) mod 4096
+    A     = (a_L + ((P + 2^19) >>> 20)) mod 4096
 
 Subcarrier k contributes to the lane when keep_k is true and G_k is not zero.
 The common phase Phi_L is then unwrapped against Phi'_3, lane 3 of word
@@ -978,8 +973,8 @@ Frequency loop                    14 clocks from the multiply of a word to the f
                                   includes its correction
 Adaptation loop                   24 clocks from the input of the lane-0 center sample to the edge
                                   that loads the coefficients
-Common-phase feedback             Psi of word n is lane 3 of the common phase of word n - 6, and the
-                                  quadrant unwrap uses lane 3 of word n - 1
+Common-phase feedback             the quadrant unwrap of word n uses lane 3 of word n - 1, and Psi,
+                                  the anchor without a reference, is lane 3 of word n - 6
 Subcarrier health                 decided in B + 3 for the boundary clock B at the interval stage,
                                   failed flags change at the end of B + 3
 Reference handover                chosen in B + 4, read by the average from clock B + 5

@@ -98,16 +98,12 @@ module mh_wavg
   logic [NUM_LANES-1:0] common_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   phase_t psi;
+  lane_phase_t anchor;
+  logic [NUM_LANES-1:0] anchor_is_reference;
 
   assign psi = common_phase[NUM_LANES-1];
 
   // per-subcarrier logic
-  logic [NUM_SC-1:0][NUM_LANES-1:0][DEV_W-1:0] deviation;
-  logic [NUM_SC-1:0][NUM_LANES-1:0] lane_ok;
-  logic [NUM_SC_MAX-1:0][NUM_LANES-1:0][DEV_W-1:0] deviation_any;
-  logic [NUM_SC_MAX-1:0][NUM_LANES-1:0] lane_ok_any;
-  logic [NUM_LANES-1:0][DEV_W-1:0] center;
-  logic [NUM_LANES-1:0] center_valid;
   logic [7:0] outlier_phase;
   logic [NUM_SC-1:0][NUM_LANES-1:0][AVG_PRODUCT_W-1:0] product;
   logic [NUM_SC-1:0][NUM_LANES-1:0] contributes;
@@ -127,62 +123,72 @@ module mh_wavg
 
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
     mh_wavg_sc u_sc (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .in_valid       (in_if.lane_valid[sc]),
-        .in_phase       (in_if.phase[sc]),
-        .in_quality     (in_if.quality[sc]),
-        .in_tag         (in_if.tag[sc]),
-        .in_pilot       (in_if.pilot[sc]),
-        .in_restart     (in_if.restart[sc]),
-        .enable         (word_enable[sc]),
-        .outlier_quality(word_outlier_quality),
-        .psi            (psi),
-        .deviation      (deviation[sc]),
-        .lane_ok        (lane_ok[sc]),
-        .center         (center),
-        .center_valid   (center_valid),
-        .outlier_phase  (outlier_phase),
-        .weight         (weight_applied[sc]),
-        .product        (product[sc]),
-        .contributes    (contributes[sc]),
-        .common_phase   (common_phase),
-        .counting       (counting),
-        .first_word     (first_word),
-        .boundary       (boundary),
-        .stage_pilot    (stage_pilot[sc]),
-        .decide         (since_boundary[3]),
-        .update_offset  (since_boundary[5]),
-        .is_reference   (reference == REF_W'(sc)),
-        .locked         (fo_locked),
-        .acquiring      (adapt_if.acquiring[sc]),
-        .restore        (adapt_if.restore[sc]),
-        .enabled        (held.enable[sc]),
-        .min_valid      (held.min_valid),
-        .var_threshold  (held.var_threshold),
-        .fail_count     (held.fail_count),
-        .restore_count  (held.restore_count),
-        .track_shift    (held.track_shift),
-        .variance       (variance[sc]),
-        .has_blocks     (has_blocks[sc]),
-        .healthy        (healthy[sc]),
-        .live           (live[sc]),
-        .active         (active[sc]),
-        .failed         (failed[sc]),
-        .offset         (offset[sc]),
-        .out_valid      (out_if.lane_valid[sc]),
-        .out_phase      (out_if.phase[sc]),
-        .out_tag        (out_if.tag[sc]),
-        .out_pilot      (out_if.pilot[sc]),
-        .out_restart    (out_if.restart[sc])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .in_valid           (in_if.lane_valid[sc]),
+        .in_phase           (in_if.phase[sc]),
+        .in_quality         (in_if.quality[sc]),
+        .in_tag             (in_if.tag[sc]),
+        .in_pilot           (in_if.pilot[sc]),
+        .in_restart         (in_if.restart[sc]),
+        .enable             (word_enable[sc]),
+        .outlier_quality    (word_outlier_quality),
+        .anchor             (anchor),
+        .anchor_is_reference(anchor_is_reference),
+        .outlier_phase      (outlier_phase),
+        .weight             (weight_applied[sc]),
+        .product            (product[sc]),
+        .contributes        (contributes[sc]),
+        .common_phase       (common_phase),
+        .counting           (counting),
+        .first_word         (first_word),
+        .boundary           (boundary),
+        .stage_pilot        (stage_pilot[sc]),
+        .decide             (since_boundary[3]),
+        .update_offset      (since_boundary[5]),
+        .is_reference       (reference == REF_W'(sc)),
+        .locked             (fo_locked),
+        .acquiring          (adapt_if.acquiring[sc]),
+        .restore            (adapt_if.restore[sc]),
+        .enabled            (held.enable[sc]),
+        .min_valid          (held.min_valid),
+        .var_threshold      (held.var_threshold),
+        .fail_count         (held.fail_count),
+        .restore_count      (held.restore_count),
+        .track_shift        (held.track_shift),
+        .variance           (variance[sc]),
+        .has_blocks         (has_blocks[sc]),
+        .healthy            (healthy[sc]),
+        .live               (live[sc]),
+        .active             (active[sc]),
+        .failed             (failed[sc]),
+        .offset             (offset[sc]),
+        .out_valid          (out_if.lane_valid[sc]),
+        .out_phase          (out_if.phase[sc]),
+        .out_tag            (out_if.tag[sc]),
+        .out_pilot          (out_if.pilot[sc]),
+        .out_restart        (out_if.restart[sc])
     );
   end
 
-  // the reference's own deviation is the centre of the phase outlier test
-  assign deviation_any = (NUM_SC_MAX * NUM_LANES * DEV_W)'(deviation);
-  assign lane_ok_any = (NUM_SC_MAX * NUM_LANES)'(lane_ok);
-  assign center = deviation_any[reference];
-  assign center_valid = lane_ok_any[reference] & {NUM_LANES{reference_live}};
+  // the reference's own phase anchors each lane, and the lagged common phase stands in for it
+  logic [NUM_SC_MAX-1:0][NUM_LANES-1:0] ref_valid;
+  lane_phase_t [NUM_SC_MAX-1:0] ref_phase;
+  logic [NUM_SC_MAX-1:0][NUM_LANES-1:0][QUAL_W-1:0] ref_quality;
+  logic [NUM_SC_MAX-1:0] ref_enable;
+
+  assign ref_valid   = (NUM_SC_MAX * NUM_LANES)'(in_if.lane_valid);
+  assign ref_phase   = (NUM_SC_MAX * NUM_LANES * PHASE_W)'(in_if.phase);
+  assign ref_quality = (NUM_SC_MAX * NUM_LANES * QUAL_W)'(in_if.quality);
+  assign ref_enable  = NUM_SC_MAX'(word_enable);
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      anchor_is_reference[lane] = reference_live && ref_valid[reference][lane]
+          && ref_enable[reference] && ref_quality[reference][lane] <= word_outlier_quality;
+      anchor[lane] = anchor_is_reference[lane] ? ref_phase[reference][lane] : psi;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -192,11 +198,11 @@ module mh_wavg
     end
   end
 
-  // psi travels with its word to the unwrap
-  phase_t [PSI_STAGES-1:0] psi_pipe;
+  // the anchor travels with its word to the unwrap
+  lane_phase_t [PSI_STAGES-1:0] anchor_pipe;
 
   always_ff @(posedge clk) begin
-    psi_pipe <= {psi_pipe[PSI_STAGES-2:0], psi};
+    anchor_pipe <= {anchor_pipe[PSI_STAGES-2:0], anchor};
   end
 
   // sum over the subcarriers, one adder level per clock
@@ -246,7 +252,7 @@ module mh_wavg
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         phase_t averaged;
         logic signed [DEV_W-1:0] step;
-        averaged = psi_pipe[PSI_STAGES-1] + phase_t'(average[lane]);
+        averaged = anchor_pipe[PSI_STAGES-1][lane] + phase_t'(average[lane]);
         step = DEV_W'(averaged - common_phase[NUM_LANES-1]);
         if (any_pipe[SUM_LEVELS-1][lane]) begin
           common_phase[lane] <= common_phase[NUM_LANES-1] + phase_t'(step);

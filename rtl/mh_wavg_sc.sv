@@ -13,13 +13,9 @@ module mh_wavg_sc
     input logic                                    in_restart,
     input logic                                    enable,
     input logic        [   QUAL_W-1:0]             outlier_quality,
-    input phase_t                                  psi,
-
-    output logic [NUM_LANES-1:0][DEV_W-1:0] deviation,
-    output logic [NUM_LANES-1:0]            lane_ok,
-    input  logic [NUM_LANES-1:0][DEV_W-1:0] center,
-    input  logic [NUM_LANES-1:0]            center_valid,
-    input  logic [          7:0]            outlier_phase,
+    input lane_phase_t                             anchor,
+    input logic        [NUM_LANES-1:0]             anchor_is_reference,
+    input logic        [          7:0]             outlier_phase,
 
     input  logic [WEIGHT_USE_W-1:0]                    weight,
     output logic [   NUM_LANES-1:0][AVG_PRODUCT_W-1:0] product,
@@ -75,49 +71,45 @@ module mh_wavg_sc
 
   typedef logic signed [DEV_W-1:0] dev_t;
 
-  // deviation from the lagged common phase
-  dev_t [NUM_LANES-1:0] deviation_now;
-  logic [NUM_LANES-1:0] ok_now;
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      deviation_now[lane] = DEV_W'(in_phase[lane] - psi);
-      ok_now[lane] = in_valid[lane] && enable && in_quality[lane] <= outlier_quality;
-    end
-  end
+  // deviation from the anchor of the lane
+  dev_t [NUM_LANES-1:0] deviation;
+  logic [NUM_LANES-1:0] lane_ok;
+  logic [NUM_LANES-1:0] anchored;
 
   always_ff @(posedge clk) begin
-    deviation <= deviation_now;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      deviation[lane] <= DEV_W'(in_phase[lane] - anchor[lane]);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lane_ok <= '0;
+      lane_ok  <= '0;
+      anchored <= '0;
     end else begin
-      lane_ok <= ok_now;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lane_ok[lane] <= in_valid[lane] && enable && in_quality[lane] <= outlier_quality;
+      end
+      anchored <= anchor_is_reference;
     end
   end
 
-  // phase outliers against the reference's deviation
+  // phase outliers, tested only against the reference's own phase
   logic [NUM_LANES-1:0] keep;
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      logic signed [LIMIT_W-1:0] distance;
       logic [LIMIT_W-1:0] magnitude;
 
-      distance = LIMIT_W'(dev_t'(deviation[lane])) - LIMIT_W'(dev_t'(center[lane]));
-      magnitude = distance[LIMIT_W-1] ? LIMIT_W'(-distance) : LIMIT_W'(distance);
-      keep[lane] = lane_ok[lane]
-          && (!center_valid[lane] || magnitude <= {1'b0, outlier_phase, 2'b00});
+      magnitude = deviation[lane][DEV_W-1] ? LIMIT_W'(-deviation[lane]) : LIMIT_W'(deviation[lane]);
+      keep[lane] = lane_ok[lane] && (!anchored[lane] || magnitude <= {1'b0, outlier_phase, 2'b00});
     end
   end
 
   // weighted products
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      product[lane] <= keep[lane] ?
-          AVG_PRODUCT_W'($signed({1'b0, weight}) * dev_t'(deviation[lane])) : '0;
+      product[lane] <= keep[lane] ? AVG_PRODUCT_W'($signed({1'b0, weight}) * deviation[lane]) : '0;
     end
   end
 
