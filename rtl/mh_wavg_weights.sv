@@ -95,17 +95,13 @@ module mh_wavg_weights
   logic [WEIGHT_SLOTS-1:0][RAW_WEIGHT_W-1:0] raw_weight;
   logic [RAW_WEIGHT_W-1:0] raw_now;
   logic [SHIFT_W-1:0] raw_shift;
-  logic [SLOT_W-1:0] raw_slot;
-  logic raw_busy;
 
-  assign raw_busy  = |since_boundary[RAW_OUT+:WEIGHT_SLOTS];
-  assign raw_slot  = slot_of(since_boundary[RAW_OUT+:WEIGHT_SLOTS]);
   assign raw_shift = SHIFT_W'(zeros - RECIP_ZEROS_W'(RECIP_IN_W - RECIP_MANT_W));
   assign raw_now   = RAW_WEIGHT_W'(recip) << raw_shift;
 
   always_ff @(posedge clk) begin
-    if (raw_busy) begin
-      raw_weight[raw_slot] <= slot_active[raw_slot] ? raw_now : '0;
+    for (int slot = 0; slot < WEIGHT_SLOTS; slot++) begin
+      if (since_boundary[RAW_OUT+slot]) raw_weight[slot] <= slot_active[slot] ? raw_now : '0;
     end
   end
 
@@ -118,7 +114,7 @@ module mh_wavg_weights
       snr <= '0;
     end else begin
       for (int sc = 0; sc < NUM_SC; sc++) begin
-        if (raw_busy && raw_slot == SLOT_W'(sc)) begin
+        if (since_boundary[RAW_OUT+sc]) begin
           if (!slot_blocks[sc]) begin
             snr[sc] <= '0;
           end else if (snr_now > (RAW_WEIGHT_W - SNR_SHIFT)'((1 << SNR_W) - 1)) begin
@@ -182,27 +178,25 @@ module mh_wavg_weights
 
   target_t [WEIGHT_SLOTS-1:0] target;
   logic [SCALED_W-1:0] scaled;
-  logic scale_busy;
-  logic [SLOT_W-1:0] scale_slot;
   logic [SUM_W-1:0] target_sum;
   logic target_busy;
   logic [SLOT_W-1:0] target_slot;
 
-  assign scale_busy = |since_boundary[SCALE+:WEIGHT_SLOTS];
-  assign scale_slot = slot_of(since_boundary[SCALE+:WEIGHT_SLOTS]);
   assign scaled = mantissa * sum_recip;
   assign target_busy = |since_boundary[WEIGHT_SUM+:WEIGHT_SLOTS];
   assign target_slot = slot_of(since_boundary[WEIGHT_SUM+:WEIGHT_SLOTS]);
 
   always_ff @(posedge clk) begin
-    if (scale_busy) begin
-      target[scale_slot] <= WEIGHT_W'(scaled >> WEIGHT_FRAC);
+    for (int slot = 0; slot < WEIGHT_SLOTS; slot++) begin
+      if (since_boundary[SCALE+slot]) begin
+        target[slot] <= WEIGHT_W'(scaled >> WEIGHT_FRAC);
+      end
+      if (since_boundary[RESIDUE] && any_active && residue_slot == SLOT_W'(slot)) begin
+        target[slot] <= target[slot] + WEIGHT_W'(SUM_W'(1 << WEIGHT_FRAC) - target_sum);
+      end
     end
     if (target_busy) begin
       target_sum <= (target_slot == '0 ? '0 : target_sum) + SUM_W'(target[target_slot]);
-    end
-    if (since_boundary[RESIDUE] && any_active) begin
-      target[residue_slot] <= target[residue_slot] + WEIGHT_W'(SUM_W'(1 << WEIGHT_FRAC) - target_sum);
     end
   end
 
