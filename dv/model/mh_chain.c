@@ -67,6 +67,7 @@ static skew_restart_t skew_switch[MH_NUM_SC];
 static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
 static int slip_count[MH_NUM_SC];
 static mh_wavg_t wavg;
+static int clear_clock[MH_NUM_SC], clear_base[MH_NUM_SC], clear_prev_base[MH_NUM_SC];
 
 static word_state_t *at(int word) { return &ring[mh_mod(word, RING)]; }
 
@@ -94,6 +95,10 @@ void mh_model_datapath_reset(void)
   memset(pilots, 0, sizeof pilots);
   memset(slip_count, 0, sizeof slip_count);
   mh_wavg_reset(&wavg, num_sc);
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
+    clear_clock[sc] = -1;
+    clear_base[sc] = clear_prev_base[sc] = 0;
+  }
   num_pending = 0;
   next_word = 0;
 }
@@ -499,6 +504,22 @@ void mh_model_step(const int *valid, const int *pilot, const int *in_i, const in
 int mh_model_word(void) { return next_word; }
 
 /*
+ * A COUNT_CLEAR write in clock c leaves in SC_SLIPS the pulses from clock c on,
+ * which are those of output words from c - 33 on.
+ */
+void mh_chain_count_clear(int mask)
+{
+  int c = next_word, o = c - 34;
+
+  for (int sc = 0; sc < num_sc; sc++)
+    if ((mask >> sc) & 1) {
+      clear_prev_base[sc] = clear_base[sc];
+      clear_base[sc] = o >= 0 ? at(o)->out_slips[sc] : 0;
+      clear_clock[sc] = c;
+    }
+}
+
+/*
  * Status paths are taken to be one register between the unit and the read data:
  * a read in clock t returns the mh_wavg state held in clock t - 1 and the pilot
  * state of output words up to t - 34, whose state is new in clock o + 33.
@@ -527,7 +548,9 @@ int mh_model_read(int addr, int word)
       break;
     case 0x08: value = status->snr[sc]; break;
     case 0x0C: value = status->weight[sc]; break;
-    case 0x10: value = o >= 0 ? at(o)->out_slips[sc] : 0; break;
+    case 0x10:
+      value = (o >= 0 ? at(o)->out_slips[sc] : 0) - (t - 1 >= clear_clock[sc] ? clear_base[sc] : clear_prev_base[sc]);
+      break;
     case 0x18: value = status->offset[sc]; break;
     default: break;
     }

@@ -197,6 +197,8 @@ mh_dwavg_word_t *mh_dwavg_word(mh_dwavg_t *a, int n);
 void mh_dwavg_run(mh_dwavg_t *a, int last_clock, const mh_wavg_io_t *io);
 int mh_dwavg_failed(const mh_dwavg_t *a, int clock);
 
+void mh_chain_count_clear(int mask);
+
 void mh_regs_init(int num_sc);
 void mh_regs_decode(mh_cfg_t *cfg);
 int mh_regs_num_sc(void);

@@ -410,7 +410,16 @@ static void test_slips(void)
   mh_score_absolute(0, 1);
   for (int n = 0; n < words; n++) {
     chan_word(&io);
+    if (n == 7000) {
+      CHECK(mh_model_read(0x100 + 0x20 * 2 + 0x10, n) == 2, "SC_SLIPS of sc 2 before the clear: %d",
+            mh_model_read(0x100 + 0x20 * 2 + 0x10, n));
+      mh_model_shadow_write(0x040, 1 << 2, 0x1);
+    }
     model_step(&io);
+    if (n == 7100)
+      CHECK(mh_model_read(0x100 + 0x20 * 2 + 0x10, n) == 0 && mh_model_read(0x100 + 0x20 * 3 + 0x10, n) == 2,
+            "SC_SLIPS after clearing sc 2: %d, sc 3 %d", mh_model_read(0x100 + 0x20 * 2 + 0x10, n),
+            mh_model_read(0x100 + 0x20 * 3 + 0x10, n));
     if (n >= start + MH_MODEL_LAG)
       mh_score_word(0, n - MH_MODEL_LAG, NULL, io.out_valid, io.out_hard);
   }

@@ -85,8 +85,10 @@ void mh_model_shadow_write(int addr, int data, int strb)
   for (int i = 0; i < 4; i++)
     if (strb & (1 << i))
       bytes |= 0xFFu << (8 * i);
-  if (addr == 0x040)
+  if (addr == 0x040) {
+    mh_chain_count_clear((int)((uint32_t)data & bytes) & 0xFF);
     mh_adapt_count_clear(mh_model_word(), (int)(((uint32_t)data & bytes) >> 8) & 0xFF);
+  }
   mask &= bytes;
   if (!mask)
     return;
