@@ -626,6 +626,7 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
     const mh_wavg_status_t *use = mh_wavg_status(&wavg, word + 23);
     if (!strcmp(name, "v")) return aw->v[sc][lane];
     if (!strcmp(name, "psi")) return aw->psi;
+    if (!strcmp(name, "anchor")) return aw->anchor[lane];
     if (!strcmp(name, "delta")) return aw->delta[sc][lane];
     if (!strcmp(name, "keep")) return aw->keep[sc][lane];
     if (!strcmp(name, "common_phase")) return aw->phi[lane];

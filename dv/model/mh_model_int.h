@@ -71,6 +71,7 @@ typedef struct {
 
   int v[MH_NUM_SC][MH_NUM_LANES];
   int psi;
+  int anchor[MH_NUM_LANES];
   int usable[MH_NUM_SC][MH_NUM_LANES];
   int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];
@@ -157,6 +158,7 @@ typedef struct {
   double quality[MH_NUM_SC][MH_NUM_LANES];
   double v[MH_NUM_SC][MH_NUM_LANES];
   double psi;
+  double anchor[MH_NUM_LANES];
   int usable[MH_NUM_SC][MH_NUM_LANES];
   int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];

@@ -96,16 +96,13 @@ static void average(mh_wavg_t *a, int n)
     int64_t sum = 0;
     int contributes = 0;
     int average_phase;
-    int ref = a->reference, test = a->ref_live && w->ok[ref][lane];
     for (int sc = 0; sc < a->num_sc; sc++) {
-      int spread = w->delta[sc][lane] - w->delta[ref][lane];
-      w->keep[sc][lane] = w->ok[sc][lane] && (!test || (spread < 0 ? -spread : spread) <= 4 * w->cfg.outlier_phase);
       if (!w->keep[sc][lane])
         continue;
       sum += gain[sc] * w->delta[sc][lane];
       contributes |= gain[sc] != 0;
     }
-    average_phase = (int)mh_mod(w->psi + ((sum + (1 << 19)) >> 20), 4096);
+    average_phase = (int)mh_mod(w->anchor[lane] + ((sum + (1 << 19)) >> 20), 4096);
     w->phi[lane] = contributes ? (int)mh_mod(previous + wrap_quarter(average_phase - previous), 4096) : previous;
   }
 }
@@ -361,6 +358,7 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
   n = t - 22;
   if (n >= 0) {
     mh_wavg_word_t *w = word_at(a, n);
+    int ref = a->reference;
     w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0;
     for (int sc = 0; sc < a->num_sc; sc++) {
       requests[sc] |= w->restart[sc];
@@ -368,7 +366,18 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
         w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality;
-        w->delta[sc][lane] = wrap_quarter(w->v[sc][lane] - w->psi);
+      }
+    }
+
+    /* anchor and deviations */
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int by_reference = a->ref_live && w->ok[ref][lane];
+      w->anchor[lane] = by_reference ? w->v[ref][lane] : w->psi;
+      for (int sc = 0; sc < a->num_sc; sc++) {
+        int delta = wrap_quarter(w->v[sc][lane] - w->anchor[lane]);
+        int magnitude = delta < 0 ? -delta : delta;
+        w->delta[sc][lane] = delta;
+        w->keep[sc][lane] = w->ok[sc][lane] && (!by_reference || magnitude <= 4 * w->cfg.outlier_phase);
       }
     }
   }

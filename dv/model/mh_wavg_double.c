@@ -44,16 +44,13 @@ static void average(mh_dwavg_t *a, int n)
   for (int lane = 0; lane < MH_NUM_LANES; lane++) {
     double sum = 0.0;
     int contributes = 0;
-    int ref = a->reference, test = a->ref_live && w->ok[ref][lane];
     for (int sc = 0; sc < a->num_sc; sc++) {
-      w->keep[sc][lane] =
-          w->ok[sc][lane] && (!test || fabs(w->delta[sc][lane] - w->delta[ref][lane]) <= 4 * w->cfg.outlier_phase);
       if (!w->keep[sc][lane])
         continue;
       sum += gain[sc] * w->delta[sc][lane];
       contributes |= gain[sc] != 0.0;
     }
-    w->phi[lane] = contributes ? turn(previous + wrap_quarter(w->psi + sum - previous)) : previous;
+    w->phi[lane] = contributes ? turn(previous + wrap_quarter(w->anchor[lane] + sum - previous)) : previous;
   }
 }
 
@@ -237,14 +234,23 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
   n = t - 22;
   if (n >= 0) {
     mh_dwavg_word_t *w = word_at(a, n);
+    int ref = a->reference;
     w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0.0;
     for (int sc = 0; sc < a->num_sc; sc++)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
         w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality;
-        w->delta[sc][lane] = wrap_quarter(w->v[sc][lane] - w->psi);
       }
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      int by_reference = a->ref_live && w->ok[ref][lane];
+      w->anchor[lane] = by_reference ? w->v[ref][lane] : w->psi;
+      for (int sc = 0; sc < a->num_sc; sc++) {
+        w->delta[sc][lane] = wrap_quarter(w->v[sc][lane] - w->anchor[lane]);
+        w->keep[sc][lane] =
+            w->ok[sc][lane] && (!by_reference || fabs(w->delta[sc][lane]) <= 4 * w->cfg.outlier_phase);
+      }
+    }
   }
 
   n = t - 23;
