@@ -15,10 +15,12 @@ include dv/tb/adapt.mk
 
 # Warnings stay visible but do not stop the build, because a mutant can add a width warning
 # and would then count as not built. The lint target checks the RTL with -Wall.
+# The generated C++ is compiled at -O1 rather than the default -Os. At NUM_SC = 8 this saves
+# about a fifth of the build, which dominates the CI time, and the tests run no slower.
 TB_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
             --x-initial unique --x-assign unique \
             --top-module tb_top -GNUM_SC=$(NUM_SC) -j $(JOBS) \
-            -LDFLAGS -lm
+            -LDFLAGS -lm -MAKEFLAGS OPT_FAST=-O1
 
 .PHONY: tb test mutant-test tb-always
 

@@ -1,7 +1,7 @@
 UNIT_TESTS := unit_slice unit_align_wavg
 UNIT_DIR := $(BUILD)/unit
 UNIT_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
-              --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm
+              --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm -MAKEFLAGS OPT_FAST=-O1
 
 unit_slice_TOP := tb_slice
 unit_slice_F := dv/unit/slice/slice.f
