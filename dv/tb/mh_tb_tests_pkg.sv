@@ -622,6 +622,14 @@ package mh_tb_tests_pkg;
 
       for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, 0, 'h2C);
       commit(8'h0);
+
+      // datapath reset pulses of one and two clocks, which leave no time to clear wide registers
+      clocks(1500);
+      datapath_reset(1);
+      check_read(ADDR_STATUS);
+      clocks(1500);
+      datapath_reset(2);
+      check_read(sc_addr(0, SC_STATE));
       clocks(words - env.word);
     endtask
   endclass

@@ -34,8 +34,11 @@ $(TB_MODEL_LIB): $(MODEL_SRCS) $(TB_C_SRCS) $(wildcard dv/model/*.h)
 	cd $(TB_DIR)/model && $(CC) $(or $(MODEL_CFLAGS),-O2) -I$(abspath dv/model) -c $(abspath $(MODEL_SRCS) $(TB_C_SRCS))
 	ar rcs $@ $(TB_DIR)/model/*.o
 
+# The binary is removed first because Verilator's own makefile does not relink it when only
+# the model library has changed.
 $(TB_BIN): $(RTL_SRCS) $(TB_SRCS) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	@mkdir -p $(TB_DIR)
+	@rm -f $@
 	verilator $(TB_FLAGS) -f $(RTL_F) $(TB_CHECKERS) -f $(TB_F) $(abspath $(TB_MODEL_LIB)) \
 	  -Mdir $(TB_DIR)/obj -o $(abspath $(TB_BIN))
 

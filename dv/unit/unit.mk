@@ -14,6 +14,7 @@ unit_align_wavg_NUM_SC := 3
 
 $(UNIT_DIR)/%/Vtb: $(RTL_SRCS) $$(shell cat $$($$*_F)) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	@mkdir -p $(dir $@)
+	@rm -f $@
 	verilator $(UNIT_FLAGS) --top-module $($*_TOP) -GNUM_SC=$($*_NUM_SC) -f $(RTL_F) $(TB_CHECKERS) \
 	  -f $($*_F) $(abspath $(TB_MODEL_LIB)) -Mdir $(dir $@)obj -o $(abspath $@)
 

@@ -25,8 +25,8 @@ module tb_slice
   localparam int SLIP_WORD[NUM_SLIPS] = '{3000, 5000, 5100, 7000, 7100};
   localparam int SLIP_TURNS[NUM_SLIPS] = '{1, 1, 1, 1, -1};
   localparam int CORRUPT_FIRST = 9000;
-  localparam int CORRUPT_LAST = 9400;
-  localparam int RESTART_WORD = 11000;
+  localparam int CORRUPT_LAST = 10_000;
+  localparam int RESTART_WORD = 11_000;
   localparam int SETTLE_WORD = 1000;
 
   logic clk = 0;
