@@ -179,7 +179,7 @@ changes from clock M + 1. Each is read in one fixed clock for word n.
 ==================================  ===============================================
 Parameter                           Clock in which it is read
 ==================================  ===============================================
-ADAPT_MODE (mode in use), MU_CMA,   n + 21
+ADAPT_MODE (mode in use), MU_CMA,   n + 21, with the lock flag for DD-LMS
 MU_DD, LEAK_SHIFT
 CMA_RADIUS for the CMA error        n + 19
 CMA_RADIUS for the dispersion       n + 10
@@ -191,7 +191,9 @@ Update
 ~~~~~~
 
 Word n of subcarrier k updates the coefficients at clock n + 23 when its
-input word was valid and the mode in use in clock n + 21 is CMA or DD-LMS.
+input word was valid and the mode in use in clock n + 21 is CMA, or DD-LMS
+with the frequency loop locked in that clock. Decisions taken before lock
+would only drive the taps away.
 That clock also selects the error and the step shift mu (MU_CMA or MU_DD)
 and reads LEAK_SHIFT. Every tap of every row is then updated:
 
@@ -200,9 +202,11 @@ and reads LEAK_SHIFT. Every tap of every row is then updated:
     x  = x_Q[8n + 3 - i]                  input sample of tap i of row PQ (zero before word 0)
     h.re <- sat_20(h.re + ((e_P.re x.re) >>> mu) + ((e_P.im x.im) >>> mu) - L.re)
     h.im <- sat_20(h.im + ((e_P.im x.re) >>> mu) - ((e_P.re x.im) >>> mu) - L.im)
-    L    = h >>> LEAK_SHIFT  per component, and L = 0 when LEAK_SHIFT is 0
+    L    = h >>> (LEAK_SHIFT + 4)  per component, and L = 0 when LEAK_SHIFT is 0
 
-Each product is shifted before the sum. x_Q is the input sample stream of
+Each product is shifted before the sum. The leak shift is offset by 4 because
+a leak of h >>> 14 per update outweighs the DD-LMS step at MU_DD 9, and the
+gain of converged taps then falls to about 0.7. x_Q is the input sample stream of
 polarization Q as in `mh_eq`_, with invalid words replaced by zero, so the
 gradient uses samples 5 to 7 of word n - 1 and samples 0 to 3 of word n.
 These 14 samples per polarization are held in a 32-word delay behind the RAM
@@ -268,17 +272,22 @@ Intervals and statistics
 mh_eq_adapt keeps its own interval counter, t mod 16. Interval j holds clocks
 16j to 16j + 15, and its boundary is clock 16j + 15. Word n belongs to the
 interval that holds clock n + 12. For every valid word the subcarrier
-accumulates, over both polarizations of its lane-0 y:
+accumulates the dispersion D over both polarizations of its lane-0 y, the
+count N of valid words, and per polarization P the fourth-power sum S_P over
+the symbols z of all four lanes:
 
 .. code-block:: text
 
-    dispersion  D = sum of | y.re^2 + y.im^2 - R2 |
-    count       N = number of valid words
-    cross sum   X = sum of c1, with
-       q  = clamp(round(y, 2), -127, 127) per component
-       u  = round(q^2, 6)            complex square, (re^2 - im^2, 2 re im)
-       v  = round(u^2, 8)
-       c1 = round(v_Y conj(v_X), 8)  16 bits, X is 20 bits
+    D   = sum of | y.re^2 + y.im^2 - R2 |      lane 0, both polarizations
+    S_P = sum of v, with                       18 bits
+       q = clamp(round(z, 2), -127, 127)       per component
+       u = round(q^2, 3)                       complex square (re^2 - im^2, 2 re im), 13 bits
+       v = sat_12(round(u^2, 10))              per component
+
+The fourth powers are summed per polarization before the two are multiplied,
+because the product of one symbol pair varies too much over 16 words to give
+a usable angle. They are taken on z rather than y, so that a frequency offset
+does not smear the sums.
 
 The interval is good when, in its boundary clock, the frequency loop is
 locked, N is 16 and ``D >>> 11`` (the mean over 32 terms in units of 64) is
@@ -295,7 +304,7 @@ phase, and it counts good intervals. At every boundary:
 * In the CMA phase, a good interval increments the count and any other
   interval clears it. When the count reaches CMA_INTERVALS (a value of 0
   acts as 1), the subcarrier changes to the DD-LMS phase, clears the count and
-  starts a row alignment with the cross sum of this interval.
+  starts a row alignment with the sums of this interval.
 * In the DD-LMS phase, the subcarrier returns to the CMA phase when mh_wavg
   reports it failed in the boundary clock.
 
@@ -308,10 +317,18 @@ Row alignment
 
 An alignment starts at a boundary, either at the automatic change to DD-LMS
 or at the first boundary after a re-seed. A start that falls while an
-alignment runs is dropped, and the running one completes. Its angle is
-``alpha = round(angle(X), 6) mod 4096``, where angle(X) is the CORDIC angle of
-the interval's cross sum in units of 2^-16 turn exactly as in `mh_fo`_, so
-alpha is a quarter of it in phase units. With B the boundary clock, the
+alignment runs is dropped, and the running one completes. The angle comes
+from the fourth-power sums of the interval that ends at the boundary:
+
+.. code-block:: text
+
+    X     = S_Y conj(S_X)                      36 bits per component
+    X'    = X >>> s                            s the smallest shift >= 0 that brings both
+                                               components into the 20-bit signed range
+    alpha = round(angle(X'), 6) mod 4096
+
+angle(X') is the CORDIC angle in units of 2^-16 turn exactly as in `mh_fo`_,
+so alpha is a quarter of it in phase units. With B the boundary clock, the
 alignment runs in clocks B + 1 to B + 32. Rows YX and YY are held in those
 clocks, neither updated nor leaked, and at the end of clock B + 32 every tap
 of rows YX and YY is derotated from the value held, with
@@ -339,13 +356,13 @@ interval. It reads the 12-bit coefficients c of that clock and forms
 
 all in exact integer arithmetic. A degenerate subcarrier is re-seeded at the
 boundary of the same interval if the mode in use in that clock is DD-LMS, no
-alignment is waiting or running in that clock, and the subcarrier has had no load from the
-checked clock to the boundary. The re-seed writes rows YX and YY from the
-state of rows XY and XX in that clock,
+alignment is waiting or running in that clock, and the subcarrier has had no
+load from the checked clock to the boundary. The re-seed writes rows YX and YY
+from the state of rows XY and XX in that clock,
 ``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
-``h_YY[i] = sat_20(conj(h_XX[6 - i]))``,
-while rows XX and XY take their ordinary update. An alignment then waits for
-the next boundary and uses the cross sum of the interval in between. A re-seed
+``h_YY[i] = sat_20(conj(h_XX[6 - i]))``, while rows XX and XY take their
+ordinary update. An alignment then waits for
+the next boundary and uses the sums of the interval in between. A re-seed
 raises the subcarrier's re-seed pulse for one clock after the boundary, and
 mh_csr counts it.
 
@@ -381,9 +398,9 @@ mh_eq_adapt tells mh_wavg through two signals per subcarrier. ``acquiring``
 is high in every clock in which the mode in use is CMA. ``restore`` is high
 in clock t + 1 when the automatic change from CMA to DD-LMS, a load or a
 re-seed took effect at the end of clock t. The load at the end of a datapath
-reset raises no ``restore``. mh_wavg treats a restored
-subcarrier as described there (weight zero, offset re-initialized, not
-eligible as reference until that is done).
+reset raises no ``restore``. mh_wavg treats a restored subcarrier as its own
+section describes (weight zero, offset re-initialized, not eligible as
+reference until that is done).
 
 Status
 ~~~~~~
@@ -547,7 +564,7 @@ input ports in clock n.
 ==========================================  ===============================
 Step for word n                             Clock
 ==========================================  ===============================
-Input from mh_align, deviation              n + 22
+Input from mh_align, anchor, deviation      n + 22
 Outlier test, weighted products             n + 23
 Sum of the products                         n + 24 to n + 26
 Common phase (quadrant unwrap)              n + 27
@@ -559,38 +576,33 @@ Phase at the mh_slice input                 n + 29
 Averaging
 ~~~~~~~~~
 
-For lane L of word n, Psi is the common phase of lane 3 of word n - 6. The
-deviation of subcarrier k is resolved to the quarter turn nearest Psi. A lane
-is usable when it is valid and its subcarrier is enabled.
+For lane L of word n, every deviation is resolved against an anchor a_L. A
+lane is usable when it is valid and its subcarrier is enabled, and ok when it
+is usable and its block quality is at most OUTLIER_QUALITY. The anchor is the
+reference's own phase v_r in that lane when the reference is live and its
+lane is ok, with the reference and its live flag read in clock n + 22.
+Otherwise the anchor is Psi, the common phase of lane 3 of word n - 6. The
+reference anchor follows a residual frequency without the lag of Psi, and
+only then is the phase outlier test made.
 
 .. code-block:: text
 
-    delta_k = ((v_k - Psi + 512) mod 1024) - 512                      10 bits
-    ok_k    = usable_k and quality_k <= OUTLIER_QUALITY
+    delta_k = ((v_k - a_L + 512) mod 1024) - 512                      10 bits
+    keep_k  = ok_k and |delta_k| <= 4 OUTLIER_PHASE                   anchor v_r
+    keep_k  = ok_k                                                    anchor Psi
+    d_k     = keep_k ? delta_k : 0
 
-The weights in use W_k (21 bits, 1.0 = 2^20), the reference r and its live
-flag are read in clock n + 23. The phase outlier test compares every
-deviation with the reference's deviation in the same lane, without reduction
-modulo a quarter turn. A phase motion common to all subcarriers since Psi is
-therefore never taken for an outlier, and a subcarrier resolved to another
-quarter turn than the reference is dropped. Without a live reference whose
-lane is ok there is no phase test.
-
-.. code-block:: text
-
-    keep_k = ok_k and |delta_k - delta_r| <= 4 OUTLIER_PHASE        r live and ok_r
-    keep_k = ok_k                                                   otherwise
-    d_k    = keep_k ? delta_k : 0
-
-While every W_k is zero, the reference alone is used with weight one,
-provided it is live (see `Reference`_).
+The weights in use W_k (21 bits, 1.0 = 2^20), the reference and its live
+flag are read again in clock n + 23 for the products. While every W_k is
+zero, the reference alone is used with weight one, provided it is live (see
+`Reference`_).
 
 .. code-block:: text
 
     G_k   = W_k                                        some W_j is not zero
     G_k   = 2^20 if k is the reference and it is live, else 0     every W_j is zero
     P     = sum over k of G_k d_k                      31 bits signed
-    A     = (Psi + ((P + 2^19) >>> 20)) mod 4096
+    A     = (a_L + ((P + 2^19) >>> 20)) mod 4096
 
 Subcarrier k contributes to the lane when keep_k is true and G_k is not zero.
 The common phase Phi_L is then unwrapped against Phi'_3, lane 3 of word
@@ -978,8 +990,8 @@ Frequency loop                    14 clocks from the multiply of a word to the f
                                   includes its correction
 Adaptation loop                   24 clocks from the input of the lane-0 center sample to the edge
                                   that loads the coefficients
-Common-phase feedback             Psi of word n is lane 3 of the common phase of word n - 6, and the
-                                  quadrant unwrap uses lane 3 of word n - 1
+Common-phase feedback             the quadrant unwrap of word n uses lane 3 of word n - 1, and Psi,
+                                  the anchor without a reference, is lane 3 of word n - 6
 Subcarrier health                 decided in B + 3 for the boundary clock B at the interval stage,
                                   failed flags change at the end of B + 3
 Reference handover                chosen in B + 4, read by the average from clock B + 5
