@@ -210,7 +210,7 @@ package mh_tb_pkg;
       global_mask[ADDR_WAVG_CFG] = 32'hF_1FFF;
       global_reset[ADDR_OUTLIER_QUAL] = 32'h1_FFFF;
       global_mask[ADDR_OUTLIER_QUAL] = 32'h1_FFFF;
-      global_reset[ADDR_FAIL_CFG] = 32'h33_4000;
+      global_reset[ADDR_FAIL_CFG] = 32'h33_2F00;
       global_mask[ADDR_FAIL_CFG] = 32'hFF_FFFF;
       global_reset[ADDR_PILOT_CFG] = 32'h43;
       global_mask[ADDR_PILOT_CFG] = 32'hFF;
