@@ -131,7 +131,8 @@ t_coef_load            an unrelated commit keeps the taps, a commit with one loa
 t_fo_lock              lock from -100, -50, 0, 50 and 100 MHz within 9,000 clocks, status bit exact
 t_fo_delay             probe of the frequency loop delay on the applied NCO phase
 t_reacquire            all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
-t_resets               each reset alone in mid-traffic, an access in the first clock after each
+t_resets               each reset alone in mid-traffic, an access in the first clock after each,
+                       datapath reset pulses of one and two clocks in mid-traffic
 t_apb                  every register, reset values, strobes, error responses, held writes
 t_quadrant_start       start-up at 50 MHz residual offset, the quadrant of every output word
                        judged against the transmitted symbols from 300 words after lock
