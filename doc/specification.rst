@@ -179,7 +179,7 @@ changes from clock M + 1. Each is read in one fixed clock for word n.
 ==================================  ===============================================
 Parameter                           Clock in which it is read
 ==================================  ===============================================
-ADAPT_MODE (mode in use), MU_CMA,   n + 21
+ADAPT_MODE (mode in use), MU_CMA,   n + 21, with the lock flag for DD-LMS
 MU_DD, LEAK_SHIFT
 CMA_RADIUS for the CMA error        n + 19
 CMA_RADIUS for the dispersion       n + 10
@@ -191,7 +191,9 @@ Update
 ~~~~~~
 
 Word n of subcarrier k updates the coefficients at clock n + 23 when its
-input word was valid and the mode in use in clock n + 21 is CMA or DD-LMS.
+input word was valid and the mode in use in clock n + 21 is CMA, or DD-LMS
+with the frequency loop locked in that clock. Decisions taken before lock
+would only drive the taps away.
 That clock also selects the error and the step shift mu (MU_CMA or MU_DD)
 and reads LEAK_SHIFT. Every tap of every row is then updated:
 
@@ -200,9 +202,11 @@ and reads LEAK_SHIFT. Every tap of every row is then updated:
     x  = x_Q[8n + 3 - i]                  input sample of tap i of row PQ (zero before word 0)
     h.re <- sat_20(h.re + ((e_P.re x.re) >>> mu) + ((e_P.im x.im) >>> mu) - L.re)
     h.im <- sat_20(h.im + ((e_P.im x.re) >>> mu) - ((e_P.re x.im) >>> mu) - L.im)
-    L    = h >>> LEAK_SHIFT  per component, and L = 0 when LEAK_SHIFT is 0
+    L    = h >>> (LEAK_SHIFT + 4)  per component, and L = 0 when LEAK_SHIFT is 0
 
-Each product is shifted before the sum. x_Q is the input sample stream of
+Each product is shifted before the sum. The leak shift is offset by 4 because
+a leak of h >>> 14 per update outweighs the DD-LMS step at MU_DD 9, and the
+gain of converged taps then falls to about 0.7. x_Q is the input sample stream of
 polarization Q as in `mh_eq`_, with invalid words replaced by zero, so the
 gradient uses samples 5 to 7 of word n - 1 and samples 0 to 3 of word n.
 These 14 samples per polarization are held in a 32-word delay behind the RAM
@@ -268,17 +272,22 @@ Intervals and statistics
 mh_eq_adapt keeps its own interval counter, t mod 16. Interval j holds clocks
 16j to 16j + 15, and its boundary is clock 16j + 15. Word n belongs to the
 interval that holds clock n + 12. For every valid word the subcarrier
-accumulates, over both polarizations of its lane-0 y:
+accumulates the dispersion D over both polarizations of its lane-0 y, the
+count N of valid words, and per polarization P the fourth-power sum S_P over
+the symbols z of all four lanes:
 
 .. code-block:: text
 
-    dispersion  D = sum of | y.re^2 + y.im^2 - R2 |
-    count       N = number of valid words
-    cross sum   X = sum of c1, with
-       q  = clamp(round(y, 2), -127, 127) per component
-       u  = round(q^2, 6)            complex square, (re^2 - im^2, 2 re im)
-       v  = round(u^2, 8)
-       c1 = round(v_Y conj(v_X), 8)  16 bits, X is 20 bits
+    D   = sum of | y.re^2 + y.im^2 - R2 |      lane 0, both polarizations
+    S_P = sum of v, with                       18 bits
+       q = clamp(round(z, 2), -127, 127)       per component
+       u = round(q^2, 3)                       complex square (re^2 - im^2, 2 re im), 13 bits
+       v = sat_12(round(u^2, 10))              per component
+
+The fourth powers are summed per polarization before the two are multiplied,
+because the product of one symbol pair varies too much over 16 words to give
+a usable angle. They are taken on z rather than y, so that a frequency offset
+does not smear the sums.
 
 The interval is good when, in its boundary clock, the frequency loop is
 locked, N is 16 and ``D >>> 11`` (the mean over 32 terms in units of 64) is
@@ -295,7 +304,7 @@ phase, and it counts good intervals. At every boundary:
 * In the CMA phase, a good interval increments the count and any other
   interval clears it. When the count reaches CMA_INTERVALS (a value of 0
   acts as 1), the subcarrier changes to the DD-LMS phase, clears the count and
-  starts a row alignment with the cross sum of this interval.
+  starts a row alignment with the sums of this interval.
 * In the DD-LMS phase, the subcarrier returns to the CMA phase when mh_wavg
   reports it failed in the boundary clock.
 
@@ -308,10 +317,18 @@ Row alignment
 
 An alignment starts at a boundary, either at the automatic change to DD-LMS
 or at the first boundary after a re-seed. A start that falls while an
-alignment runs is dropped, and the running one completes. Its angle is
-``alpha = round(angle(X), 6) mod 4096``, where angle(X) is the CORDIC angle of
-the interval's cross sum in units of 2^-16 turn exactly as in `mh_fo`_, so
-alpha is a quarter of it in phase units. With B the boundary clock, the
+alignment runs is dropped, and the running one completes. The angle comes
+from the fourth-power sums of the interval that ends at the boundary:
+
+.. code-block:: text
+
+    X     = S_Y conj(S_X)                      36 bits per component
+    X'    = X >>> s                            s the smallest shift >= 0 that brings both
+                                               components into the 20-bit signed range
+    alpha = round(angle(X'), 6) mod 4096
+
+angle(X') is the CORDIC angle in units of 2^-16 turn exactly as in `mh_fo`_,
+so alpha is a quarter of it in phase units. With B the boundary clock, the
 alignment runs in clocks B + 1 to B + 32. Rows YX and YY are held in those
 clocks, neither updated nor leaked, and at the end of clock B + 32 every tap
 of rows YX and YY is derotated from the value held, with
@@ -345,7 +362,7 @@ from the state of rows XY and XX in that clock,
 ``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
 ``h_YY[i] = sat_20(conj(h_XX[6 - i]))``, while rows XX and XY take their
 ordinary update. An alignment then waits for
-the next boundary and uses the cross sum of the interval in between. A re-seed
+the next boundary and uses the sums of the interval in between. A re-seed
 raises the subcarrier's re-seed pulse for one clock after the boundary, and
 mh_csr counts it.
 

@@ -57,7 +57,6 @@ static int next_word;
 static pending_commit_t pending[4];
 static int num_pending;
 
-static int coef_re[MH_NUM_SC][MH_NUM_COEF], coef_im[MH_NUM_SC][MH_NUM_COEF];
 static uint32_t nco_acc;
 static int64_t loop_f, loop_r, smooth;
 static int locked, in_band_count, out_band_count;
@@ -68,6 +67,7 @@ static skew_restart_t skew_switch[MH_NUM_SC];
 static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
 static int slip_count[MH_NUM_SC];
 static mh_wavg_t wavg;
+static int clear_clock[MH_NUM_SC], clear_base[MH_NUM_SC], clear_prev_base[MH_NUM_SC];
 
 static word_state_t *at(int word) { return &ring[mh_mod(word, RING)]; }
 
@@ -82,12 +82,7 @@ void mh_model_datapath_reset(void)
 {
   memset(ring, 0, sizeof ring);
   memset(half_sums, 0, sizeof half_sums);
-  memset(coef_re, 0, sizeof coef_re);
-  memset(coef_im, 0, sizeof coef_im);
-  for (int sc = 0; sc < MH_NUM_SC; sc++) {
-    coef_re[sc][0 * MH_NUM_TAPS + 3] = 1024 << 8;
-    coef_re[sc][3 * MH_NUM_TAPS + 3] = 1024 << 8;
-  }
+  mh_adapt_reset();
   nco_acc = 0;
   loop_f = loop_r = smooth = 0;
   locked = in_band_count = out_band_count = 0;
@@ -100,6 +95,10 @@ void mh_model_datapath_reset(void)
   memset(pilots, 0, sizeof pilots);
   memset(slip_count, 0, sizeof slip_count);
   mh_wavg_reset(&wavg, num_sc);
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
+    clear_clock[sc] = -1;
+    clear_base[sc] = clear_prev_base[sc] = 0;
+  }
   num_pending = 0;
   next_word = 0;
 }
@@ -168,15 +167,7 @@ static void equalize(int m)
     int h_re[MH_NUM_COEF], h_im[MH_NUM_COEF];
     int xs_re[MH_NUM_POL][24], xs_im[MH_NUM_POL][24];
 
-    if ((w->load >> sc) & 1)
-      for (int c = 0; c < MH_NUM_COEF; c++) {
-        coef_re[sc][c] = w->cfg.coef_re[sc][c] * 256;
-        coef_im[sc][c] = w->cfg.coef_im[sc][c] * 256;
-      }
-    for (int c = 0; c < MH_NUM_COEF; c++) {
-      h_re[c] = (int)mh_sat(mh_round(coef_re[sc][c], 8), 12);
-      h_im[c] = (int)mh_sat(mh_round(coef_im[sc][c], 8), 12);
-    }
+    mh_adapt_taps(m, sc, (w->load >> sc) & 1, &w->cfg, h_re, h_im);
 
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       for (int k = 0; k < MH_SAMPLES; k++) {
@@ -294,6 +285,27 @@ static void frequency_loop(int m)
   nco_acc = (nco_acc + 4u * (uint32_t)f) & 0xFFFFFFu;
 }
 
+/* word m as mh_eq_adapt takes it */
+static void adapt_word(int m)
+{
+  word_state_t *w = at(m);
+
+  for (int sc = 0; sc < num_sc; sc++) {
+    mh_adapt_in_t in;
+    in.valid = w->valid[sc];
+    memcpy(in.x_re, w->x_re[sc], sizeof in.x_re);
+    memcpy(in.x_im, w->x_im[sc], sizeof in.x_im);
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      in.y_re[pol] = w->y_re[sc][pol][0];
+      in.y_im[pol] = w->y_im[sc][pol][0];
+      memcpy(in.z_re[pol], w->z_re[sc][pol], sizeof in.z_re[pol]);
+      memcpy(in.z_im[pol], w->z_im[sc][pol], sizeof in.z_im[pol]);
+    }
+    in.nco_phase = w->nco_phase[0];
+    mh_adapt_word(m, sc, &in, w->locked);
+  }
+}
+
 /* mh_bps distances of word m, then the window and unwrap of block m - 4 */
 static void phase_search(int m)
 {
@@ -322,6 +334,7 @@ static void phase_search(int m)
         window[k * MH_NUM_PHASES + b] = half < 0 ? 0 : half_sums[mh_mod(half, HALF_RING)][sc][b];
     }
     mh_model_bps_window(window, &blk->bps_index[sc], &blk->bps_quality[sc]);
+    mh_adapt_block(block, sc, blk->bps_index[sc]);
     if (blk->valid[sc])
       unwrap_u[sc] = mh_model_unwrap(unwrap_u[sc], blk->bps_index[sc]);
     blk->u[sc] = unwrap_u[sc];
@@ -331,36 +344,18 @@ static void phase_search(int m)
 /* adaptation state at the mh_wavg input in a clock */
 static int wavg_acquiring(int clock, int sc)
 {
-#ifdef MH_ADAPT_H
   return mh_adapt_acquiring(clock, sc) > 0;
-#else
-  (void)clock;
-  (void)sc;
-  return 0;
-#endif
 }
 
 static int wavg_restore(int clock, int sc)
 {
-#ifdef MH_ADAPT_H
   return mh_adapt_restore(clock, sc) > 0;
-#else
-  (void)clock;
-  (void)sc;
-  return 0;
-#endif
 }
 
 static void io_failed(void *context, int clock, int sc, int failed)
 {
   (void)context;
-#ifdef MH_ADAPT_H
   mh_adapt_failed(clock, sc, failed);
-#else
-  (void)clock;
-  (void)sc;
-  (void)failed;
-#endif
 }
 
 /* The lock flag that mh_wavg reads in clock t is the one after word t - 18. */
@@ -485,14 +480,12 @@ void mh_model_step(const int *valid, const int *pilot, const int *in_i, const in
   int w = n - LAG;
 
   accept_word(n, valid, pilot, in_i, in_q);
-#ifdef MH_ADAPT_H
-  mh_adapt_run(n);
-#endif
   if (n >= 1)
     equalize(n - 1);
   mh_wavg_run(&wavg, n, &chain_io);
   if (detected >= 0) {
     frequency_loop(detected);
+    adapt_word(detected);
     phase_search(detected);
   }
   if (detected - 4 >= 0)
@@ -509,6 +502,22 @@ void mh_model_step(const int *valid, const int *pilot, const int *in_i, const in
 }
 
 int mh_model_word(void) { return next_word; }
+
+/*
+ * A COUNT_CLEAR write in clock c leaves in SC_SLIPS the pulses from clock c on,
+ * which are those of output words from c - 33 on.
+ */
+void mh_chain_count_clear(int mask)
+{
+  int c = next_word, o = c - 34;
+
+  for (int sc = 0; sc < num_sc; sc++)
+    if ((mask >> sc) & 1) {
+      clear_prev_base[sc] = clear_base[sc];
+      clear_base[sc] = o >= 0 ? at(o)->out_slips[sc] : 0;
+      clear_clock[sc] = c;
+    }
+}
 
 /*
  * Status paths are taken to be one register between the unit and the read data:
@@ -539,18 +548,18 @@ int mh_model_read(int addr, int word)
       break;
     case 0x08: value = status->snr[sc]; break;
     case 0x0C: value = status->weight[sc]; break;
-    case 0x10: value = o >= 0 ? at(o)->out_slips[sc] : 0; break;
+    case 0x10:
+      value = (o >= 0 ? at(o)->out_slips[sc] : 0) - (t - 1 >= clear_clock[sc] ? clear_base[sc] : clear_prev_base[sc]);
+      break;
     case 0x18: value = status->offset[sc]; break;
     default: break;
     }
   }
-#ifdef MH_ADAPT_H
   {
     int adapt = mh_adapt_read(addr, word);
     if (adapt != -1)
       value = value == -1 ? adapt : value | adapt;
   }
-#endif
   return value;
 }
 
@@ -572,10 +581,8 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
 {
   word_state_t *w;
 
-#ifdef MH_ADAPT_H
   if (!strncmp(name, "adapt_", 6))
     return mh_adapt_probe(name, word, sc, pol, lane);
-#endif
   if (word < 0 || word >= next_word - 1 || word < next_word - RING + 2)
     return 0;
   w = at(word);
@@ -619,10 +626,12 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
     const mh_wavg_status_t *use = mh_wavg_status(&wavg, word + 23);
     if (!strcmp(name, "v")) return aw->v[sc][lane];
     if (!strcmp(name, "psi")) return aw->psi;
+    if (!strcmp(name, "anchor")) return aw->anchor[lane];
     if (!strcmp(name, "delta")) return aw->delta[sc][lane];
     if (!strcmp(name, "keep")) return aw->keep[sc][lane];
     if (!strcmp(name, "common_phase")) return aw->phi[lane];
     if (!strcmp(name, "weight")) return use->weight[sc];
+    if (!strcmp(name, "weight_raw")) return use->weight_raw[sc];
     if (!strcmp(name, "common_valid")) return use->phase_valid;
     if (!strcmp(name, "reference")) return use->reference;
     if (!strcmp(name, "reference_live")) return use->ref_live;

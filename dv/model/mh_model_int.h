@@ -20,6 +20,8 @@ typedef struct {
   int adapt_mode[MH_NUM_SC];
   int acq_kp, acq_ki, trk_kp, trk_ki;
   int lock_band, lock_count;
+  int mu_cma, mu_dd, leak_shift;
+  int cma_radius, cma_threshold, cma_intervals, degen_threshold;
   int pref_ref;
   int outlier_phase, min_valid, track_shift, outlier_quality;
   int var_threshold, fail_count, restore_count;
@@ -69,6 +71,7 @@ typedef struct {
 
   int v[MH_NUM_SC][MH_NUM_LANES];
   int psi;
+  int anchor[MH_NUM_LANES];
   int usable[MH_NUM_SC][MH_NUM_LANES];
   int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];
@@ -94,6 +97,7 @@ typedef struct {
 
 typedef struct {
   int weight[MH_NUM_SC];
+  int weight_raw[MH_NUM_SC];
   int offset[MH_NUM_SC];
   int snr[MH_NUM_SC];
   int failed[MH_NUM_SC];
@@ -154,6 +158,7 @@ typedef struct {
   double quality[MH_NUM_SC][MH_NUM_LANES];
   double v[MH_NUM_SC][MH_NUM_LANES];
   double psi;
+  double anchor[MH_NUM_LANES];
   int usable[MH_NUM_SC][MH_NUM_LANES];
   int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];
@@ -194,6 +199,8 @@ mh_dwavg_word_t *mh_dwavg_word(mh_dwavg_t *a, int n);
 void mh_dwavg_run(mh_dwavg_t *a, int last_clock, const mh_wavg_io_t *io);
 int mh_dwavg_failed(const mh_dwavg_t *a, int clock);
 
+void mh_chain_count_clear(int mask);
+
 void mh_regs_init(int num_sc);
 void mh_regs_decode(mh_cfg_t *cfg);
 int mh_regs_num_sc(void);
@@ -218,5 +225,7 @@ static inline void mh_clear_outputs(int *out_valid, int *out_pilot, int *out_i, 
   memset(out_q, 0, 64 * sizeof(int));
   memset(out_hard, 0, 64 * sizeof(int));
 }
+
+#include "mh_adapt.h"
 
 #endif

@@ -15,10 +15,12 @@ include dv/tb/adapt.mk
 
 # Warnings stay visible but do not stop the build, because a mutant can add a width warning
 # and would then count as not built. The lint target checks the RTL with -Wall.
+# The generated C++ is compiled at -O1 rather than the default -Os. At NUM_SC = 8 this saves
+# about a fifth of the build, which dominates the CI time, and the tests run no slower.
 TB_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
             --x-initial unique --x-assign unique \
             --top-module tb_top -GNUM_SC=$(NUM_SC) -j $(JOBS) \
-            -LDFLAGS -lm
+            -LDFLAGS -lm -MAKEFLAGS OPT_FAST=-O1
 
 .PHONY: tb test mutant-test tb-always
 
@@ -32,8 +34,11 @@ $(TB_MODEL_LIB): $(MODEL_SRCS) $(TB_C_SRCS) $(wildcard dv/model/*.h)
 	cd $(TB_DIR)/model && $(CC) $(or $(MODEL_CFLAGS),-O2) -I$(abspath dv/model) -c $(abspath $(MODEL_SRCS) $(TB_C_SRCS))
 	ar rcs $@ $(TB_DIR)/model/*.o
 
+# The binary is removed first because Verilator's own makefile does not relink it when only
+# the model library has changed.
 $(TB_BIN): $(RTL_SRCS) $(TB_SRCS) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	@mkdir -p $(TB_DIR)
+	@rm -f $@
 	verilator $(TB_FLAGS) -f $(RTL_F) $(TB_CHECKERS) -f $(TB_F) $(abspath $(TB_MODEL_LIB)) \
 	  -Mdir $(TB_DIR)/obj -o $(abspath $(TB_BIN))
 
