@@ -88,7 +88,64 @@ package mh_pkg;
   localparam int MODE_W = 2;
   localparam int PILOT_PERIOD_WORDS = 16;
   localparam int LFSR_W = 15;
+  localparam int QUADRANT_W = 2;
+  localparam int NUM_HYPOTHESES = 4;
+  localparam int PILOT_FILL = 8;
+  localparam int PILOT_FILL_W = 4;
+  localparam int PILOT_COUNT_W = 4;
   localparam int TAG_W = 4;
+
+  // weighted average and per-interval work
+  localparam int DEV_W = PHASE_W - 2;
+  localparam int TRACK_DEV_W = PHASE_W;
+  localparam int RAMP_FRAC = 4;
+  localparam int RAMP_STEPS = 1 << RAMP_FRAC;
+  localparam int WEIGHT_USE_W = WEIGHT_W + RAMP_FRAC;
+  localparam int WEIGHT_USE_ONE = 1 << (WEIGHT_FRAC + RAMP_FRAC);
+  localparam int AVG_PRODUCT_W = WEIGHT_USE_W + DEV_W;
+  localparam int PSI_LAG_WORDS = 6;
+  localparam int WINDOW_WORDS = PILOT_PERIOD_WORDS;
+  localparam int BLOCK_COUNT_W = $clog2(WINDOW_WORDS + 1);
+  localparam int QUAL_SUM_W = QUAL_W + $clog2(WINDOW_WORDS);
+  localparam int DEV_SUM_W = TRACK_DEV_W + $clog2(WINDOW_WORDS);
+  localparam int COUNT_RECIP_W = 17;
+  localparam int COUNT_RECIP_SHIFT = 16;
+  localparam int VAR_W = 17;
+  localparam int VAR_FLOOR = 16;
+  localparam int VAR_MAX = (1 << VAR_W) - 1;
+  localparam int HEALTH_COUNT_W = 4;
+  localparam int RECIP_IN_W = 32;
+  localparam int RECIP_ZEROS_W = $clog2(RECIP_IN_W) + 1;
+  localparam int RECIP_MANT_W = 17;
+  localparam int RECIP_SEED_INDEX_W = 5;
+  localparam int RECIP_SEED_W = 16;
+  localparam int RECIP_W = 17;
+  localparam int RECIP_LAT = 5;
+  localparam int RAW_WEIGHT_W = 29;
+  localparam int SNR_SHIFT = 8;
+  localparam int WEIGHT_SLOTS = NUM_SC_MAX;
+  localparam int REF_W = $clog2(NUM_SC_MAX);
+
+  // adaptation
+  localparam int ADAPT_EXTRA_FRAC = 8;
+  localparam int ADAPT_STATE_W = COEF_W + ADAPT_EXTRA_FRAC;
+  localparam int ADAPT_ERR_W = 13;
+  localparam int ADAPT_PROD_W = ADAPT_ERR_W + SAMPLE_W;
+  localparam int ADAPT_WINDOW = NUM_TAPS;
+  localparam int ADAPT_DELAY_DEPTH = 32;
+  localparam int ADAPT_INTERVAL = 16;
+  localparam int ADAPT_COUNT_W = 8;
+  localparam int ADAPT_ALIGN_CLOCKS = 32;
+  localparam int ADAPT_FOURTH_W = 18;
+  localparam int ADAPT_CROSS_W = 20;
+  localparam int ADAPT_DISP_W = 29;
+  localparam int ADAPT_DISP_SHIFT = 11;
+  localparam int ADAPT_CMA_SHIFT = 8;
+  localparam int ADAPT_CMA_ROUND = 6;
+  localparam int ADAPT_ANGLE_ROUND = 6;
+  localparam int DEGEN_SUM_SHIFT = 6;
+  localparam int DEGEN_PIPE = 7;
+  localparam int ADAPT_LOOP_DELAY = 24;
 
   // adaptation modes
   localparam logic [MODE_W-1:0] MODE_FROZEN = 2'd0;
@@ -101,7 +158,7 @@ package mh_pkg;
   localparam int LAT_FO = 2;
   localparam int LAT_BPS = 11;
   localparam int LAT_ALIGN_PHASE = 3;
-  localparam int LAT_WAVG = 3;
+  localparam int LAT_WAVG = 7;
   localparam int LAT_SLICE = 6;
   localparam int LAT_TOTAL = 40;
   localparam int LAT_ALIGN_DATA = LAT_BPS + LAT_ALIGN_PHASE + LAT_WAVG;
@@ -148,6 +205,22 @@ package mh_pkg;
     logic signed [COEF_W:0] sum;
     logic signed [COEF_W:0] diff;
   } coef_pair_t;
+
+  // adaptation state of one tap, 8 fraction bits below the coefficient
+  typedef struct packed {
+    logic signed [ADAPT_STATE_W-1:0] re;
+    logic signed [ADAPT_STATE_W-1:0] im;
+  } tap_state_t;
+
+  typedef tap_state_t [NUM_TAPS-1:0] tap_state_row_t;
+
+  // interval sum of fourth powers of one polarization
+  typedef struct packed {
+    logic signed [ADAPT_FOURTH_W-1:0] re;
+    logic signed [ADAPT_FOURTH_W-1:0] im;
+  } fourth_sum_t;
+  typedef tap_state_row_t [NUM_ROWS-1:0] tap_state_set_t;
+  typedef tap_state_row_t [NUM_POL-1:0] tap_state_pair_t;
 
   typedef coef_pair_t [NUM_TAPS-1:0] coef_pair_row_t;
   typedef coef_pair_row_t [NUM_ROWS-1:0] coef_pair_set_t;

@@ -1,0 +1,133 @@
+#include <string.h>
+#include "mh_model.h"
+#include "mh_model_int.h"
+
+static const int quadrant_bits[4] = {0, 2, 3, 1};
+static const int bits_quadrant[4] = {0, 3, 1, 2};
+
+int mh_pilot_quadrant(int re, int im)
+{
+  if (re >= 0)
+    return im >= 0 ? 0 : 3;
+  return im >= 0 ? 1 : 2;
+}
+
+static int predict(uint32_t s) { return (int)((((s >> 14) ^ (s >> 13)) & 1) << 1 | (((s >> 13) ^ (s >> 12)) & 1)); }
+
+static uint32_t advance(uint32_t s, int bits) { return ((s << 2) | (uint32_t)bits) & 0x7FFF; }
+
+void mh_pilot_reset(mh_pilot_t *p) { memset(p, 0, sizeof *p); }
+
+void mh_pilot_restart(mh_pilot_t *p)
+{
+  p->sync = 0;
+  p->fill = 0;
+  p->fails = 0;
+  memset(p->hits, 0, sizeof p->hits);
+}
+
+int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
+{
+  int sync_need = sync_count > 1 ? sync_count : 1;
+  int loss_need = loss_count > 1 ? loss_count : 1;
+
+  /* tracking */
+  if (p->sync) {
+    int q_p = bits_quadrant[predict(p->s)];
+    int r = (int)mh_mod(g - p->kc - q_p, 4);
+
+    p->s = advance(p->s, predict(p->s));
+    p->kc = (p->kc + r) & 3;
+    p->fails = r ? (p->fails < 15 ? p->fails + 1 : 15) : 0;
+    if (p->fails >= loss_need) {
+      p->sync = 0;
+      p->fill = 0;
+      p->fails = 0;
+      memset(p->hits, 0, sizeof p->hits);
+    }
+    return r;
+  }
+
+  /* acquisition under the four hypotheses */
+  {
+    int full = p->fill == 8;
+    int found = -1, qualified = 0;
+
+    for (int h = 0; h < 4; h++) {
+      int decode = quadrant_bits[mh_mod(g - h, 4)];
+      if (full) {
+        if (decode == predict(p->history[h])) {
+          if (p->hits[h] + 1 >= sync_need) {
+            found = h;
+            qualified++;
+          }
+          p->hits[h] = p->hits[h] < 15 ? p->hits[h] + 1 : 15;
+        } else {
+          p->hits[h] = 0;
+        }
+      }
+      p->history[h] = advance(p->history[h], decode);
+    }
+    if (!full)
+      p->fill++;
+    if (qualified == 1) {
+      p->kc = found;
+      p->s = p->history[found];
+      p->sync = 1;
+    }
+  }
+  return 0;
+}
+
+void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im)
+{
+  switch (kc & 3) {
+  case 0: *out_re = re; *out_im = im; break;
+  case 1: *out_re = im; *out_im = -re; break;
+  case 2: *out_re = -re; *out_im = -im; break;
+  default: *out_re = -im; *out_im = re; break;
+  }
+}
+
+int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pilot, const int *sym_re,
+                const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
+                int *out_q, int *out_hard)
+{
+  int rot_re[MH_NUM_POL * MH_NUM_LANES], rot_im[MH_NUM_POL * MH_NUM_LANES];
+  int kc_before[MH_NUM_POL], pilot_lane = -1, slip = 0;
+
+  if (restart)
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      mh_pilot_restart(&pol_state[pol]);
+
+  for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      int k = pol * MH_NUM_LANES + lane;
+      mh_model_derotate(sym_re[k], sym_im[k], phase[lane], &rot_re[k], &rot_im[k]);
+    }
+    if (pilot_lane < 0 && ((lane_valid & lane_pilot) >> lane & 1))
+      pilot_lane = lane;
+  }
+
+  for (int pol = 0; pol < MH_NUM_POL; pol++) {
+    kc_before[pol] = pol_state[pol].kc;
+    if (pilot_lane >= 0) {
+      int k = pol * MH_NUM_LANES + pilot_lane;
+      int in_sync = pol_state[pol].sync;
+      int r = mh_pilot_check(&pol_state[pol], mh_pilot_quadrant(rot_re[k], rot_im[k]), sync_count, loss_count);
+      slip |= in_sync && r;
+    }
+  }
+
+  for (int lane = 0; lane < MH_NUM_LANES; lane++)
+    for (int pol = 0; pol < MH_NUM_POL; pol++) {
+      int k = pol * MH_NUM_LANES + lane;
+      int kc = pilot_lane >= 0 && lane >= pilot_lane ? pol_state[pol].kc : kc_before[pol];
+      int re, im;
+      mh_pilot_correct(rot_re[k], rot_im[k], kc, &re, &im);
+      mh_model_slice_decide(re, im, soft_scale, &out_i[k], &out_q[k], &out_hard[k]);
+      if (!((lane_valid >> lane) & 1))
+        out_i[k] = out_q[k] = out_hard[k] = 0;
+    }
+  return slip;
+}

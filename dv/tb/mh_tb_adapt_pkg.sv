@@ -1,0 +1,1064 @@
+package mh_tb_adapt_pkg;
+
+  import mh_pkg::*;
+  import mh_tb_pkg::*;
+  import mh_tb_tests_pkg::*;
+
+  // register header
+  import "DPI-C" function int mh_hdr_reg_count();
+  import "DPI-C" function string mh_hdr_reg_name(input int index);
+  import "DPI-C" function int mh_hdr_reg_access(input int index);
+  import "DPI-C" function int mh_hdr_reg_place(input int index);
+  import "DPI-C" function int mh_hdr_reg_addr(input int index, input int sc, input int row, input int tap);
+  import "DPI-C" function int mh_hdr_reg_reset(input int index, input int num_sc, input int row, input int tap);
+  import "DPI-C" function int mh_hdr_field_count(input int index);
+  import "DPI-C" function string mh_hdr_field_name(input int index, input int field);
+  import "DPI-C" function int mh_hdr_field_shift(input int index, input int field);
+  import "DPI-C" function int mh_hdr_field_mask(input int index, input int field);
+  import "DPI-C" function int mh_hdr_const(input string name);
+  import "DPI-C" function int mh_hdr_sc_cfg_addr(input int sc);
+  import "DPI-C" function int mh_hdr_sc_state_addr(input int sc);
+  import "DPI-C" function int mh_hdr_sc_snr_addr(input int sc);
+  import "DPI-C" function int mh_hdr_sc_weight_addr(input int sc);
+  import "DPI-C" function int mh_hdr_sc_slips_addr(input int sc);
+  import "DPI-C" function int mh_hdr_sc_reseeds_addr(input int sc);
+  import "DPI-C" function int mh_hdr_sc_offset_addr(input int sc);
+  import "DPI-C" function int mh_hdr_sc_addr(input int sc, input int offset);
+  import "DPI-C" function int mh_hdr_coef_prog_addr(input int sc, input int row, input int tap);
+  import "DPI-C" function int mh_hdr_coef_adapt_addr(input int sc, input int row, input int tap);
+  import "DPI-C" function int mh_hdr_coef_index(input int sc, input int row, input int tap);
+  import "DPI-C" function int mh_hdr_coef_reset(input int row, input int tap);
+  import "DPI-C" function int mh_hdr_coef_word(input int re, input int im);
+  import "DPI-C" function int mh_hdr_sc_cfg_word(input int skew, input int soft_scale, input int mode);
+
+  // error counting against the transmitted symbols
+  import "DPI-C" function void mh_score_reset(input int id);
+  import "DPI-C" function void mh_score_word(input int id, input int word, input int skew[8], input int out_valid[8],
+                                             input int out_hard[64]);
+  import "DPI-C" function void mh_score_result(input int id, input int sc, output real symbols,
+                                               output real symbol_errors, output real bit_errors);
+
+  localparam int SCORE_ID = 3;
+  localparam int SWAP_SCORE_ID = 2;
+  localparam bit [31:0] ACQUIRE_STEPS = 32'hF97;
+  localparam int ADAPT_INTERVAL_WORDS = PILOT_PERIOD_WORDS;
+
+  import "DPI-C" function int mh_adapt_read(input int addr, input int clock);
+  import "DPI-C" function int mh_adapt_loop_delay();
+
+  // gradient update and mode in use of every subcarrier, in the clock the testbench samples
+  logic [NUM_SC_MAX-1:0] probe_update;
+  logic [NUM_SC_MAX-1:0][1:0] probe_mode;
+  bit state_checks;
+  int state_errors;
+  import "DPI-C" function int mh_adapt_probe(input string name, input int word, input int sc, input int row,
+                                            input int tap);
+
+  // access kinds and placements of the header table
+  localparam int HDR_RW = 1;
+  localparam int HDR_RO = 2;
+  localparam int HDR_WO = 3;
+  localparam int HDR_COMMIT = 4;
+  localparam int PLACE_GLOBAL = 0;
+  localparam int PLACE_SC = 1;
+  localparam int PLACE_COEF_PROG = 2;
+  localparam int PLACE_COEF_ADAPT = 3;
+
+  // one register instance of the header
+  typedef struct {
+    int index;
+    int addr;
+    bit [31:0] reset;
+    int access;
+    string name;
+  } hdr_reg_t;
+
+  class mh_adapt_test extends mh_test;
+    hdr_reg_t instances[$];
+    int chan_base;
+
+    function new(mh_env env, string name);
+      super.new(env, name);
+      state_checks = 1;
+      state_errors = 0;
+    endfunction
+
+    // the coefficient state compared in every clock by the bound probe
+    function void check_state();
+      if (state_errors > 0) env.error($sformatf("%0d coefficient state mismatches against the model", state_errors));
+    endfunction
+
+    function void build_instances();
+      hdr_reg_t entry;
+      int rows;
+      int taps;
+      int count;
+      instances.delete();
+      for (int index = 0; index < mh_hdr_reg_count(); index++) begin
+        case (mh_hdr_reg_place(index))
+          PLACE_GLOBAL: begin
+            count = 1;
+            rows = 1;
+            taps = 1;
+          end
+          PLACE_SC: begin
+            count = env.num_sc;
+            rows = 1;
+            taps = 1;
+          end
+          default: begin
+            count = env.num_sc;
+            rows = mh_hdr_const("NUM_ROWS");
+            taps = mh_hdr_const("NUM_TAPS");
+          end
+        endcase
+        for (int sc = 0; sc < count; sc++) begin
+          for (int row = 0; row < rows; row++) begin
+            for (int tap = 0; tap < taps; tap++) begin
+              entry.index = index;
+              entry.addr = mh_hdr_reg_addr(index, sc, row, tap);
+              entry.reset = mh_hdr_reg_reset(index, env.num_sc, row, tap);
+              entry.access = mh_hdr_reg_access(index);
+              entry.name = mh_hdr_reg_place(index) == PLACE_GLOBAL ? mh_hdr_reg_name(index)
+                  : $sformatf("%s[%0d][%0d][%0d]", mh_hdr_reg_name(index), sc, row, tap);
+              instances.push_back(entry);
+            end
+          end
+        end
+      end
+    endfunction
+
+    // SC_ENABLE and COMMIT.LOAD hold one bit per subcarrier of the build, although their header fields are 8 bits wide
+    function bit [31:0] field_mask(int index, int field);
+      bit [31:0] mask = mh_hdr_field_mask(index, field);
+      if (mh_hdr_reg_name(index) == "SC_ENABLE" || mh_hdr_field_name(index, field) == "LOAD")
+        mask &= ((32'h1 << env.num_sc) - 1) << mh_hdr_field_shift(index, field);
+      return mask;
+    endfunction
+
+    function bit [31:0] field_union(int index);
+      bit [31:0] mask = '0;
+      for (int field = 0; field < mh_hdr_field_count(index); field++) mask |= field_mask(index, field);
+      return mask;
+    endfunction
+
+    task write_sc_cfg(int sc, int skew, int soft_scale, int mode);
+      write(mh_hdr_sc_cfg_addr(sc), mh_hdr_sc_cfg_word(skew, soft_scale, mode));
+    endtask
+
+    task write_coef(int sc, int row, int tap, int re, int im);
+      write(mh_hdr_coef_prog_addr(sc, row, tap), mh_hdr_coef_word(re, im));
+    endtask
+
+    function int reg_addr_of(string name);
+      for (int index = 0; index < mh_hdr_reg_count(); index++)
+        if (mh_hdr_reg_name(index) == name) return mh_hdr_reg_addr(index, 0, 0, 0);
+      env.error($sformatf("register %s missing from the header", name));
+      return 'hFFC;
+    endfunction
+
+    function bit [31:0] reset_of(string name);
+      for (int index = 0; index < mh_hdr_reg_count(); index++)
+        if (mh_hdr_reg_name(index) == name) return mh_hdr_reg_reset(index, env.num_sc, 0, 0);
+      env.error($sformatf("register %s missing from the header", name));
+      return '0;
+    endfunction
+
+    // a datapath reset that keeps the channel running, which then leads the word count
+    task restart_datapath(int count);
+      chan_base += env.word + 1;
+      datapath_reset(count);
+    endtask
+
+    task set_mode(int sc, int mode, int soft_scale = 'h20);
+      write_sc_cfg(sc, 0, soft_scale, mode);
+    endtask
+
+    task set_all_modes(int mode);
+      for (int sc = 0; sc < env.num_sc; sc++) set_mode(sc, mode);
+    endtask
+
+    // The reset steps (0xEAC) leave CMA far from converged within a test and their leakage shrinks
+    // the DD-LMS taps, so MU_CMA 7, MU_DD 9 and LEAK_SHIFT 15 are programmed.
+    task set_steps();
+      write(reg_addr_of("ADAPT_STEP"), ACQUIRE_STEPS);
+    endtask
+
+    // Clocks with the output words counted against the transmitted symbols. Blind equalization
+    // can swap the polarizations, so the words are also counted with X and Y exchanged.
+    task run_scored(int count);
+      int zero_skew[8] = '{default: 0};
+      int swapped[64];
+      repeat (count) begin
+        env.clock();
+        if (env.word < LAT_TOTAL) continue;
+        mh_score_word(SCORE_ID, chan_base + env.word - LAT_TOTAL, zero_skew, env.seen.valid, env.seen.hard);
+        for (int sc = 0; sc < NUM_SC_MAX; sc++)
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            swapped[sc*8+lane] = env.seen.hard[sc*8+4+lane];
+            swapped[sc*8+4+lane] = env.seen.hard[sc*8+lane];
+          end
+        mh_score_word(SWAP_SCORE_ID, chan_base + env.word - LAT_TOTAL, zero_skew, env.seen.valid, swapped);
+      end
+    endtask
+
+    task start_score();
+      mh_score_reset(SCORE_ID);
+      mh_score_reset(SWAP_SCORE_ID);
+    endtask
+
+    function real bit_error_rate(int sc);
+      real symbols;
+      real symbol_errors;
+      real bit_errors;
+      real direct;
+      real exchanged;
+      mh_score_result(SCORE_ID, sc, symbols, symbol_errors, bit_errors);
+      direct = symbols > 0 ? bit_errors / (4.0 * symbols) : 1.0;
+      mh_score_result(SWAP_SCORE_ID, sc, symbols, symbol_errors, bit_errors);
+      exchanged = symbols > 0 ? bit_errors / (4.0 * symbols) : 1.0;
+      return direct < exchanged ? direct : exchanged;
+    endfunction
+
+    task check_ber(string label, real limit);
+      real ber;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        ber = bit_error_rate(sc);
+        env.note($sformatf("%s: sc %0d BER %0.2e", label, sc, ber));
+        if (ber > limit) env.error($sformatf("%s: sc %0d BER %0.2e above %0.1e", label, sc, ber, limit));
+      end
+    endtask
+
+    // adapted taps through the header, summed per row as the response at DC
+    task read_row_sums(int sc, output real sum_re[NUM_ROWS], output real sum_im[NUM_ROWS],
+                       output bit [31:0] taps[NUM_COEF]);
+      bit [31:0] data;
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        sum_re[row] = 0.0;
+        sum_im[row] = 0.0;
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          read_value(mh_hdr_coef_adapt_addr(sc, row, tap), data);
+          taps[row*NUM_TAPS+tap] = data;
+          sum_re[row] += real'(sext(data & 32'hFFF, COEF_W)) / COEF_ONE;
+          sum_im[row] += real'(sext((data >> 16) & 32'hFFF, COEF_W)) / COEF_ONE;
+        end
+      end
+    endtask
+
+    // Crosstalk of the adapted equalizer against the channel's Jones matrix
+    // [[cos(t) e^(j p), -sin(t)], [sin(t), cos(t) e^(-j p)]], whichever output order fits better.
+    task check_separation(string label, real pol_theta, real pol_phi, real limit);
+      real sum_re[NUM_ROWS];
+      real sum_im[NUM_ROWS];
+      bit [31:0] taps[NUM_COEF];
+      real j_re[4];
+      real j_im[4];
+      real g_re[4];
+      real g_im[4];
+      real power[4];
+      real ratio;
+      j_re = '{$cos(pol_theta) * $cos(pol_phi), -$sin(pol_theta), $sin(pol_theta), $cos(pol_theta) * $cos(pol_phi)};
+      j_im = '{$cos(pol_theta) * $sin(pol_phi), 0.0, 0.0, -$cos(pol_theta) * $sin(pol_phi)};
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        for (int out = 0; out < 2; out++)
+          for (int in = 0; in < 2; in++) begin
+            g_re[out*2+in] = 0.0;
+            g_im[out*2+in] = 0.0;
+            for (int k = 0; k < 2; k++) begin
+              g_re[out*2+in] += sum_re[out*2+k] * j_re[k*2+in] - sum_im[out*2+k] * j_im[k*2+in];
+              g_im[out*2+in] += sum_re[out*2+k] * j_im[k*2+in] + sum_im[out*2+k] * j_re[k*2+in];
+            end
+          end
+        foreach (power[k]) power[k] = g_re[k] * g_re[k] + g_im[k] * g_im[k];
+        ratio = (power[1] + power[2]) / (power[0] + power[3] + 1e-9);
+        if (ratio > 1.0) ratio = (power[0] + power[3]) / (power[1] + power[2] + 1e-9);
+        env.note($sformatf("%s: sc %0d crosstalk %0.3f, output powers %0.2f %0.2f %0.2f %0.2f", label, sc, ratio,
+                           power[0], power[1], power[2], power[3]));
+        if (ratio > limit) env.error($sformatf("%s: sc %0d crosstalk %0.3f above %0.3f", label, sc, ratio, limit));
+      end
+    endtask
+
+    task read_state(int sc, output int mode, output bit acquiring, output bit tracking);
+      bit [31:0] data;
+      read_value(mh_hdr_sc_state_addr(sc), data);
+      mode = int'(data[1:0]);
+      acquiring = data[2];
+      tracking = data[3];
+    endtask
+
+    task read_reseeds(int sc, output int count);
+      bit [31:0] data;
+      read_value(mh_hdr_sc_reseeds_addr(sc), data);
+      count = int'(data[15:0]);
+    endtask
+
+    task check_mode(string label, int expected);
+      int mode;
+      bit acquiring;
+      bit tracking;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_state(sc, mode, acquiring, tracking);
+        env.note($sformatf("%s: sc %0d mode in use %0d, acquiring %0b", label, sc, mode, acquiring));
+        if (mode != expected) env.error($sformatf("%s: sc %0d mode in use %0d, expected %0d", label, sc, mode, expected));
+        if (acquiring != (mode == int'(MODE_CMA)))
+          env.error($sformatf("%s: sc %0d ACQUIRING %0b in mode %0d", label, sc, acquiring, mode));
+      end
+    endtask
+
+    // reads of the adaptation status are also held against the model
+    task read_value(int addr, output bit [31:0] data);
+      mh_apb_item item = post(0, addr);
+      int expected;
+      bit [31:0] mask;
+      finish_item(item);
+      data = item.rdata;
+      if (item.slverr) env.error($sformatf("read of 0x%03x answered with an error", addr));
+      if (!env.rst_n_ctl || item.slverr) return;
+      expected = mh_adapt_read(addr, item.done_word);
+      if (expected < 0) return;
+      mask = (addr >= ADDR_SC_BASE && addr < ADDR_TAP_BASE && (addr - ADDR_SC_BASE) % SC_STRIDE == SC_STATE) ? 32'hF : '1;
+      if ((data & mask) != (32'(expected) & mask))
+        env.error($sformatf("read 0x%03x in word %0d: model 0x%08x, seen 0x%08x (mask 0x%08x)", addr,
+                            item.done_word, expected, data, mask));
+    endtask
+  endclass
+
+  // every register and field through the header
+  class t_regs extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_regs");
+    endfunction
+
+    function reg_kind_e expected_kind(int access);
+      case (access)
+        HDR_RW: return REG_RW;
+        HDR_RO: return REG_RO;
+        HDR_WO: return REG_WO;
+        HDR_COMMIT: return REG_COMMIT;
+        default: return REG_NONE;
+      endcase
+    endfunction
+
+    // header against the register map of the testbench and the package
+    function void check_header();
+      bit [31:0] union_mask;
+      bit [31:0] seen_mask;
+      int mask;
+      int shift;
+      if (mh_hdr_const("NUM_ROWS") != NUM_ROWS || mh_hdr_const("NUM_TAPS") != NUM_TAPS ||
+          mh_hdr_const("CENTER_TAP") != CENTER_TAP || mh_hdr_const("ROW_XX") != ROW_XX ||
+          mh_hdr_const("ROW_XY") != ROW_XY || mh_hdr_const("ROW_YX") != ROW_YX ||
+          mh_hdr_const("ROW_YY") != ROW_YY || mh_hdr_const("COEF_ONE") != COEF_ONE ||
+          mh_hdr_const("SUPERFRAME_CLOCKS") != SUPERFRAME_CLOCKS ||
+          mh_hdr_const("NUM_SC_MAX") != NUM_SC_MAX)
+        env.error("header geometry differs from the package");
+      if (mh_hdr_const("ADAPT_MODE_FROZEN") != int'(MODE_FROZEN) || mh_hdr_const("ADAPT_MODE_CMA") != int'(MODE_CMA) ||
+          mh_hdr_const("ADAPT_MODE_DD") != int'(MODE_DD) || mh_hdr_const("ADAPT_MODE_AUTO") != int'(MODE_AUTO))
+        env.error("header adaptation modes differ from the package");
+      if (mh_hdr_const("ID_TAG") != 'h4D48 || mh_hdr_const("ID_REVISION") != 'h01)
+        env.error("header ID constants differ from the interface document");
+      if (mh_hdr_const("MAP_END") != 'hC00) env.error("header map end is not 0xC00");
+
+      for (int index = 0; index < mh_hdr_reg_count(); index++) begin
+        union_mask = '0;
+        for (int field = 0; field < mh_hdr_field_count(index); field++) begin
+          mask = mh_hdr_field_mask(index, field);
+          shift = mh_hdr_field_shift(index, field);
+          if (mask == 0 || (mask & ((1 << shift) - 1)) != 0 || ((mask >> shift) & 1) == 0)
+            env.error($sformatf("%s.%s: shift %0d does not start mask 0x%08x", mh_hdr_reg_name(index),
+                                mh_hdr_field_name(index, field), shift, mask));
+          if ((union_mask & mask) != 0)
+            env.error($sformatf("%s.%s overlaps another field", mh_hdr_reg_name(index),
+                                mh_hdr_field_name(index, field)));
+          union_mask |= mask;
+        end
+      end
+
+      foreach (instances[k]) begin
+        if (env.regs.kind(instances[k].addr) != expected_kind(instances[k].access))
+          env.error($sformatf("%s at 0x%03x: header kind %0d, register map kind %s", instances[k].name,
+                              instances[k].addr, instances[k].access, env.regs.kind(instances[k].addr).name()));
+        if (instances[k].access == HDR_RW) begin
+          if (env.regs.reset_value(instances[k].addr) != instances[k].reset)
+            env.error($sformatf("%s: header reset 0x%08x, register map 0x%08x", instances[k].name,
+                                instances[k].reset, env.regs.reset_value(instances[k].addr)));
+          seen_mask = field_union(instances[k].index);
+          if (env.regs.write_mask(instances[k].addr) != seen_mask)
+            env.error($sformatf("%s: header fields 0x%08x, register map mask 0x%08x", instances[k].name,
+                                seen_mask, env.regs.write_mask(instances[k].addr)));
+        end
+        for (int j = 0; j < k; j++)
+          if (instances[j].addr == instances[k].addr)
+            env.error($sformatf("%s and %s share address 0x%03x", instances[j].name, instances[k].name,
+                                instances[k].addr));
+      end
+
+      // helper macros against the generic ones
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (mh_hdr_sc_cfg_addr(sc) != mh_hdr_sc_addr(sc, 'h00) || mh_hdr_sc_state_addr(sc) != mh_hdr_sc_addr(sc, 'h04) ||
+            mh_hdr_sc_snr_addr(sc) != mh_hdr_sc_addr(sc, 'h08) || mh_hdr_sc_weight_addr(sc) != mh_hdr_sc_addr(sc, 'h0C) ||
+            mh_hdr_sc_slips_addr(sc) != mh_hdr_sc_addr(sc, 'h10) || mh_hdr_sc_reseeds_addr(sc) != mh_hdr_sc_addr(sc, 'h14) ||
+            mh_hdr_sc_offset_addr(sc) != mh_hdr_sc_addr(sc, 'h18) || mh_hdr_sc_cfg_addr(sc) != sc_addr(sc, SC_CFG))
+          env.error($sformatf("subcarrier %0d address macros disagree", sc));
+        for (int row = 0; row < NUM_ROWS; row++)
+          for (int tap = 0; tap < NUM_TAPS; tap++) begin
+            if (mh_hdr_coef_prog_addr(sc, row, tap) != tap_addr(sc, row, tap) ||
+                mh_hdr_coef_adapt_addr(sc, row, tap) != mh_hdr_const("COEF_ADAPT_BASE") + mh_hdr_coef_index(sc, row, tap) ||
+                mh_hdr_coef_prog_addr(sc, row, tap) != mh_hdr_const("COEF_PROG_BASE") + sc * mh_hdr_const("COEF_SC_STRIDE") +
+                row * mh_hdr_const("COEF_ROW_STRIDE") + tap * mh_hdr_const("COEF_TAP_STRIDE"))
+              env.error($sformatf("coefficient address macros disagree at sc %0d row %0d tap %0d", sc, row, tap));
+            if (mh_hdr_coef_reset(row, tap) != int'(identity_tap(row, tap)))
+              env.error($sformatf("header coefficient reset of row %0d tap %0d is not the identity", row, tap));
+          end
+      end
+      if (mh_hdr_coef_word(-1, 1) != 'h0001_0FFF) env.error("header coefficient fields misplaced");
+      if (mh_hdr_sc_cfg_word(63, 255, 3) != 'h3_FF3F) env.error("header SC_CFG fields misplaced");
+      if (mh_hdr_const("SC_BASE") != ADDR_SC_BASE || mh_hdr_const("SC_STRIDE") != SC_STRIDE)
+        env.error("header subcarrier block differs from the interface document");
+    endfunction
+
+    function bit mapped(int addr);
+      foreach (instances[k]) if (instances[k].addr == addr) return 1;
+      return 0;
+    endfunction
+
+    // reset values, with the datapath in reset so that status reads their reset values
+    task check_reset_values();
+      bit [31:0] data;
+      foreach (instances[k]) begin
+        read_value(instances[k].addr, data);
+        if (data != instances[k].reset)
+          env.error($sformatf("%s reads 0x%08x in reset, header reset 0x%08x", instances[k].name, data,
+                              instances[k].reset));
+      end
+    endtask
+
+    // each field of each read-write register alone, then reserved bits and byte strobes
+    task check_fields();
+      bit [31:0] data;
+      bit [31:0] expected;
+      bit [31:0] fields;
+      bit [31:0] pattern;
+      bit [31:0] strobe_bits;
+      int index;
+      foreach (instances[k]) begin
+        if (instances[k].access != HDR_RW) continue;
+        index = instances[k].index;
+        fields = field_union(index);
+        expected = instances[k].reset;
+        for (int field = 0; field < mh_hdr_field_count(index); field++) begin
+          pattern = field_mask(index, field);
+          write(instances[k].addr, pattern);
+          read_value(instances[k].addr, data);
+          if (data != pattern)
+            env.error($sformatf("%s.%s all ones: read 0x%08x, expected 0x%08x", instances[k].name,
+                                mh_hdr_field_name(index, field), data, pattern));
+        end
+        write(instances[k].addr, 32'hFFFF_FFFF);
+        read_value(instances[k].addr, data);
+        if (data != fields)
+          env.error($sformatf("%s all ones: read 0x%08x, reserved bits must read zero (fields 0x%08x)",
+                              instances[k].name, data, fields));
+        expected = fields;
+        for (int b = 0; b < 4; b++) begin
+          pattern = env.rng.next();
+          strobe_bits = 32'hFF << (8 * b);
+          write(instances[k].addr, pattern, 4'(1 << b));
+          expected = (expected & ~(strobe_bits & fields)) | (pattern & strobe_bits & fields);
+          read_value(instances[k].addr, data);
+          if (data != expected)
+            env.error($sformatf("%s strobe %0d: read 0x%08x, expected 0x%08x", instances[k].name, b, data, expected));
+        end
+        write(instances[k].addr, instances[k].reset);
+      end
+    endtask
+
+    // read-only and unmapped addresses answer with an error and change nothing
+    task check_errors();
+      mh_apb_item item;
+      bit [31:0] old_value;
+      bit [31:0] new_value;
+      foreach (instances[k]) begin
+        if (instances[k].access != HDR_RO) continue;
+        if (k % 7 != 0 && instances[k].addr >= mh_hdr_const("COEF_ADAPT_BASE")) continue;
+        read_value(instances[k].addr, old_value);
+        item = post(1, instances[k].addr, ~old_value);
+        finish_item(item);
+        if (!item.slverr) env.error($sformatf("write to read-only %s completed without error", instances[k].name));
+      end
+      for (int addr = 0; addr < 'h1000; addr += 4) begin
+        if (mapped(addr)) continue;
+        item = post(0, addr);
+        finish_item(item);
+        if (!item.slverr || item.rdata != 0)
+          env.error($sformatf("read of unmapped 0x%03x: error %0b data 0x%08x", addr, item.slverr, item.rdata));
+        item = post(1, addr, env.rng.next());
+        finish_item(item);
+        if (!item.slverr) env.error($sformatf("write to unmapped 0x%03x completed without error", addr));
+      end
+      foreach (instances[k]) begin
+        if (k % 5 != 0) continue;
+        for (int offset = 1; offset < 4; offset++) begin
+          item = post(0, instances[k].addr + offset);
+          finish_item(item);
+          if (!item.slverr) env.error($sformatf("misaligned read 0x%03x completed without error", instances[k].addr + offset));
+          item = post(1, instances[k].addr + offset, 32'hFFFF_FFFF);
+          finish_item(item);
+          if (!item.slverr) env.error($sformatf("misaligned write 0x%03x completed without error", instances[k].addr + offset));
+        end
+        read_value(instances[k].addr, new_value);
+      end
+    endtask
+
+    // write-one request, load mask, write-only clears
+    task check_commit_fields();
+      int commit_addr = mh_hdr_reg_addr(1, 0, 0, 0);
+      int clear_addr = -1;
+      int status_addr = -1;
+      bit [31:0] data;
+      int req_mask = 0;
+      int load_mask = 0;
+      int load_shift = 0;
+      int pending_mask = 0;
+      foreach (instances[k]) begin
+        if (instances[k].name == "COUNT_CLEAR") clear_addr = instances[k].addr;
+        if (instances[k].name == "STATUS") status_addr = instances[k].addr;
+        if (instances[k].name == "COMMIT") commit_addr = instances[k].addr;
+      end
+      for (int index = 0; index < mh_hdr_reg_count(); index++) begin
+        if (mh_hdr_reg_name(index) == "COMMIT")
+          for (int field = 0; field < mh_hdr_field_count(index); field++) begin
+            if (mh_hdr_field_name(index, field) == "REQ") req_mask = mh_hdr_field_mask(index, field);
+            if (mh_hdr_field_name(index, field) == "LOAD") begin
+              load_mask = field_mask(index, field);
+              load_shift = mh_hdr_field_shift(index, field);
+            end
+          end
+        if (mh_hdr_reg_name(index) == "STATUS")
+          for (int field = 0; field < mh_hdr_field_count(index); field++)
+            if (mh_hdr_field_name(index, field) == "COMMIT_PENDING") pending_mask = mh_hdr_field_mask(index, field);
+      end
+      if (clear_addr < 0 || status_addr < 0 || req_mask == 0 || load_mask == 0 || pending_mask == 0) begin
+        env.error("COMMIT, STATUS or COUNT_CLEAR fields missing from the header");
+        return;
+      end
+
+      // write-only register reads zero whatever was written
+      for (int b = 0; b < 4; b++) begin
+        write(clear_addr, 32'hFFFF_FFFF, 4'(1 << b));
+        read_value(clear_addr, data);
+        if (data != 0) env.error($sformatf("COUNT_CLEAR reads 0x%08x", data));
+      end
+
+      // load mask as a plain field, the request as write one
+      wait_superframe_clock(20);
+      write(commit_addr, load_mask & ~req_mask);
+      read_value(commit_addr, data);
+      if (data != (load_mask & ~req_mask)) env.error($sformatf("COMMIT with LOAD all ones reads 0x%08x", data));
+      write(commit_addr, 32'hFFFF_FFFF & ~req_mask & ~load_mask);
+      read_value(commit_addr, data);
+      if (data != 0) env.error($sformatf("COMMIT with reserved bits written reads 0x%08x", data));
+      write(commit_addr, (32'h1 << load_shift) | req_mask);
+      read_value(commit_addr, data);
+      if (data != ((32'h1 << load_shift) | req_mask)) env.error($sformatf("COMMIT pending reads 0x%08x", data));
+      read_value(status_addr, data);
+      if ((data & pending_mask) == 0) env.error("STATUS.COMMIT_PENDING clear with a request pending");
+      write(commit_addr, (32'h2 << load_shift) & load_mask);
+      read_value(commit_addr, data);
+      if (data != ((((32'h3 << load_shift) & load_mask) | (32'h1 << load_shift)) | req_mask))
+        env.error($sformatf("COMMIT after writing 0 to REQ while pending reads 0x%08x", data));
+      while (env.pending) env.clock();
+      clocks(3);
+      read_value(commit_addr, data);
+      if (data != 0) env.error($sformatf("COMMIT after the commit reads 0x%08x", data));
+      read_value(status_addr, data);
+      if ((data & pending_mask) != 0) env.error("STATUS.COMMIT_PENDING set after the commit");
+    endtask
+
+    task body();
+      mh_chan_set("snr_db", 20.0);
+      mh_chan_set("linewidth_hz", 150e3);
+      build_instances();
+      check_header();
+      power_up();
+      check_reset_values();
+      release_datapath();
+      clocks(50);
+      check_fields();
+      check_errors();
+      check_commit_fields();
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
+  // CMA from identity taps under a random polarization rotation
+  class t_cma extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_cma");
+    endfunction
+
+    task body();
+      real theta = 0.3 + 0.9 * env.rng.uniform();
+      real phi = 1.5 * env.rng.uniform();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 30e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      env.note($sformatf("polarization angle %0.3f rad, phase %0.3f rad", theta, phi));
+      power_up();
+      set_all_modes(int'(MODE_CMA));
+      set_steps();
+      release_datapath();
+      clocks(words - 2000);
+      check_mode("after CMA", int'(MODE_CMA));
+      check_separation("after CMA", theta, phi, 0.1);
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
+  // automatic switch from CMA to DD-LMS with a 45 degree X/Y phase difference
+  class t_auto_switch extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_auto_switch");
+    endfunction
+
+    // a rotation drawn from the seed, then a steep one
+    task body();
+      real thetas[2];
+      real phi = 3.14159265 / 8.0;
+      int segment = words / 2;
+      thetas[0] = 0.3 + 0.6 * env.rng.uniform();
+      thetas[1] = 1.2;
+      power_up();
+      foreach (thetas[k]) begin
+        if (k > 0) begin
+          env.rst_n_ctl = 0;
+          clocks(4);
+        end
+        mh_chan_init(env.num_sc, seed + k);
+        mh_chan_set("linewidth_hz", 150e3);
+        mh_chan_set("freq_offset_hz", k == 0 ? -20e6 : 25e6);
+        mh_chan_set("pol_theta", thetas[k]);
+        mh_chan_set("pol_phi", phi);
+        mh_chan_set("snr_db", 18.0);
+        env.note($sformatf("polarization angle %0.3f rad, X/Y phase difference 45 degrees", thetas[k]));
+        set_all_modes(int'(MODE_AUTO));
+        set_steps();
+        release_datapath();
+        clocks(segment - 3400);
+        check_mode("after the switch", int'(MODE_DD));
+        start_score();
+        run_scored(2500);
+        check_ber("DD-LMS after the switch", 1e-2);
+        check_separation("DD-LMS after the switch", thetas[k], phi, 0.05);
+        while (env.word < segment - 4) env.clock();
+      end
+      check_state();
+      min_compared = longint'(2 * segment - 100) * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
+    endtask
+  endclass
+
+  // DD-LMS tracking a slowly turning polarization at 50 MHz and more
+  class t_dd_offset extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_dd_offset");
+    endfunction
+
+    // DD-LMS from the reset at 50 and 90 MHz, then at 90 MHz switched on once the loop is locked
+    task body();
+      real offsets[3] = '{50e6, 90e6, 90e6};
+      int segment = words / 3;
+      real theta;
+      string label;
+      power_up();
+      foreach (offsets[k]) begin
+        theta = 0.5 + 0.2 * k;
+        label = k == 2 ? "DD-LMS at 90 MHz after lock" : $sformatf("DD-LMS at %0.0f MHz", offsets[k] / 1e6);
+        if (k > 0) begin
+          env.rst_n_ctl = 0;
+          clocks(4);
+        end
+        mh_chan_init(env.num_sc, seed + k);
+        mh_chan_set("linewidth_hz", 150e3);
+        mh_chan_set("freq_offset_hz", offsets[k]);
+        mh_chan_set("pol_theta", theta);
+        mh_chan_set("pol_phi", 0.4);
+        mh_chan_set("pol_rate", 2e-6);
+        mh_chan_set("snr_db", 18.0);
+        program_channel_taps();
+        set_all_modes(k == 2 ? int'(MODE_FROZEN) : int'(MODE_DD));
+        set_steps();
+        release_datapath();
+        if (k == 2) begin
+          env.clear_lock_tracking();
+          poll_for_lock(2000);
+          if (env.first_lock_word < 0) env.error("no lock within 2000 words at 90 MHz");
+          set_all_modes(int'(MODE_DD));
+          commit(8'h0);
+        end
+        while (env.word < segment - 3000) env.clock();
+        start_score();
+        run_scored(2500);
+        check_ber(label, 1e-2);
+        check_separation(label, theta + 2e-6 * 4.0 * env.word, 0.4, 0.05);
+        check_mode(label, int'(MODE_DD));
+        while (env.word < segment - 4) env.clock();
+      end
+      check_state();
+      min_compared = longint'(3 * segment - 200) * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
+    endtask
+  endclass
+
+  // a degenerate solution detected, re-seeded, counted and recovered
+  class t_degenerate extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_degenerate");
+    endfunction
+
+    // both outputs on the X input: row YX copies row XX and row YY copies row XY
+    task write_degenerate_taps(int sc);
+      for (int row = 0; row < NUM_ROWS; row++)
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          if (tap != CENTER_TAP) write_coef(sc, row, tap, 0, 0);
+          else if (row == ROW_XX || row == ROW_YX) write_coef(sc, row, tap, 900, 120);
+          else write_coef(sc, row, tap, 0, 0);
+        end
+    endtask
+
+    task body();
+      real theta = 0.6;
+      real phi = 0.3;
+      int count;
+      int first_count[8];
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 10e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      for (int sc = 0; sc < env.num_sc; sc++) write_degenerate_taps(sc);
+      set_all_modes(int'(MODE_AUTO));
+      set_steps();
+      release_datapath();
+      clocks(words / 2);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_reseeds(sc, first_count[sc]);
+        env.note($sformatf("sc %0d: %0d re-seeds from degenerate taps", sc, first_count[sc]));
+        if (first_count[sc] == 0) env.error($sformatf("sc %0d: degenerate taps never re-seeded", sc));
+      end
+      check_mode("after the re-seed", int'(MODE_DD));
+      check_separation("after the re-seed", theta, phi, 0.05);
+
+      // counters cleared, then a degenerate load on one subcarrier mid-traffic
+      write(reg_addr_of("COUNT_CLEAR"), 32'hFF00);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_reseeds(sc, count);
+        if (count != 0) env.error($sformatf("sc %0d: SC_RESEEDS %0d after the clear", sc, count));
+      end
+      write_degenerate_taps(env.num_sc - 1);
+      commit(8'(1 << (env.num_sc - 1)));
+      clocks(words / 4);
+      read_reseeds(env.num_sc - 1, count);
+      if (count == 0) env.error("degenerate load mid-traffic never re-seeded");
+      start_score();
+      run_scored(words - env.word - 200);
+      check_ber("after the second re-seed", 1e-2);
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
+  // leakage pulls weakly adapted taps towards zero
+  class t_leakage extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_leakage");
+    endfunction
+
+    task body();
+      real sum_re[NUM_ROWS];
+      real sum_im[NUM_ROWS];
+      bit [31:0] taps[NUM_COEF];
+      real before_gain[8];
+      real gain;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("pol_theta", 0.5);
+      mh_chan_set("snr_db", 20.0);
+      power_up();
+      program_channel_taps();
+      write(ADDR_ADAPT_STEP, 32'h0FF);
+      set_all_modes(int'(MODE_DD));
+      release_datapath();
+      clocks(3000);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        before_gain[sc] = sum_re[ROW_XX] * sum_re[ROW_XX] + sum_im[ROW_XX] * sum_im[ROW_XX];
+      end
+
+      // strong leakage against a tiny step
+      write(ADDR_ADAPT_STEP, 32'h6FF);
+      commit(8'h0);
+      clocks(6000);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        gain = sum_re[ROW_XX] * sum_re[ROW_XX] + sum_im[ROW_XX] * sum_im[ROW_XX];
+        env.note($sformatf("sc %0d: row XX gain %0.3f without and %0.3f with leakage", sc, before_gain[sc], gain));
+        if (gain > 0.5 * before_gain[sc]) env.error($sformatf("sc %0d: leakage did not shrink the taps", sc));
+      end
+
+      // The taps are near zero now and a zero equalizer output drives the frequency loop away,
+      // so the datapath restarts from the programmed taps with the mildest leakage.
+      set_steps();
+      restart_datapath(4);
+      clocks(words / 2 - 3200);
+      start_score();
+      run_scored(3000);
+      check_ber("moderate leakage", 1e-2);
+      check_separation("moderate leakage", 0.5, 0.0, 0.05);
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
+  // commits against converged coefficients
+  class t_coef_load_adapt extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_coef_load_adapt");
+    endfunction
+
+    function int tap_distance(bit [31:0] a, bit [31:0] b);
+      int re = sext(a & 32'hFFF, COEF_W) - sext(b & 32'hFFF, COEF_W);
+      int im = sext((a >> 16) & 32'hFFF, COEF_W) - sext((b >> 16) & 32'hFFF, COEF_W);
+      return (re < 0 ? -re : re) + (im < 0 ? -im : im);
+    endfunction
+
+    task body();
+      real sum_re[NUM_ROWS];
+      real sum_im[NUM_ROWS];
+      bit [31:0] converged[8][NUM_COEF];
+      bit [31:0] taps[NUM_COEF];
+      real ber_before[8];
+      int loaded = env.num_sc - 1;
+      int distance;
+      int worst;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 25e6);
+      mh_chan_set("pol_theta", 0.7);
+      mh_chan_set("pol_phi", 0.35);
+      mh_chan_set("pol_rate", 1e-6);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      program_channel_taps();
+      set_steps();
+      release_datapath();
+      env.clear_lock_tracking();
+      poll_for_lock(2000);
+      set_all_modes(int'(MODE_DD));
+      commit(8'h0);
+      clocks(words / 2 - 3000 - env.word);
+      start_score();
+      run_scored(2500);
+      for (int sc = 0; sc < env.num_sc; sc++) ber_before[sc] = bit_error_rate(sc);
+      check_ber("converged", 1e-2);
+
+      // an unrelated change committed while the shadow still holds the programmed taps
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        converged[sc] = taps;
+      end
+      set_mode(0, int'(MODE_DD), 'h28);
+      commit(8'h0);
+      clocks(20);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        distance = 0;
+        foreach (taps[c]) distance += tap_distance(taps[c], converged[sc][c]);
+        env.note($sformatf("sc %0d: taps moved by %0d LSB in all over an unrelated commit", sc, distance));
+        if (distance > 8 * NUM_COEF)
+          env.error($sformatf("sc %0d: taps moved by %0d LSB in all over an unrelated commit", sc, distance));
+      end
+      start_score();
+      run_scored(2500);
+      for (int sc = 0; sc < env.num_sc; sc++)
+        if (bit_error_rate(sc) > 2.0 * ber_before[sc] + 1e-3)
+          env.error($sformatf("sc %0d: BER %0.2e after an unrelated commit, %0.2e before", sc, bit_error_rate(sc),
+                              ber_before[sc]));
+
+      // one load bit reloads the programmed taps on that subcarrier only
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        converged[sc] = taps;
+      end
+      commit(8'(1 << loaded));
+      clocks(2);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_row_sums(sc, sum_re, sum_im, taps);
+        distance = 0;
+        worst = 0;
+        for (int c = 0; c < NUM_COEF; c++) begin
+          int step = tap_distance(taps[c], sc == loaded ? env.regs.tap(sc, c / NUM_TAPS, c % NUM_TAPS) : converged[sc][c]);
+          distance += step;
+          if (step > worst) worst = step;
+        end
+        env.note($sformatf("sc %0d: %0d LSB in all and %0d at most from the %s after the load commit", sc, distance,
+                           worst, sc == loaded ? "programmed taps" : "converged taps"));
+        if (sc == loaded ? worst > 24 : distance > 8 * NUM_COEF)
+          env.error($sformatf("sc %0d: taps %0d LSB from the %s after a load of sc %0d", sc, distance,
+                              sc == loaded ? "programmed taps" : "converged taps", loaded));
+      end
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
+  // each reset alone in mid-traffic with adaptation running
+  class t_resets_adapt extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_resets_adapt");
+    endfunction
+
+    task body();
+      mh_apb_item item;
+      int commits;
+      int release_word;
+      real theta = 0.8;
+      real phi = 0.2;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 15e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 7 / 10;
+      power_up();
+      set_all_modes(int'(MODE_AUTO));
+      set_steps();
+      release_datapath();
+      clocks(4000);
+
+      // datapath reset alone, a tap read with its access phase in the first clock after it
+      env.rst_n_ctl = 0;
+      clocks(6);
+      item = post(0, mh_hdr_coef_adapt_addr(0, ROW_XX, CENTER_TAP));
+      clocks(1);
+      env.rst_n_ctl = 1;
+      finish_item(item);
+      if (item.done_word != 0) env.error($sformatf("read after rst_n completed in word %0d", item.done_word));
+      if (item.rdata != identity_tap(ROW_XX, CENTER_TAP))
+        env.error($sformatf("adapted tap 0x%08x in word 0 after rst_n, expected the programmed identity", item.rdata));
+      item = post(0, mh_hdr_sc_state_addr(0));
+      finish_item(item);
+      clocks(4000);
+
+      // register port reset alone, adaptation keeps running on the active configuration
+      commits = env.commits_taken;
+      env.presetn_ctl = 0;
+      clocks(5);
+      item = post(0, mh_hdr_coef_adapt_addr(0, ROW_YY, CENTER_TAP));
+      clocks(2);
+      env.presetn_ctl = 1;
+      release_word = env.word + 1;
+      finish_item(item);
+      if (item.done_word != release_word)
+        env.error($sformatf("read held over presetn completed in word %0d, first word after it %0d", item.done_word,
+                            release_word));
+      item = post(0, reg_addr_of("ADAPT_STEP"));
+      finish_item(item);
+      if (item.rdata != reset_of("ADAPT_STEP"))
+        env.error($sformatf("ADAPT_STEP 0x%08x after presetn, reset value 0x%08x", item.rdata, reset_of("ADAPT_STEP")));
+      set_steps();
+      clocks(3000);
+      if (env.commits_taken != commits) env.error("a commit was taken around presetn");
+      check_separation("after presetn", theta, phi, 0.05);
+      check_mode("after presetn", int'(MODE_DD));
+
+      // the reprogrammed steps committed, adaptation continues
+      commit(8'h0);
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
+  // adaptation loop delay measured on the coefficient update after one valid word
+  class t_adapt_delay extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_adapt_delay");
+    endfunction
+
+    task body();
+      int probe_word;
+      int update_clock[8];
+      int delay;
+      mh_chan_set("snr_db", 20.0);
+      mh_chan_set("pol_theta", 0.4);
+      power_up();
+      set_all_modes(int'(MODE_CMA));
+      write(reg_addr_of("ADAPT_STEP"), 32'h097);
+      env.source.silent = '1;
+      release_datapath();
+      repeat (500) begin
+        clocks(1);
+        if (probe_update != '0) env.error($sformatf("coefficient update 0x%0h without valid input", probe_update));
+      end
+
+      for (int trial = 0; trial < 3; trial++) begin
+        env.source.probe = all_sc();
+        clocks(1);
+        probe_word = env.word;
+        update_clock = '{default: -1};
+        repeat (2 * LAT_TOTAL) begin
+          clocks(1);
+          for (int sc = 0; sc < env.num_sc; sc++) begin
+            if (!probe_update[sc]) continue;
+            if (update_clock[sc] >= 0) env.error($sformatf("sc %0d: second update in clock %0d for one valid word", sc, env.word));
+            else update_clock[sc] = env.word;
+          end
+        end
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          if (update_clock[sc] < 0) begin
+            env.error($sformatf("sc %0d: no coefficient update after the valid word %0d", sc, probe_word));
+            continue;
+          end
+
+          // the update in clock c is loaded at the edge that ends c
+          delay = update_clock[sc] + 1 - probe_word;
+          if (sc == 0) env.note($sformatf("word %0d: adaptation loop delay %0d clocks", probe_word, delay));
+          if (delay != mh_adapt_loop_delay())
+            env.error($sformatf("sc %0d: adaptation loop delay %0d clocks, specified %0d", sc, delay, mh_adapt_loop_delay()));
+          if (delay > 24) env.error($sformatf("sc %0d: adaptation loop delay %0d clocks above the limit of 24", sc, delay));
+        end
+        clocks(100);
+      end
+      env.source.silent = '0;
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
+  function automatic mh_test create_adapt_test(string name, mh_env env);
+    t_regs regs;
+    t_cma cma;
+    t_auto_switch auto_switch;
+    t_dd_offset dd_offset;
+    t_degenerate degenerate;
+    t_leakage leakage;
+    t_coef_load_adapt coef_load_adapt;
+    t_resets_adapt resets_adapt;
+    t_adapt_delay adapt_delay;
+    case (name)
+      "t_regs": begin regs = new(env); return regs; end
+      "t_cma": begin cma = new(env); return cma; end
+      "t_auto_switch": begin auto_switch = new(env); return auto_switch; end
+      "t_dd_offset": begin dd_offset = new(env); return dd_offset; end
+      "t_degenerate": begin degenerate = new(env); return degenerate; end
+      "t_leakage": begin leakage = new(env); return leakage; end
+      "t_coef_load_adapt": begin coef_load_adapt = new(env); return coef_load_adapt; end
+      "t_resets_adapt": begin resets_adapt = new(env); return resets_adapt; end
+      "t_adapt_delay": begin adapt_delay = new(env); return adapt_delay; end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,29 @@
+UNIT_TESTS := unit_slice unit_align_wavg
+UNIT_DIR := $(BUILD)/unit
+UNIT_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
+              --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm -MAKEFLAGS OPT_FAST=-O1
+
+unit_slice_TOP := tb_slice
+unit_slice_F := dv/unit/slice/slice.f
+unit_slice_NUM_SC := 2
+unit_align_wavg_TOP := tb_align_wavg
+unit_align_wavg_F := dv/unit/align_wavg/align_wavg.f
+unit_align_wavg_NUM_SC := 3
+
+.SECONDEXPANSION:
+
+$(UNIT_DIR)/%/Vtb: $(RTL_SRCS) $$(shell cat $$($$*_F)) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	verilator $(UNIT_FLAGS) --top-module $($*_TOP) -GNUM_SC=$($*_NUM_SC) -f $(RTL_F) $(TB_CHECKERS) \
+	  -f $($*_F) $(abspath $(TB_MODEL_LIB)) -Mdir $(dir $@)obj -o $(abspath $@)
+
+$(UNIT_DIR)/%.result: $(UNIT_DIR)/%/Vtb tb-always
+	@$< $(TB_RUN_FLAGS) > $(UNIT_DIR)/$*.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q "^$* PASSED" $(UNIT_DIR)/$*.log; then \
+	  echo "$* passed" > $@; else echo "$* failed" > $@; fi; \
+	grep -E "^$* (PASSED|FAILED)" $(UNIT_DIR)/$*.log || echo "$* FAILED without a result line"
+
+.PHONY: unit
+
+unit: $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS)))
