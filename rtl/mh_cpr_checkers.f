@@ -7,3 +7,5 @@ rtl/checkers/mh_wavg_checker.sv
 rtl/checkers/mh_slice_checker.sv
 rtl/checkers/mh_csr_checker.sv
 rtl/checkers/mh_cpr_checker.sv
+rtl/checkers/mh_wavg_weights_formal.sv
+rtl/checkers/mh_csr_formal.sv
