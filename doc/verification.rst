@@ -251,3 +251,71 @@ each with its reason in the table. The mutants run at NUM_SC = 2, where every
 unit is still a full per-subcarrier instance, so that the 16 builds fit the
 CI time, and every test named in the table must first pass on the unmutated
 copy.
+
+Formal
+------
+
+Five properties are proved with SymbiYosys on single units. A harness in
+``dv/formal`` instantiates the unit, resets it in the first clock and
+constrains its inputs only as the rest of the block drives them. The helper
+registers and the rules sit in a bound checker (mh_csr_formal,
+mh_wavg_weights_formal) that is compiled into every top-level test as well,
+where each rule runs as concurrent SVA. For the proof, the same rule is a
+clocked assertion of one expression over the same helper registers.
+``make formal`` runs the properties in turn, prints one line per property
+and fails when one fails, stays undecided or runs longer than 10 minutes.
+
+==================  ==================  ============================================================  ==================  ======
+Property            Unit, NUM_SC        Rule                                                          Proof               Time
+==================  ==================  ============================================================  ==================  ======
+csr.idle            mh_csr, 1           ``pready`` is low in every clock in which ``presetn`` is low  unbounded, abc pdr  1 s
+csr.wait            mh_csr, 1           with ``presetn`` high an access phase completes at once,      unbounded, abc pdr  1 s
+                                        except a write while ``rst_n`` is high and the superframe
+                                        counter is 0 or 1, which waits until counter value 2
+csr.marker          mh_csr, 1           while ``rst_n`` is high the marker is high exactly at         unbounded, abc pdr  6 s
+                                        counter value 0 in the first clock after reset or with a
+                                        request pending from a completed write of 1 to COMMIT.REQ
+wavg_weights.sum    mh_wavg_weights, 2  the weights in use sum to exactly 2^20 with the all-zero      bounded, 52 clocks  120 s
+                                        flag low, or are all zero with the flag high
+wavg_weights.zero   mh_wavg_weights, 2  a subcarrier whose active flag is low in each of the first    bounded, 52 clocks  120 s
+                                        16 clocks after a boundary has weight zero from clock
+                                        B + 49 until the next vector is applied
+==================  ==================  ============================================================  ==================  ======
+
+The superframe counter of the register port rules is kept in the checker. It
+restarts at zero in the first clock after ``rst_n`` rises. A pending request
+is set by a completed write of 1 to COMMIT.REQ with byte 0 strobed, and is
+dropped by ``presetn`` or taken by a commit. The marker is not checked while
+``rst_n`` is low, because the datapath ignores it then, nor in a boundary
+clock with ``presetn`` low, because the interface document does not say
+whether that boundary commits. The register port harness is an APB master
+that obeys the protocol (a setup phase before every access phase, address,
+direction, data and strobes held until ``pready``) and is not reset by
+``presetn``.
+
+The weights harness raises boundaries at least 16 clocks apart and drives
+``since_boundary`` from them, bit i high in clock B + i. It keeps the
+reference below NUM_SC and holds the active flags from clock B + 8 to
+B + 33 of every boundary. The variances are pinned to 12,345 and 54,321
+because the solver does not finish the reciprocal arithmetic with free
+variances in ten minutes. Boundaries, active flags, the reference and
+``has_blocks`` stay free. The depth of 52 clocks covers the first vector
+after reset, which is applied in clock 35 at the earliest, and the first
+ramp step of a second boundary 16 clocks later. Longer ramps, later
+boundaries and the real variances are covered by the concurrent form of the
+same rules in every top-level test.
+
+Every proof was seen to fail once on a scratch copy of the RTL in which the
+unit was renamed and wrapped in a faulty shell with the same ports.
+
+==================  =====================================================  ======================
+Property            Planted fault                                          Result
+==================  =====================================================  ======================
+csr.idle            ``pready`` forced high in an access phase while        fails in clock 2
+                    ``presetn`` is low
+csr.wait            every access phase completes at once                   fails in clock 2
+csr.marker          the marker delayed by one clock                        fails in clock 3
+wavg_weights.sum    ``since_boundary`` bit 32 cleared, so the residue is   fails in clock 36
+                    never added
+wavg_weights.zero   subcarrier 0 always seen as active                     fails in clock 51
+==================  =====================================================  ======================

@@ -4,10 +4,10 @@ zero
 
 [options]
 mode bmc
-depth 70
+depth 52
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 sum: read_slang -D FORMAL -D FORMAL_WEIGHT_SUM -G NUM_SC=2 --top mh_wavg_weights_harness mh_pkg.sv mh_wavg_table_pkg.sv mh_wavg_recip.sv mh_wavg_weights.sv mh_wavg_weights_formal.sv mh_wavg_weights_harness.sv
