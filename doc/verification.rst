@@ -319,3 +319,33 @@ wavg_weights.sum    ``since_boundary`` bit 32 cleared, so the residue is   fails
                     never added
 wavg_weights.zero   subcarrier 0 always seen as active                     fails in clock 51
 ==================  =====================================================  ======================
+
+Coverage
+--------
+
+``make coverage`` builds the testbench a second time with Verilator's line
+and user coverage (``--coverage-line --coverage-user``, C++ at -O1 and -O0
+without inlining), runs every top-level test at NUM_SC = 2 into its own
+coverage file and merges the files with ``verilator_coverage`` into an lcov
+record. The figure counts the files in ``rtl/`` and leaves out the bound
+checkers in ``rtl/checkers``, which are verification code bound into the
+design. Branches are the coverage points that Verilator reports for each arm
+of an ``if`` or ``case``. The target fails when lines or branches are below
+90 %. The test plan has no covergroups, and the cover properties of the
+bound checkers are not part of the figure.
+
+======================  ==================  ==========================
+Measure                 Covered             Figure
+======================  ==================  ==========================
+Lines                   1,949 of 2,022      96.4 %
+Branches                1,265 of 1,711      73.9 %
+Wall time               build and 32 tests  672 s on 2 build jobs
+======================  ==================  ==========================
+
+The branch figure is below the limit, so the target fails. Of the 446
+branches never taken, 417 are in mh_bps_rotate. Without that file the
+branches reach 833 of 862 (96.6 %). No exclusion is applied, because an
+exclusion needs a written reason from the designer of the unit. The figures
+were taken while ten of the 32 tests failed on their own checks (none of them
+on a formal checker), so these tests stopped early and covered less than they
+will once they pass.

@@ -1,5 +1,4 @@
 #!/bin/sh
-# usage: run.sh BUILD_DIR sby_file:task ...
 # Every property gets its own line. The run fails unless every task ends in
 # PASS, so an undecided or timed-out proof counts as a failure.
 
