@@ -69,28 +69,26 @@ is corrected when the output error is back within 45 degrees, and
 uncorrected when the run is still open at the end. Two slips that a pilot
 falls between therefore count as two.
 
-The table gives three runs at the Es/N0 found with seed 21, on seeds 21, 22
-and 23 (``make accuracy ACCURACY_ARGS="1048576 14.59 22"`` for seed 22).
-Slips are counted per subcarrier and polarization stream and summed over the
-16 streams.
+The table gives three runs, seed 21 at the Es/N0 that its search found and
+seeds 22 and 23 at 14.59 dB (``make accuracy ACCURACY_ARGS="1048576 14.59 22"``
+for seed 22). Slips are counted per subcarrier and polarization stream and
+summed over the 16 streams.
 
 =============================================  ======================  =============================================
 Quantity                                       Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
-Es/N0 for double-precision BER 1e-2            set by the search       14.59 dB
-BER, fixed point against double precision      within 10 %             1.0063e-2 / 1.0016e-2, 1.0160e-2 /
-                                                                       1.0080e-2, 1.0186e-2 / 1.0053e-2
-                                                                       (+0.5 %, +0.8 %, +1.3 %)
-Slips of the phase estimate                    none given              224, 500, 576
-Output slips corrected                                                 184, 413, 475
+Es/N0 for double-precision BER 1e-2            set by the search       14.58 dB (seed 21)
+BER, fixed point against double precision      within 10 %             1.0075e-2 / 1.0045e-2, 1.0045e-2 /
+                                                                       1.0006e-2, 1.0054e-2 / 1.0003e-2
+                                                                       (+0.3 %, +0.4 %, +0.5 %)
+Slips of the phase estimate                    none given              32, 32, 60
+Output slips corrected                                                 33, 32, 47
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
-Longest correction                             64 symbols              83, 76, 63 symbols (missed in two runs)
+Longest correction                             64 symbols              62, 55, 63 symbols
 =============================================  ======================  =============================================
 
-The late correction of seed 21 was traced. The common phase was in a
-transient excursion of about 45 degrees at the pilot that followed a slip,
-so that pilot set a half-turn correction where a quarter turn was due, and
-the next pilot set the right one. The one of seed 22 was not traced.
+Every slip of the estimate in these runs hit all subcarriers at once, which
+is a slip of the common phase, and the pilots of every subcarrier undid it.
 
 Testbench
 ---------
