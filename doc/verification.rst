@@ -88,8 +88,8 @@ Longest correction                             64 symbols              62, 55, 6
 =============================================  ======================  =============================================
 
 The slips of the estimate came in equal numbers on every subcarrier (2 per
-stream on seeds 21 and 22, 4 on seed 23 except 2 on subcarrier 0), so they
-are slips of the common phase, and the pilots of every subcarrier undid them.
+stream on seeds 21 and 22, 4 on seed 23 except 2 on subcarrier 0), which
+point to slips of the common phase, and the pilots of every subcarrier undid them.
 
 Testbench
 ---------
