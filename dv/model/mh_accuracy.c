@@ -121,7 +121,7 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
   int valid[NUM_SC], pilot[NUM_SC], in_i[NUM_SC * 16], in_q[NUM_SC * 16];
   int out_valid[NUM_SC], out_pilot[NUM_SC], out_i[64], out_q[64], out_hard[64], locked, freq;
   int d_valid[NUM_SC], d_pilot[NUM_SC], d_i[64], d_q[64], d_hard[64], d_locked;
-  int phase[32], kc[16], kc_before[16], unused[4];
+  int phase[32], kc[16], kc_before[16];
   int nco[64][MH_NUM_LANES];
   double d_freq;
 
@@ -160,7 +160,7 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
         nco[(n - 11) % 64][lane] = mh_model_probe("nco_phase", n - 11, 0, 0, lane);
     if (w < 0)
       continue;
-    mh_model_output_state(w, phase, kc, unused);
+    mh_model_output_state(w, phase, kc);
     if (w >= WARMUP_WORDS) {
       mh_score_word(0, w, skew_reg, out_valid, out_hard);
       for (int sc = 0; sc < NUM_SC; sc++) {

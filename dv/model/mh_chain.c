@@ -563,7 +563,7 @@ int mh_model_read(int addr, int word)
   return value;
 }
 
-void mh_model_output_state(int word, int *phase, int *kc, int *nco_phase)
+void mh_model_output_state(int word, int *phase, int *kc)
 {
   word_state_t *w = at(word);
 
@@ -573,8 +573,6 @@ void mh_model_output_state(int word, int *phase, int *kc, int *nco_phase)
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       kc[sc * 2 + pol] = w->out_kc[sc][pol];
   }
-  for (int lane = 0; lane < MH_NUM_LANES; lane++)
-    nco_phase[lane] = w->nco_phase[lane];
 }
 
 int mh_model_probe(const char *name, int word, int sc, int pol, int lane)

@@ -81,11 +81,8 @@ int mh_model_word(void);
  */
 int mh_model_probe(const char *name, int word, int sc, int pol, int lane);
 
-/*
- * Bulk form of the probes for long runs: phase[sc * 4 + lane] and kc[sc * 2 + pol] of
- * output word w and nco_phase[lane] of input word w, valid for the last 40 words.
- */
-void mh_model_output_state(int word, int *phase, int *kc, int *nco_phase);
+/* bulk form of the probes "phase" (sc * 4 + lane) and "kc" (sc * 2 + pol) of an output word, for long runs */
+void mh_model_output_state(int word, int *phase, int *kc);
 
 /*
  * Experimental overrides for accuracy studies: the detector shifts ("fd_sym_shift",
