@@ -21,7 +21,7 @@ module mh_wavg
   localparam int ROUND_SHIFT = WEIGHT_FRAC + RAMP_FRAC;
   localparam int AVG_W = DEV_W + 1;
   localparam int STAGE_DELAY = PSI_LAG_WORDS;
-  localparam int PSI_STAGES = SUM_LEVELS + 2;
+  localparam int ANCHOR_STAGES = SUM_LEVELS + 2;
   localparam int POSITION_W = $clog2(WINDOW_WORDS);
 
   typedef logic signed [AVG_PRODUCT_W-1:0] product_t;
@@ -90,7 +90,7 @@ module mh_wavg
     end
   end
 
-  // common phase of the previous word's lane 3 and the lagged copy that resolves the deviations
+  // common phase, whose lane 3 unwraps the next word and is the fallback anchor six words on
   lane_phase_t common_phase;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -199,10 +199,10 @@ module mh_wavg
   end
 
   // the anchor travels with its word to the unwrap
-  lane_phase_t [PSI_STAGES-1:0] anchor_pipe;
+  lane_phase_t [ANCHOR_STAGES-1:0] anchor_pipe;
 
   always_ff @(posedge clk) begin
-    anchor_pipe <= {anchor_pipe[PSI_STAGES-2:0], anchor};
+    anchor_pipe <= {anchor_pipe[ANCHOR_STAGES-2:0], anchor};
   end
 
   // sum over the subcarriers, one adder level per clock
@@ -252,7 +252,7 @@ module mh_wavg
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         phase_t averaged;
         logic signed [DEV_W-1:0] step;
-        averaged = anchor_pipe[PSI_STAGES-1][lane] + phase_t'(average[lane]);
+        averaged = anchor_pipe[ANCHOR_STAGES-1][lane] + phase_t'(average[lane]);
         step = DEV_W'(averaged - common_phase[NUM_LANES-1]);
         if (any_pipe[SUM_LEVELS-1][lane]) begin
           common_phase[lane] <= common_phase[NUM_LANES-1] + phase_t'(step);
