@@ -577,8 +577,13 @@ Averaging
 ~~~~~~~~~
 
 For lane L of word n, every deviation is resolved against an anchor a_L. A
-lane is usable when it is valid and its subcarrier is enabled, and ok when it
-is usable and its block quality is at most OUTLIER_QUALITY. The anchor is the
+lane is usable when it is valid and its subcarrier is enabled. It is ok when
+it is usable, its block quality is at most OUTLIER_QUALITY and its
+subcarrier is not excluded. A subcarrier is excluded in clock n + 22 while it
+is acquiring, is RESTORING or has a restore request pending (see `Health`_),
+because its equalizer has just changed and its phase may have stepped. An
+excluded subcarrier therefore neither anchors nor enters the average until it
+is TRACKING again, although its interval statistics go on. The anchor is the
 reference's own phase v_r in that lane when the reference is live and its
 lane is ok, with the reference and its live flag read in clock n + 22.
 Otherwise the anchor is Psi, the common phase of lane 3 of word n - 6. The

@@ -114,6 +114,7 @@ module mh_wavg
   logic [NUM_SC-1:0] live;
   logic [NUM_SC-1:0] active;
   logic [NUM_SC-1:0] failed;
+  logic [NUM_SC-1:0] excluded;
   logic [NUM_SC-1:0][PHASE_W-1:0] offset;
 
   logic counting;
@@ -162,6 +163,7 @@ module mh_wavg
         .live               (live[sc]),
         .active             (active[sc]),
         .failed             (failed[sc]),
+        .excluded           (excluded[sc]),
         .offset             (offset[sc]),
         .out_valid          (out_if.lane_valid[sc]),
         .out_phase          (out_if.phase[sc]),
@@ -176,16 +178,19 @@ module mh_wavg
   lane_phase_t [NUM_SC_MAX-1:0] ref_phase;
   logic [NUM_SC_MAX-1:0][NUM_LANES-1:0][QUAL_W-1:0] ref_quality;
   logic [NUM_SC_MAX-1:0] ref_enable;
+  logic [NUM_SC_MAX-1:0] ref_excluded;
 
-  assign ref_valid   = (NUM_SC_MAX * NUM_LANES)'(in_if.lane_valid);
-  assign ref_phase   = (NUM_SC_MAX * NUM_LANES * PHASE_W)'(in_if.phase);
+  assign ref_valid = (NUM_SC_MAX * NUM_LANES)'(in_if.lane_valid);
+  assign ref_phase = (NUM_SC_MAX * NUM_LANES * PHASE_W)'(in_if.phase);
   assign ref_quality = (NUM_SC_MAX * NUM_LANES * QUAL_W)'(in_if.quality);
-  assign ref_enable  = NUM_SC_MAX'(word_enable);
+  assign ref_enable = NUM_SC_MAX'(word_enable);
+  assign ref_excluded = NUM_SC_MAX'(excluded);
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       anchor_is_reference[lane] = reference_live && ref_valid[reference][lane]
-          && ref_enable[reference] && ref_quality[reference][lane] <= word_outlier_quality;
+          && ref_enable[reference] && !ref_excluded[reference]
+          && ref_quality[reference][lane] <= word_outlier_quality;
       anchor[lane] = anchor_is_reference[lane] ? ref_phase[reference][lane] : psi;
     end
   end

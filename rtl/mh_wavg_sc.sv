@@ -45,6 +45,7 @@ module mh_wavg_sc
     output logic                        live,
     output logic                        active,
     output logic                        failed,
+    output logic                        excluded,
     output phase_t                      offset,
 
     output logic        [NUM_LANES-1:0]            out_valid,
@@ -88,7 +89,7 @@ module mh_wavg_sc
       anchored <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        lane_ok[lane] <= in_valid[lane] && enable && in_quality[lane] <= outlier_quality;
+        lane_ok[lane] <= in_valid[lane] && enable && !excluded && in_quality[lane] <= outlier_quality;
       end
       anchored <= anchor_is_reference;
     end
@@ -344,6 +345,9 @@ module mh_wavg_sc
   assign live = decided_enable && !decided_acquiring && state != FAILED;
   assign active = healthy && !decided_low;
   assign failed = state == FAILED;
+
+  // a subcarrier whose equalizer has just changed stays out of the average until it is restored
+  assign excluded = pending || state == RESTORING || acquiring;
 
   // offset tracker
   phase_t track_step;
