@@ -21,7 +21,7 @@ module mh_wavg
   localparam int ROUND_SHIFT = WEIGHT_FRAC + RAMP_FRAC;
   localparam int AVG_W = DEV_W + 1;
   localparam int STAGE_DELAY = PSI_LAG_WORDS;
-  localparam int PSI_STAGES = SUM_LEVELS + 2;
+  localparam int ANCHOR_STAGES = SUM_LEVELS + 2;
   localparam int POSITION_W = $clog2(WINDOW_WORDS);
 
   typedef logic signed [AVG_PRODUCT_W-1:0] product_t;
@@ -90,7 +90,7 @@ module mh_wavg
     end
   end
 
-  // common phase of the previous word's lane 3 and the lagged copy that resolves the deviations
+  // common phase, whose lane 3 unwraps the next word and is the fallback anchor six words on
   lane_phase_t common_phase;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,6 +114,7 @@ module mh_wavg
   logic [NUM_SC-1:0] live;
   logic [NUM_SC-1:0] active;
   logic [NUM_SC-1:0] failed;
+  logic [NUM_SC-1:0] excluded;
   logic [NUM_SC-1:0][PHASE_W-1:0] offset;
 
   logic counting;
@@ -162,6 +163,7 @@ module mh_wavg
         .live               (live[sc]),
         .active             (active[sc]),
         .failed             (failed[sc]),
+        .excluded           (excluded[sc]),
         .offset             (offset[sc]),
         .out_valid          (out_if.lane_valid[sc]),
         .out_phase          (out_if.phase[sc]),
@@ -176,16 +178,19 @@ module mh_wavg
   lane_phase_t [NUM_SC_MAX-1:0] ref_phase;
   logic [NUM_SC_MAX-1:0][NUM_LANES-1:0][QUAL_W-1:0] ref_quality;
   logic [NUM_SC_MAX-1:0] ref_enable;
+  logic [NUM_SC_MAX-1:0] ref_excluded;
 
-  assign ref_valid   = (NUM_SC_MAX * NUM_LANES)'(in_if.lane_valid);
-  assign ref_phase   = (NUM_SC_MAX * NUM_LANES * PHASE_W)'(in_if.phase);
+  assign ref_valid = (NUM_SC_MAX * NUM_LANES)'(in_if.lane_valid);
+  assign ref_phase = (NUM_SC_MAX * NUM_LANES * PHASE_W)'(in_if.phase);
   assign ref_quality = (NUM_SC_MAX * NUM_LANES * QUAL_W)'(in_if.quality);
-  assign ref_enable  = NUM_SC_MAX'(word_enable);
+  assign ref_enable = NUM_SC_MAX'(word_enable);
+  assign ref_excluded = NUM_SC_MAX'(excluded);
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       anchor_is_reference[lane] = reference_live && ref_valid[reference][lane]
-          && ref_enable[reference] && ref_quality[reference][lane] <= word_outlier_quality;
+          && ref_enable[reference] && !ref_excluded[reference]
+          && ref_quality[reference][lane] <= word_outlier_quality;
       anchor[lane] = anchor_is_reference[lane] ? ref_phase[reference][lane] : psi;
     end
   end
@@ -199,10 +204,10 @@ module mh_wavg
   end
 
   // the anchor travels with its word to the unwrap
-  lane_phase_t [PSI_STAGES-1:0] anchor_pipe;
+  lane_phase_t [ANCHOR_STAGES-1:0] anchor_pipe;
 
   always_ff @(posedge clk) begin
-    anchor_pipe <= {anchor_pipe[PSI_STAGES-2:0], anchor};
+    anchor_pipe <= {anchor_pipe[ANCHOR_STAGES-2:0], anchor};
   end
 
   // sum over the subcarriers, one adder level per clock
@@ -252,7 +257,7 @@ module mh_wavg
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         phase_t averaged;
         logic signed [DEV_W-1:0] step;
-        averaged = anchor_pipe[PSI_STAGES-1][lane] + phase_t'(average[lane]);
+        averaged = anchor_pipe[ANCHOR_STAGES-1][lane] + phase_t'(average[lane]);
         step = DEV_W'(averaged - common_phase[NUM_LANES-1]);
         if (any_pipe[SUM_LEVELS-1][lane]) begin
           common_phase[lane] <= common_phase[NUM_LANES-1] + phase_t'(step);
