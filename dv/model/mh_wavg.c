@@ -361,11 +361,12 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
     int ref = a->reference;
     w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0;
     for (int sc = 0; sc < a->num_sc; sc++) {
+      int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc];
       requests[sc] |= w->restart[sc];
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
-        w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality;
+        w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality && !excluded;
       }
     }
 
