@@ -11,6 +11,7 @@ unit_align_wavg_F := dv/unit/align_wavg/align_wavg.f
 unit_align_wavg_NUM_SC := 3
 
 .SECONDEXPANSION:
+.PRECIOUS: $(UNIT_DIR)/%/Vtb
 
 $(UNIT_DIR)/%/Vtb: $(RTL_SRCS) $$(shell cat $$($$*_F)) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	@mkdir -p $(dir $@)
