@@ -22,7 +22,7 @@ TB_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal -Werro
             --top-module tb_top -GNUM_SC=$(NUM_SC) -j $(JOBS) \
             -LDFLAGS -lm -MAKEFLAGS OPT_FAST=-O1
 
-.PHONY: tb test mutant-test tb-always
+.PHONY: tb test test-results mutant-test tb-always
 
 tb: $(TB_BIN)
 
@@ -61,8 +61,12 @@ $(TB_DIR)/model_selftest.result: $(BUILD)/model/mh_model_test tb-always
 
 include dv/unit/unit.mk
 
-test: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TESTS))) \
-      $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS)))
+# The tests run JOBS at a time, because at NUM_SC = 8 their run time is a third of the CI budget.
+test:
+	@$(MAKE) --no-print-directory -j $(JOBS) test-results
+
+test-results: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TESTS))) \
+              $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS)))
 	@passed=$$(cat $^ | grep -c ' passed$$'); failed=$$(cat $^ | grep -c ' failed$$'); \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 
