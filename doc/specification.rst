@@ -179,7 +179,7 @@ changes from clock M + 1. Each is read in one fixed clock for word n.
 ==================================  ===============================================
 Parameter                           Clock in which it is read
 ==================================  ===============================================
-ADAPT_MODE (mode in use), MU_CMA,   n + 21, with the lock flag for DD-LMS
+ADAPT_MODE (mode in use), MU_CMA,   n + 21
 MU_DD, LEAK_SHIFT
 CMA_RADIUS for the CMA error        n + 19
 CMA_RADIUS for the dispersion       n + 10
@@ -191,9 +191,7 @@ Update
 ~~~~~~
 
 Word n of subcarrier k updates the coefficients at clock n + 23 when its
-input word was valid and the mode in use in clock n + 21 is CMA, or DD-LMS
-with the frequency loop locked in that clock. Decisions taken before lock
-would only drive the taps away.
+input word was valid and the mode in use in clock n + 21 is CMA or DD-LMS.
 That clock also selects the error and the step shift mu (MU_CMA or MU_DD)
 and reads LEAK_SHIFT. Every tap of every row is then updated:
 
@@ -204,9 +202,10 @@ and reads LEAK_SHIFT. Every tap of every row is then updated:
     h.im <- sat_20(h.im + ((e_P.im x.re) >>> mu) - ((e_P.re x.im) >>> mu) - L.im)
     L    = h >>> (LEAK_SHIFT + 4)  per component, and L = 0 when LEAK_SHIFT is 0
 
-Each product is shifted before the sum. The leak shift is offset by 4 because
-a leak of h >>> 14 per update outweighs the DD-LMS step at MU_DD 9, and the
-gain of converged taps then falls to about 0.7. x_Q is the input sample stream of
+Each product is shifted before the sum. The leak shift is offset by 4 so that
+the field covers both a leak that outweighs the DD-LMS step (h >>> 14 at
+MU_DD 9 brings the gain of converged taps down to about 0.7) and one that
+barely acts. x_Q is the input sample stream of
 polarization Q as in `mh_eq`_, with invalid words replaced by zero, so the
 gradient uses samples 5 to 7 of word n - 1 and samples 0 to 3 of word n.
 These 14 samples per polarization are held in a 32-word delay behind the RAM

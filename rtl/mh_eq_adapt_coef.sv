@@ -26,7 +26,7 @@ module mh_eq_adapt_coef
   localparam int IM = 1;
   localparam int SUM_W = ADAPT_PROD_W + 2;
   localparam int PAIR_W = COEF_W + 1;
-  // the leak shift starts at 4 so that LEAK_SHIFT 14 costs about 1% gain against the DD step
+  // the leak shift starts at 4 so that the 4-bit field also reaches leaks far below the DD step
   localparam int LEAK_BASE = 4;
   localparam int LEAK_SHIFT_W = GAIN_W + 1;
   localparam int STATE_MAX = (2 ** (ADAPT_STATE_W - 1)) - 1;

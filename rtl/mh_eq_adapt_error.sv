@@ -11,7 +11,6 @@ module mh_eq_adapt_error
     input logic   [INDEX_W-1:0] index,
 
     input logic [MODE_W-1:0] mode,
-    input logic              locked,
     input logic [      15:0] cma_radius,
     input logic [GAIN_W-1:0] mu_cma,
     input logic [GAIN_W-1:0] mu_dd,
@@ -181,7 +180,7 @@ module mh_eq_adapt_error
     if (!rst_n) begin
       update <= 1'b0;
     end else begin
-      update <= valid_pipe[Y_ERROR] && (mode == MODE_CMA || (mode == MODE_DD && locked));
+      update <= valid_pipe[Y_ERROR] && (mode == MODE_CMA || mode == MODE_DD);
     end
   end
 

@@ -75,7 +75,6 @@ module mh_eq_adapt_sc
       .z_phase   (z_phase),
       .index     (index),
       .mode      (mode),
-      .locked    (locked),
       .cma_radius(cfg.cma_radius),
       .mu_cma    (cfg.mu_cma),
       .mu_dd     (cfg.mu_dd),
