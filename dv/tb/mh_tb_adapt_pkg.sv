@@ -40,7 +40,6 @@ package mh_tb_adapt_pkg;
 
   localparam int SCORE_ID = 3;
   localparam int SWAP_SCORE_ID = 2;
-  localparam bit [31:0] ACQUIRE_STEPS = 32'hF97;
   localparam int ADAPT_INTERVAL_WORDS = PILOT_PERIOD_WORDS;
 
   import "DPI-C" function int mh_adapt_read(input int addr, input int clock);
@@ -176,12 +175,6 @@ package mh_tb_adapt_pkg;
 
     task set_all_modes(int mode);
       for (int sc = 0; sc < env.num_sc; sc++) set_mode(sc, mode);
-    endtask
-
-    // The reset steps (0xEAC) leave CMA far from converged within a test and their leakage shrinks
-    // the DD-LMS taps, so MU_CMA 7, MU_DD 9 and LEAK_SHIFT 15 are programmed.
-    task set_steps();
-      write(reg_addr_of("ADAPT_STEP"), ACQUIRE_STEPS);
     endtask
 
     // Clocks with the output words counted against the transmitted symbols. Blind equalization
@@ -610,7 +603,6 @@ package mh_tb_adapt_pkg;
       env.note($sformatf("polarization angle %0.3f rad, phase %0.3f rad", theta, phi));
       power_up();
       set_all_modes(int'(MODE_CMA));
-      set_steps();
       release_datapath();
       clocks(words - 2000);
       check_mode("after CMA", int'(MODE_CMA));
@@ -647,7 +639,6 @@ package mh_tb_adapt_pkg;
         mh_chan_set("snr_db", 18.0);
         env.note($sformatf("polarization angle %0.3f rad, X/Y phase difference 45 degrees", thetas[k]));
         set_all_modes(int'(MODE_AUTO));
-        set_steps();
         release_datapath();
         clocks(segment - 3400);
         check_mode("after the switch", int'(MODE_DD));
@@ -691,7 +682,6 @@ package mh_tb_adapt_pkg;
         mh_chan_set("snr_db", 18.0);
         program_channel_taps();
         set_all_modes(k == 2 ? int'(MODE_FROZEN) : int'(MODE_DD));
-        set_steps();
         release_datapath();
         if (k == 2) begin
           env.clear_lock_tracking();
@@ -742,7 +732,6 @@ package mh_tb_adapt_pkg;
       power_up();
       for (int sc = 0; sc < env.num_sc; sc++) write_degenerate_taps(sc);
       set_all_modes(int'(MODE_AUTO));
-      set_steps();
       release_datapath();
       clocks(words / 2);
       for (int sc = 0; sc < env.num_sc; sc++) begin
@@ -810,14 +799,14 @@ package mh_tb_adapt_pkg;
       end
 
       // The taps are near zero now and a zero equalizer output drives the frequency loop away,
-      // so the datapath restarts from the programmed taps with the mildest leakage.
-      set_steps();
+      // so the datapath restarts from the programmed taps with the reset steps.
+      write(reg_addr_of("ADAPT_STEP"), reset_of("ADAPT_STEP"));
       restart_datapath(4);
       clocks(words / 2 - 3200);
       start_score();
       run_scored(3000);
-      check_ber("moderate leakage", 1e-2);
-      check_separation("moderate leakage", 0.5, 0.0, 0.05);
+      check_ber("reset leakage", 1e-2);
+      check_separation("reset leakage", 0.5, 0.0, 0.05);
       clocks(words - env.word);
       check_state();
     endtask
@@ -852,7 +841,6 @@ package mh_tb_adapt_pkg;
       mh_chan_set("snr_db", 18.0);
       power_up();
       program_channel_taps();
-      set_steps();
       release_datapath();
       env.clear_lock_tracking();
       poll_for_lock(2000);
@@ -934,7 +922,6 @@ package mh_tb_adapt_pkg;
       min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 7 / 10;
       power_up();
       set_all_modes(int'(MODE_AUTO));
-      set_steps();
       release_datapath();
       clocks(4000);
 
@@ -968,7 +955,6 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       if (item.rdata != reset_of("ADAPT_STEP"))
         env.error($sformatf("ADAPT_STEP 0x%08x after presetn, reset value 0x%08x", item.rdata, reset_of("ADAPT_STEP")));
-      set_steps();
       clocks(3000);
       if (env.commits_taken != commits) env.error("a commit was taken around presetn");
       check_separation("after presetn", theta, phi, 0.05);
@@ -1037,6 +1023,85 @@ package mh_tb_adapt_pkg;
     endtask
   endclass
 
+  // the preferred reference acquires after the others, then a load on it while it is the reference
+  class t_reference_late extends mh_adapt_test;
+    int preferred;
+    int seen_away;
+    int seen_zero_weight;
+    int first_anchor;
+
+    function new(mh_env env);
+      super.new(env, "t_reference_late");
+    endfunction
+
+    // One look at the reference state. The model checks every read to the clock, so only the
+    // order of events is judged here, because handovers and weights follow with their own delays.
+    task look();
+      bit [31:0] status;
+      bit [31:0] state;
+      bit [31:0] weight;
+      int reference;
+      read_value(reg_addr_of("STATUS"), status);
+      read_value(mh_hdr_sc_state_addr(preferred), state);
+      read_value(mh_hdr_sc_weight_addr(preferred), weight);
+      reference = int'(status[6:4]);
+      if (reference != preferred) seen_away++;
+      if (weight == 0) seen_zero_weight++;
+      if (!state[2] && reference == preferred && state[8] && first_anchor < 0) first_anchor = env.word;
+    endtask
+
+    task watch(int count);
+      int start = env.word;
+      while (env.word - start < count) begin
+        look();
+        clocks(24);
+      end
+    endtask
+
+    task body();
+      real theta = 0.6;
+      real phi = 3.14159265 / 8.0;
+      int coef_re[NUM_COEF];
+      int coef_im[NUM_COEF];
+      preferred = env.num_sc - 1;
+      first_anchor = -1;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 20e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+
+      // the others run DD-LMS from the channel taps, the preferred one starts from identity
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (sc == preferred) continue;
+        mh_chan_taps(sc, coef_re, coef_im);
+        write_taps(sc, coef_re, coef_im);
+        set_mode(sc, int'(MODE_DD));
+      end
+      set_mode(preferred, int'(MODE_AUTO));
+      write(reg_addr_of("REF_CFG"), preferred);
+      release_datapath();
+      watch(7000);
+      if (first_anchor < 0) env.error($sformatf("sc %0d never became the reference after acquiring", preferred));
+      else env.note($sformatf("sc %0d anchors the phase from word %0d", preferred, first_anchor));
+
+      // a load on the running reference sends it back through CMA and restore
+      seen_away = 0;
+      seen_zero_weight = 0;
+      first_anchor = -1;
+      commit(8'(1 << preferred));
+      watch(7000);
+      env.note($sformatf("after the load: %0d looks away from sc %0d, %0d with weight zero", seen_away, preferred,
+                         seen_zero_weight));
+      if (seen_away == 0) env.error($sformatf("sc %0d stayed the reference across its coefficient load", preferred));
+      if (seen_zero_weight == 0) env.error($sformatf("sc %0d kept weight across its coefficient load", preferred));
+      if (first_anchor < 0) env.error($sformatf("sc %0d did not return as the reference after its load", preferred));
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
   function automatic mh_test create_adapt_test(string name, mh_env env);
     t_regs regs;
     t_cma cma;
@@ -1047,6 +1112,7 @@ package mh_tb_adapt_pkg;
     t_coef_load_adapt coef_load_adapt;
     t_resets_adapt resets_adapt;
     t_adapt_delay adapt_delay;
+    t_reference_late reference_late;
     case (name)
       "t_regs": begin regs = new(env); return regs; end
       "t_cma": begin cma = new(env); return cma; end
@@ -1057,6 +1123,7 @@ package mh_tb_adapt_pkg;
       "t_coef_load_adapt": begin coef_load_adapt = new(env); return coef_load_adapt; end
       "t_resets_adapt": begin resets_adapt = new(env); return resets_adapt; end
       "t_adapt_delay": begin adapt_delay = new(env); return adapt_delay; end
+      "t_reference_late": begin reference_late = new(env); return reference_late; end
       default: return null;
     endcase
   endfunction
