@@ -381,14 +381,14 @@ bound checkers are not part of the figure.
 Measure                 Covered             Figure
 ======================  ==================  ==========================
 Lines                   1,949 of 2,022      96.4 %
-Branches                1,265 of 1,711      73.9 %
-Wall time               build and 32 tests  672 s on 2 build jobs
+Branches                1,271 of 1,719      73.9 %
+Wall time               build and 33 tests  525 s on 2 build jobs
 ======================  ==================  ==========================
 
-The branch figure is below the limit, so the target fails. Of the 446
+The branch figure is below the limit, so the target fails. Of the 448
 branches never taken, 417 are in mh_bps_rotate. Without that file the
-branches reach 833 of 862 (96.6 %). No exclusion is applied, because an
+branches reach 839 of 870 (96.4 %). No exclusion is applied, because an
 exclusion needs a written reason from the designer of the unit. The figures
-were taken while ten of the 32 tests failed on their own checks (none of them
+were taken while 17 of the 33 tests failed on their own checks (none of them
 on a formal checker), so these tests stopped early and covered less than they
 will once they pass.
