@@ -307,20 +307,21 @@ where each rule runs as concurrent SVA. For the proof, the same rule is a
 clocked assertion of one expression over the same helper registers.
 ``make formal`` runs the properties in turn, prints one line per property
 and fails when one fails, stays undecided or runs longer than 10 minutes.
+The whole run takes 160 s. The bounded proofs use smtbmc with yices.
 
 ==================  ==================  ============================================================  ==================  ======
 Property            Unit, NUM_SC        Rule                                                          Proof               Time
 ==================  ==================  ============================================================  ==================  ======
 csr.idle            mh_csr, 1           ``pready`` is low in every clock in which ``presetn`` is low  unbounded, abc pdr  1 s
-csr.wait            mh_csr, 1           with ``presetn`` high an access phase completes at once,      unbounded, abc pdr  1 s
+csr.wait            mh_csr, 1           with ``presetn`` high an access phase completes at once,      unbounded, abc pdr  2 s
                                         except a write while ``rst_n`` is high and the superframe
                                         counter is 0 or 1, which waits until counter value 2
-csr.marker          mh_csr, 1           while ``rst_n`` is high the marker is high exactly at         unbounded, abc pdr  6 s
+csr.marker          mh_csr, 1           while ``rst_n`` is high the marker is high exactly at         unbounded, abc pdr  8 s
                                         counter value 0 in the first clock after reset or with a
                                         request pending from a completed write of 1 to COMMIT.REQ
-wavg_weights.sum    mh_wavg_weights, 2  the weights in use sum to exactly 2^20 with the all-zero      bounded, 52 clocks  120 s
+wavg_weights.sum    mh_wavg_weights, 2  the weights in use sum to exactly 2^20 with the all-zero      bounded, 52 clocks  100 s
                                         flag low, or are all zero with the flag high
-wavg_weights.zero   mh_wavg_weights, 2  a subcarrier whose active flag is low in each of the first    bounded, 52 clocks  120 s
+wavg_weights.zero   mh_wavg_weights, 2  a subcarrier whose active flag is low in each of the first    bounded, 52 clocks  49 s
                                         16 clocks after a boundary has weight zero from clock
                                         B + 49 until the next vector is applied
 ==================  ==================  ============================================================  ==================  ======
