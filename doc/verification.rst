@@ -69,28 +69,27 @@ is corrected when the output error is back within 45 degrees, and
 uncorrected when the run is still open at the end. Two slips that a pilot
 falls between therefore count as two.
 
-The table gives three runs at the Es/N0 found with seed 21, on seeds 21, 22
-and 23 (``make accuracy ACCURACY_ARGS="1048576 14.59 22"`` for seed 22).
-Slips are counted per subcarrier and polarization stream and summed over the
-16 streams.
+The table gives three runs, seed 21 at the Es/N0 that its search found and
+seeds 22 and 23 at 14.59 dB (``make accuracy ACCURACY_ARGS="1048576 14.59 22"``
+for seed 22). Slips are counted per subcarrier and polarization stream and
+summed over the 16 streams.
 
 =============================================  ======================  =============================================
 Quantity                                       Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
-Es/N0 for double-precision BER 1e-2            set by the search       14.59 dB
-BER, fixed point against double precision      within 10 %             1.0063e-2 / 1.0016e-2, 1.0160e-2 /
-                                                                       1.0080e-2, 1.0186e-2 / 1.0053e-2
-                                                                       (+0.5 %, +0.8 %, +1.3 %)
-Slips of the phase estimate                    none given              224, 500, 576
-Output slips corrected                                                 184, 413, 475
+Es/N0 for double-precision BER 1e-2            set by the search       14.58 dB (seed 21)
+BER, fixed point against double precision      within 10 %             1.0075e-2 / 1.0045e-2, 1.0045e-2 /
+                                                                       1.0006e-2, 1.0054e-2 / 1.0003e-2
+                                                                       (+0.3 %, +0.4 %, +0.5 %)
+Slips of the phase estimate                    none given              32, 32, 60
+Output slips corrected                                                 33, 32, 47
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
-Longest correction                             64 symbols              83, 76, 63 symbols (missed in two runs)
+Longest correction                             64 symbols              62, 55, 63 symbols
 =============================================  ======================  =============================================
 
-The late correction of seed 21 was traced. The common phase was in a
-transient excursion of about 45 degrees at the pilot that followed a slip,
-so that pilot set a half-turn correction where a quarter turn was due, and
-the next pilot set the right one. The one of seed 22 was not traced.
+The slips of the estimate came in equal numbers on every subcarrier (2 per
+stream on seeds 21 and 22, 4 on seed 23 except 2 on subcarrier 0), which
+point to slips of the common phase, and the pilots of every subcarrier undid them.
 
 Testbench
 ---------
@@ -131,7 +130,8 @@ t_coef_load            an unrelated commit keeps the taps, a commit with one loa
 t_fo_lock              lock from -100, -50, 0, 50 and 100 MHz within 9,000 clocks, status bit exact
 t_fo_delay             probe of the frequency loop delay on the applied NCO phase
 t_reacquire            all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
-t_resets               each reset alone in mid-traffic, an access in the first clock after each
+t_resets               each reset alone in mid-traffic, an access in the first clock after each,
+                       datapath reset pulses of one and two clocks in mid-traffic
 t_apb                  every register, reset values, strobes, error responses, held writes
 t_quadrant_start       start-up at 50 MHz residual offset, the quadrant of every output word
                        judged against the transmitted symbols from 300 words after lock
@@ -294,3 +294,102 @@ each with its reason in the table. The mutants run at NUM_SC = 2, where every
 unit is still a full per-subcarrier instance, so that the 16 builds fit the
 CI time, and every test named in the table must first pass on the unmutated
 copy.
+
+Formal
+------
+
+Five properties are proved with SymbiYosys on single units. A harness in
+``dv/formal`` instantiates the unit, resets it in the first clock and
+constrains its inputs only as the rest of the block drives them. The helper
+registers and the rules sit in a bound checker (mh_csr_formal,
+mh_wavg_weights_formal) that is compiled into every top-level test as well,
+where each rule runs as concurrent SVA. For the proof, the same rule is a
+clocked assertion of one expression over the same helper registers.
+``make formal`` runs the properties in turn, prints one line per property
+and fails when one fails, stays undecided or runs longer than 10 minutes.
+The whole run takes 160 s. The bounded proofs use smtbmc with yices.
+
+==================  ==================  ============================================================  ==================  ======
+Property            Unit, NUM_SC        Rule                                                          Proof               Time
+==================  ==================  ============================================================  ==================  ======
+csr.idle            mh_csr, 1           ``pready`` is low in every clock in which ``presetn`` is low  unbounded, abc pdr  1 s
+csr.wait            mh_csr, 1           with ``presetn`` high an access phase completes at once,      unbounded, abc pdr  2 s
+                                        except a write while ``rst_n`` is high and the superframe
+                                        counter is 0 or 1, which waits until counter value 2
+csr.marker          mh_csr, 1           while ``rst_n`` is high the marker is high exactly at         unbounded, abc pdr  8 s
+                                        counter value 0 in the first clock after reset or with a
+                                        request pending from a completed write of 1 to COMMIT.REQ
+wavg_weights.sum    mh_wavg_weights, 2  the weights in use sum to exactly 2^20 with the all-zero      bounded, 52 clocks  100 s
+                                        flag low, or are all zero with the flag high
+wavg_weights.zero   mh_wavg_weights, 2  a subcarrier whose active flag is low in each of the first    bounded, 52 clocks  49 s
+                                        16 clocks after a boundary has weight zero from clock
+                                        B + 49 until the next vector is applied
+==================  ==================  ============================================================  ==================  ======
+
+The superframe counter of the register port rules is kept in the checker. It
+restarts at zero in the first clock after ``rst_n`` rises. A pending request
+is set by a completed write of 1 to COMMIT.REQ with byte 0 strobed, and is
+dropped by ``presetn`` or taken by a commit. The marker is not checked while
+``rst_n`` is low, because the datapath ignores it then, nor in a boundary
+clock with ``presetn`` low, because the interface document does not say
+whether that boundary commits. The register port harness is an APB master
+that obeys the protocol (a setup phase before every access phase, address,
+direction, data and strobes held until ``pready``) and is not reset by
+``presetn``.
+
+The weights harness raises boundaries at least 16 clocks apart and drives
+``since_boundary`` from them, bit i high in clock B + i. It keeps the
+reference below NUM_SC and holds the active flags from clock B + 8 to
+B + 33 of every boundary. The variances are pinned to 12,345 and 54,321
+because the solver does not finish the reciprocal arithmetic with free
+variances in ten minutes. Boundaries, active flags, the reference and
+``has_blocks`` stay free. The depth of 52 clocks covers the first vector
+after reset, which is applied in clock 35 at the earliest, and the first
+ramp step of a second boundary 16 clocks later. Longer ramps, later
+boundaries and the real variances are covered by the concurrent form of the
+same rules in every top-level test.
+
+Every proof was seen to fail once on a scratch copy of the RTL in which the
+unit was renamed and wrapped in a faulty shell with the same ports.
+
+==================  =====================================================  ======================
+Property            Planted fault                                          Result
+==================  =====================================================  ======================
+csr.idle            ``pready`` forced high in an access phase while        fails in clock 2
+                    ``presetn`` is low
+csr.wait            every access phase completes at once                   fails in clock 2
+csr.marker          the marker delayed by one clock                        fails in clock 3
+wavg_weights.sum    ``since_boundary`` bit 32 cleared, so the residue is   fails in clock 36
+                    never added
+wavg_weights.zero   subcarrier 0 always seen as active                     fails in clock 51
+==================  =====================================================  ======================
+
+Coverage
+--------
+
+``make coverage`` builds the testbench a second time with Verilator's line
+and user coverage (``--coverage-line --coverage-user``, C++ at -O1 and -O0
+without inlining), runs every top-level test at NUM_SC = 2 into its own
+coverage file and merges the files with ``verilator_coverage`` into an lcov
+record. The figure counts the files in ``rtl/`` and leaves out the bound
+checkers in ``rtl/checkers``, which are verification code bound into the
+design. Branches are the coverage points that Verilator reports for each arm
+of an ``if`` or ``case``. The target fails when lines or branches are below
+90 %. The test plan has no covergroups, and the cover properties of the
+bound checkers are not part of the figure.
+
+======================  ==================  ==========================
+Measure                 Covered             Figure
+======================  ==================  ==========================
+Lines                   1,949 of 2,022      96.4 %
+Branches                1,271 of 1,719      73.9 %
+Wall time               build and 33 tests  525 s on 2 build jobs
+======================  ==================  ==========================
+
+The branch figure is below the limit, so the target fails. Of the 448
+branches never taken, 417 are in mh_bps_rotate. Without that file the
+branches reach 839 of 870 (96.4 %). No exclusion is applied, because an
+exclusion needs a written reason from the designer of the unit. The figures
+were taken while 17 of the 33 tests failed on their own checks (none of them
+on a formal checker), so these tests stopped early and covered less than they
+will once they pass.

@@ -71,7 +71,7 @@ int mh_model_word(void);
  * "freq" (f used by the word), "included", "sum_re", "sum_im", "residual" (e),
  * "loop_f", "loop_r", "smooth", "locked" (after the word), and per block
  * "bps_index", "bps_quality", "u". Values of an output word w come from mh_wavg as soon
- * as it has run the clock that holds them: "v", "psi", "delta", "keep", "common_phase"
+ * as it has run the clock that holds them: "v", "psi", "anchor", "delta", "keep", "common_phase"
  * and the values in use in clock w + 23 ("weight", "weight_raw" with its 4 ramp bits, "common_valid", "reference",
  * "reference_live") from input word w + 23 on; "phase", "position", "boundary" and the
  * values of clock w + 28 ("failed", "offset", "snr") from input word w + 28 on; the
@@ -81,11 +81,8 @@ int mh_model_word(void);
  */
 int mh_model_probe(const char *name, int word, int sc, int pol, int lane);
 
-/*
- * Bulk form of the probes for long runs: phase[sc * 4 + lane] and kc[sc * 2 + pol] of
- * output word w and nco_phase[lane] of input word w, valid for the last 40 words.
- */
-void mh_model_output_state(int word, int *phase, int *kc, int *nco_phase);
+/* bulk form of the probes "phase" (sc * 4 + lane) and "kc" (sc * 2 + pol) of an output word, for long runs */
+void mh_model_output_state(int word, int *phase, int *kc);
 
 /*
  * Experimental overrides for accuracy studies: the detector shifts ("fd_sym_shift",
