@@ -598,9 +598,11 @@ lane is usable when it is valid and its subcarrier is enabled. It is ok when
 it is usable, its block quality is at most OUTLIER_QUALITY and its
 subcarrier is not excluded. A subcarrier is excluded in clock n + 22 while it
 is acquiring, is RESTORING or has a restore request pending (see `Health`_),
-because its equalizer has just changed and its phase may have stepped. An
-excluded subcarrier therefore neither anchors nor enters the average until it
-is TRACKING again, although its interval statistics go on. The anchor is the
+because its equalizer has just changed and its phase may have stepped. It
+also stays excluded in clocks B + 4 to B + 6 after it became TRACKING from
+RESTORING in the decision clock B + 3, because its new offset reaches the
+mh_wavg input only in clock B + 7. An excluded subcarrier therefore neither
+anchors nor enters the average, although its interval statistics go on. The anchor is the
 reference's own phase v_r in that lane when the reference is live and its
 lane is ok, with the reference and its live flag read in clock n + 22.
 Otherwise the anchor is Psi, the common phase of lane 3 of word n - 6. The

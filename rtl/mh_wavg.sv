@@ -147,6 +147,7 @@ module mh_wavg
         .stage_pilot        (stage_pilot[sc]),
         .decide             (since_boundary[3]),
         .update_offset      (since_boundary[5]),
+        .offset_applied     (since_boundary[6]),
         .is_reference       (reference == REF_W'(sc)),
         .locked             (fo_locked),
         .acquiring          (adapt_if.acquiring[sc]),

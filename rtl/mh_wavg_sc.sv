@@ -29,6 +29,7 @@ module mh_wavg_sc
 
     input  logic                        decide,
     input  logic                        update_offset,
+    input  logic                        offset_applied,
     input  logic                        is_reference,
     input  logic                        locked,
     input  logic                        acquiring,
@@ -267,6 +268,7 @@ module mh_wavg_sc
   logic decided_low;
   logic was_tracking;
   logic became_tracking;
+  logic settling;
 
   logic low;
   logic high;
@@ -304,6 +306,7 @@ module mh_wavg_sc
       decided_low <= 1'b1;
       was_tracking <= 1'b0;
       became_tracking <= 1'b0;
+      settling <= 1'b0;
     end else if (decide) begin
       decided_enable <= enabled;
       decided_acquiring <= acquiring;
@@ -335,9 +338,12 @@ module mh_wavg_sc
         state <= TRACKING;
         fail_run <= '0;
         became_tracking <= 1'b1;
+        settling <= 1'b1;
       end else if (good) begin
         fail_run <= '0;
       end
+    end else if (offset_applied) begin
+      settling <= 1'b0;
     end
   end
 
@@ -346,8 +352,8 @@ module mh_wavg_sc
   assign active = healthy && !decided_low;
   assign failed = state == FAILED;
 
-  // a subcarrier whose equalizer has just changed stays out of the average until it is restored
-  assign excluded = pending || state == RESTORING || acquiring;
+  // a subcarrier whose equalizer has just changed stays out of the average until its new offset is in use
+  assign excluded = pending || state == RESTORING || acquiring || settling;
 
   // offset tracker
   phase_t track_step;
