@@ -215,7 +215,7 @@ Adaptation tests
 The adaptation model steps mh_eq_adapt one clock at a time, with the update,
 interval, alignment, re-seed and load rules of the specification, and is
 called by the fixed-point chain for the taps of every word. The adaptation
-tests add three checks to the scoreboard. A probe module bound into the
+tests add two checks to the scoreboard. A probe module bound into the
 testbench compares the 20-bit coefficient state of every tap of every
 subcarrier with the model in every clock. Every read of SC_STATE, SC_RESEEDS
 and the adapted taps is compared with the model's value for the clock in which
@@ -256,6 +256,46 @@ t_reference_late   the preferred reference acquires from identity taps while the
                    DD-LMS, then a load on it while it is the reference, both restored before it
                    anchors the phase again
 =================  ===============================================================================
+
+The adaptation tests at NUM_SC = 2 and seed 1 are bit exact to the model on
+every output symbol, on the coefficient state in every clock and on every
+status read, also at NUM_SC = 8. Their outcome is given below, with the
+result and run time of each at NUM_SC = 8.
+
+=================  ============================================================  =============
+Test               Result at NUM_SC = 2                                          NUM_SC = 8
+=================  ============================================================  =============
+t_regs             fails, the testbench's register map still has the old         fails, 8 s
+                   FAIL_CFG reset value
+t_cma              passes, crosstalk 0.002 on both subcarriers after 14,000      passes, 8 s
+                   words
+t_auto_switch      fails, first channel passes (BER 2.4e-3, 1.6e-3), second      fails, 7 s
+                   channel (1.2 rad, 25 MHz) BER 1.5e-1 and 1.9e-1 with
+                   crosstalk 0.005
+t_dd_offset        fails, crosstalk at most 0.001 but BER 1.3e-2 and 1.8e-2 at   fails, 8 s
+                   50 MHz, 7.7e-2 and 9.9e-2 at 90 MHz, 3.6e-2 and 5.6e-2 at
+                   90 MHz after lock
+t_degenerate       fails, one re-seed per subcarrier counted and recovered, BER  fails, 8 s
+                   1.25e-1 on subcarrier 1 after the second degenerate load
+t_leakage          passes                                                        passes, 12 s
+t_coef_load_adapt  passes, an unrelated commit moves the taps by 21 LSB in all,  passes, 7 s
+                   a load leaves them 2 LSB at most from the programmed taps
+t_resets_adapt     passes (at NUM_SC = 8 subcarrier 6 is left in a degenerate    fails, 10 s
+                   solution after presetn, crosstalk 0.997)
+t_adapt_delay      passes, loop delay 24 clocks on both subcarriers              passes, 7 s
+t_reference_late   fails on the common-phase step check, 440 LSB across the      passes, 7 s
+                   restores of the reference
+=================  ============================================================  =============
+
+The accuracy run was repeated with adaptation. ``make accuracy`` with the
+register overrides of identity taps and automatic mode on every subcarrier
+(Es/N0 14.59 dB, seed 21, 2^22 symbols per subcarrier, reset steps) gives a
+fixed-point BER of 5.87e-3, below the 1e-2 that the double-precision model
+reaches with the channel's fixed taps at that Es/N0. The double-precision
+chain does not adapt, so the ratio that the run prints does not apply. The
+slip figures of that run do not apply to X either, because the slip count is
+taken against the channel's phase and the adapted X row keeps its own phase
+offset. On Y every slip was corrected within 63 symbols.
 
 Planned tests
 -------------
