@@ -3,3 +3,10 @@ ADAPT_TESTS := t_regs t_cma t_auto_switch t_dd_offset t_degenerate t_leakage t_c
 
 TESTS += $(ADAPT_TESTS)
 TB_C_SRCS += dv/tb/mh_tb_regs_dpi.c
+TB_C_SRCS += dv/unit/eq_adapt/mh_eq_adapt_unit.c
+
+unit_eq_adapt_TOP := tb_eq_adapt
+unit_eq_adapt_F := dv/unit/eq_adapt/eq_adapt.f
+unit_eq_adapt_NUM_SC := 2
+
+test: $(BUILD)/unit/unit_eq_adapt.result

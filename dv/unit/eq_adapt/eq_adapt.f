@@ -1,0 +1,1 @@
+dv/unit/eq_adapt/tb_eq_adapt.sv
