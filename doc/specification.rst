@@ -68,10 +68,14 @@ word 0). Its tag is n mod 16, which travels with every symbol of the word
 through the data and the phase paths so that bound checkers can match a phase
 with its data.
 
-Registers that hold samples, symbols or per-word state are cleared by the
-datapath reset, so samples before word 0 are zero. RAM contents are not
-cleared, and every RAM read is qualified by a valid bit that is. Output data on
-an invalid lane carries no symbol and its value is not specified.
+The datapath reset clears the valid, pilot, tag and marker pipes, the
+counters, state machines and loop integrators, every running sum together with
+the terms it will later subtract, and the input sample registers of mh_eq, so
+samples before word 0 are zero. A register that only carries data beside a
+valid bit is not necessarily cleared, and data on an invalid lane, including
+the lanes of the first clocks after a reset, can hold any value. RAM contents
+are not cleared either, and every RAM read is qualified by a valid bit. Output
+data on an invalid lane carries no symbol and its value is not specified.
 
 Lane validity is carried per symbol. Before mh_align all lanes of a word share
 the word's valid. After the skew delay a word can hold symbols of two input
@@ -131,9 +135,13 @@ outputs for symbol 4n + l, centered on sample j = 8n + 2l, are
 
 so tap 3 is the center tap. The taps of lane 3 reach samples 8 and 9 of the
 next word, which costs one clock of look-ahead. Samples before word 0 are zero.
-The four real products of every complex multiply (10 by 12 bits, 22-bit
-results) are registered before any addition. Each output sums 28 products per
-component in a 27-bit accumulator, which cannot overflow.
+Each complex product of a sample a + jb and a coefficient c + jd is formed
+from three real products, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d), as
+(k1 - k3) + j(k1 + k2). The sample sum a + b is registered beside each sample
+at the input, and mh_eq_adapt registers c + d and d - c beside each
+coefficient. The three products (23-bit results) are registered before any
+addition. Each output sums 28 complex products per component in a 27-bit
+accumulator, which cannot overflow.
 
 The coefficients come from mh_eq_adapt. A coefficient set that changes at a
 clock edge is used for the first time by the word whose products are computed
@@ -504,6 +512,15 @@ and the symbol distance sums both polarizations:
 
     D_b(symbol) = (a_Xre^2 + a_Xim^2 + a_Yre^2 + a_Yim^2) >>> 4       12 bits, 0 for invalid words
 
+The phases t and -t (indices b and 16 - b for b = 9 to 15) are rotated
+together. The phasor table is sampled half a step off zero, so P(-t) is not
+the conjugate of P(t). With P(t) = (C, S) and P(-t) = (C', -S'), C' - C is 0
+or 1 and S' - S is -1 or -2 (for b = 9, (C, S) = (1018, 101) and
+(C', S') = (1018, 99)). The products of each symbol component with C and S are
+formed once in carry-save form for both phases, and the small differences are
+added as shifted copies of the component, so every r_b is exact. Indices 0
+and 8 have no partner and are rotated alone.
+
 Half block h of block n is lanes 2h and 2h + 1. The window of block n is the
 32 symbols from the last two of block n - 4 to the first two of block n + 4,
 that is half blocks 2n - 7 to 2n + 8 counted in units of two symbols. Its sum
@@ -564,7 +581,7 @@ input ports in clock n.
 ==========================================  ===============================
 Step for word n                             Clock
 ==========================================  ===============================
-Input from mh_align, deviation              n + 22
+Input from mh_align, anchor, deviation      n + 22
 Outlier test, weighted products             n + 23
 Sum of the products                         n + 24 to n + 26
 Common phase (quadrant unwrap)              n + 27
@@ -576,38 +593,38 @@ Phase at the mh_slice input                 n + 29
 Averaging
 ~~~~~~~~~
 
-For lane L of word n, Psi is the common phase of lane 3 of word n - 6. The
-deviation of subcarrier k is resolved to the quarter turn nearest Psi. A lane
-is usable when it is valid and its subcarrier is enabled.
+For lane L of word n, every deviation is resolved against an anchor a_L. A
+lane is usable when it is valid and its subcarrier is enabled. It is ok when
+it is usable, its block quality is at most OUTLIER_QUALITY and its
+subcarrier is not excluded. A subcarrier is excluded in clock n + 22 while it
+is acquiring, is RESTORING or has a restore request pending (see `Health`_),
+because its equalizer has just changed and its phase may have stepped. An
+excluded subcarrier therefore neither anchors nor enters the average until it
+is TRACKING again, although its interval statistics go on. The anchor is the
+reference's own phase v_r in that lane when the reference is live and its
+lane is ok, with the reference and its live flag read in clock n + 22.
+Otherwise the anchor is Psi, the common phase of lane 3 of word n - 6. The
+reference anchor follows a residual frequency without the lag of Psi, and
+only then is the phase outlier test made.
 
 .. code-block:: text
 
-    delta_k = ((v_k - Psi + 512) mod 1024) - 512                      10 bits
-    ok_k    = usable_k and quality_k <= OUTLIER_QUALITY
+    delta_k = ((v_k - a_L + 512) mod 1024) - 512                      10 bits
+    keep_k  = ok_k and |delta_k| <= 4 OUTLIER_PHASE                   anchor v_r
+    keep_k  = ok_k                                                    anchor Psi
+    d_k     = keep_k ? delta_k : 0
 
-The weights in use W_k (21 bits, 1.0 = 2^20), the reference r and its live
-flag are read in clock n + 23. The phase outlier test compares every
-deviation with the reference's deviation in the same lane, without reduction
-modulo a quarter turn. A phase motion common to all subcarriers since Psi is
-therefore never taken for an outlier, and a subcarrier resolved to another
-quarter turn than the reference is dropped. Without a live reference whose
-lane is ok there is no phase test.
-
-.. code-block:: text
-
-    keep_k = ok_k and |delta_k - delta_r| <= 4 OUTLIER_PHASE        r live and ok_r
-    keep_k = ok_k                                                   otherwise
-    d_k    = keep_k ? delta_k : 0
-
-While every W_k is zero, the reference alone is used with weight one,
-provided it is live (see `Reference`_).
+The weights in use W_k (21 bits, 1.0 = 2^20), the reference and its live
+flag are read again in clock n + 23 for the products. While every W_k is
+zero, the reference alone is used with weight one, provided it is live (see
+`Reference`_).
 
 .. code-block:: text
 
     G_k   = W_k                                        some W_j is not zero
     G_k   = 2^20 if k is the reference and it is live, else 0     every W_j is zero
     P     = sum over k of G_k d_k                      31 bits signed
-    A     = (Psi + ((P + 2^19) >>> 20)) mod 4096
+    A     = (a_L + ((P + 2^19) >>> 20)) mod 4096
 
 Subcarrier k contributes to the lane when keep_k is true and G_k is not zero.
 The common phase Phi_L is then unwrapped against Phi'_3, lane 3 of word
@@ -995,8 +1012,8 @@ Frequency loop                    14 clocks from the multiply of a word to the f
                                   includes its correction
 Adaptation loop                   24 clocks from the input of the lane-0 center sample to the edge
                                   that loads the coefficients
-Common-phase feedback             Psi of word n is lane 3 of the common phase of word n - 6, and the
-                                  quadrant unwrap uses lane 3 of word n - 1
+Common-phase feedback             the quadrant unwrap of word n uses lane 3 of word n - 1, and Psi,
+                                  the anchor without a reference, is lane 3 of word n - 6
 Subcarrier health                 decided in B + 3 for the boundary clock B at the interval stage,
                                   failed flags change at the end of B + 3
 Reference handover                chosen in B + 4, read by the average from clock B + 5

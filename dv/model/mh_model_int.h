@@ -71,6 +71,7 @@ typedef struct {
 
   int v[MH_NUM_SC][MH_NUM_LANES];
   int psi;
+  int anchor[MH_NUM_LANES];
   int usable[MH_NUM_SC][MH_NUM_LANES];
   int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];
@@ -157,6 +158,7 @@ typedef struct {
   double quality[MH_NUM_SC][MH_NUM_LANES];
   double v[MH_NUM_SC][MH_NUM_LANES];
   double psi;
+  double anchor[MH_NUM_LANES];
   int usable[MH_NUM_SC][MH_NUM_LANES];
   int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];
@@ -196,6 +198,8 @@ void mh_dwavg_reset(mh_dwavg_t *a, int num_sc);
 mh_dwavg_word_t *mh_dwavg_word(mh_dwavg_t *a, int n);
 void mh_dwavg_run(mh_dwavg_t *a, int last_clock, const mh_wavg_io_t *io);
 int mh_dwavg_failed(const mh_dwavg_t *a, int clock);
+
+void mh_chain_count_clear(int mask);
 
 void mh_regs_init(int num_sc);
 void mh_regs_decode(mh_cfg_t *cfg);

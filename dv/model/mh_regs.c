@@ -56,7 +56,7 @@ void mh_model_shadow_reset(void)
   shadow[0x018 >> 2] = 0x1000800;
   shadow[0x020 >> 2] = 0x20840;
   shadow[0x024 >> 2] = 0x1FFFF;
-  shadow[0x028 >> 2] = 0x334000;
+  shadow[0x028 >> 2] = 0x332F00;
   shadow[0x02C >> 2] = 0x43;
   shadow[0x030 >> 2] = 0xE97;
   shadow[0x034 >> 2] = 0x34D;
@@ -85,8 +85,10 @@ void mh_model_shadow_write(int addr, int data, int strb)
   for (int i = 0; i < 4; i++)
     if (strb & (1 << i))
       bytes |= 0xFFu << (8 * i);
-  if (addr == 0x040)
+  if (addr == 0x040) {
+    mh_chain_count_clear((int)((uint32_t)data & bytes) & 0xFF);
     mh_adapt_count_clear(mh_model_word(), (int)(((uint32_t)data & bytes) >> 8) & 0xFF);
+  }
   mask &= bytes;
   if (!mask)
     return;

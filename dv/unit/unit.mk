@@ -1,7 +1,7 @@
 UNIT_TESTS := unit_slice unit_align_wavg
 UNIT_DIR := $(BUILD)/unit
 UNIT_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
-              --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm
+              --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm -MAKEFLAGS OPT_FAST=-O1
 
 unit_slice_TOP := tb_slice
 unit_slice_F := dv/unit/slice/slice.f
@@ -11,9 +11,11 @@ unit_align_wavg_F := dv/unit/align_wavg/align_wavg.f
 unit_align_wavg_NUM_SC := 3
 
 .SECONDEXPANSION:
+.PRECIOUS: $(UNIT_DIR)/%/Vtb
 
 $(UNIT_DIR)/%/Vtb: $(RTL_SRCS) $$(shell cat $$($$*_F)) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	@mkdir -p $(dir $@)
+	@rm -f $@
 	verilator $(UNIT_FLAGS) --top-module $($*_TOP) -GNUM_SC=$($*_NUM_SC) -f $(RTL_F) $(TB_CHECKERS) \
 	  -f $($*_F) $(abspath $(TB_MODEL_LIB)) -Mdir $(dir $@)obj -o $(abspath $@)
 
