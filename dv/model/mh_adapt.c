@@ -313,8 +313,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     int n = t - UPDATE_CLOCK;
     clock_t_ *sel = clock_at(s, t - 2);
     const word_t *w = word_at(s, n);
-    int locked = word_at(s, t - 2 - LOCK_WORD)->locked;
-    if (n >= 0 && w->in.valid && (sel->mode_in_use == MODE_CMA || (sel->mode_in_use == MODE_DD && locked))) {
+    if (n >= 0 && w->in.valid && (sel->mode_in_use == MODE_CMA || sel->mode_in_use == MODE_DD)) {
       int mu = sel->mode_in_use == MODE_CMA ? sel->mu_cma : sel->mu_dd;
       int leak = sel->leak_shift;
       const word_t *prev = word_at(s, n - 1);
