@@ -128,6 +128,7 @@ typedef struct {
   int reference, ref_live;
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC];
   int restore_pending[MH_NUM_SC];
+  int settle_end[MH_NUM_SC];
   int snr[MH_NUM_SC];
 
   int position, rephased;
@@ -186,6 +187,7 @@ typedef struct {
   int ramp_left;
   int reference, ref_live;
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC], restore_pending[MH_NUM_SC];
+  int settle_end[MH_NUM_SC];
   int position, rephased;
   int count[MH_NUM_SC], quarter[MH_NUM_SC];
   double quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC];

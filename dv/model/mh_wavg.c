@@ -63,8 +63,10 @@ void mh_wavg_reset(mh_wavg_t *a, int num_sc)
 {
   memset(a, 0, sizeof *a);
   a->num_sc = num_sc;
-  for (int sc = 0; sc < MH_NUM_SC; sc++)
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
     a->state[sc] = RESTORING;
+    a->settle_end[sc] = -1;
+  }
   mh_wavg_snapshot(a, &a->status_now);
   for (int t = 0; t < MH_WAVG_RING; t++)
     a->status[t] = a->status_now;
@@ -214,6 +216,7 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     } else if (before == RESTORING) {
       a->state[sc] = TRACKING;
       a->fail_count[sc] = 0;
+      a->settle_end[sc] = t + 3;
       b->restored[sc] = 1;
     } else if (good) {
       a->fail_count[sc] = 0;
@@ -361,7 +364,8 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
     int ref = a->reference;
     w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0;
     for (int sc = 0; sc < a->num_sc; sc++) {
-      int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc];
+      int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
+                     t <= a->settle_end[sc];
       requests[sc] |= w->restart[sc];
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];

@@ -15,8 +15,10 @@ void mh_dwavg_reset(mh_dwavg_t *a, int num_sc)
 {
   memset(a, 0, sizeof *a);
   a->num_sc = num_sc;
-  for (int sc = 0; sc < MH_NUM_SC; sc++)
+  for (int sc = 0; sc < MH_NUM_SC; sc++) {
     a->state[sc] = RESTORING;
+    a->settle_end[sc] = -1;
+  }
 }
 
 mh_dwavg_word_t *mh_dwavg_word(mh_dwavg_t *a, int n) { return word_at(a, n); }
@@ -143,6 +145,7 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     } else if (before == RESTORING) {
       a->state[sc] = TRACKING;
       a->fail_count[sc] = 0;
+      a->settle_end[sc] = t + 3;
       b->restored[sc] = 1;
     } else if (good) {
       a->fail_count[sc] = 0;
@@ -238,7 +241,8 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
     w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0.0;
     for (int sc = 0; sc < a->num_sc; sc++)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
-        int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc];
+        int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
+                     t <= a->settle_end[sc];
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
         w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality && !excluded;
