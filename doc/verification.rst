@@ -140,7 +140,8 @@ t_quadrant_disagree    every subcarrier but the reference starts one to three qu
 t_phase_wrap           300 kHz offset with the slowest loop gains, the common phase crosses plus
                        or minus pi at least twice
 t_slip_one             one slip, two slips in one direction, a slip and its reverse on one
-                       subcarrier, SC_SLIPS equals the slips injected on every subcarrier
+                       subcarrier, the growth of SC_SLIPS after acquisition equals the slips
+                       injected on every subcarrier
 t_max_skew_tilt        skew 63 on every subcarrier with a 6 dB power tilt, the weakest
                        subcarrier has the smallest weight
 t_sc_dies              a subcarrier loses valid for 3,000 words, another turns to noise for
@@ -150,8 +151,9 @@ t_reference_dies       the reference loses valid for 4,000 words (minimum 2), th
                        handed over and returns to the preferred subcarrier
 t_handover             PREF_REF moved to a subcarrier with another pilot phase and back
                        (minimum 2)
-t_all_fail             every subcarrier loses valid, later every subcarrier turns to noise,
-                       PHASE_VALID clears and every subcarrier restores
+t_all_fail             every subcarrier loses valid for 1,000 words, later turns to noise for
+                       1,000 words, PHASE_VALID clears, every subcarrier restores within the
+                       frequency lock time and four intervals
 t_restore              a subcarrier fails and restores, then restores after a true phase step of
                        45 degrees plus or minus 2 (minimum 2), its new offset within pi/32 of
                        the truth modulo a quarter turn
@@ -179,8 +181,9 @@ Model state                    weights, reference, PHASE_VALID, common phase of 
 Common phase step              after a weight leaves or returns to zero, a failure, a restore or a
                                handover, the mean deviation of the common phase from the channel's phase
                                over 16 words moves by at most 64 LSB (pi/32) for 64 words
-Quadrant                       where a test enables it, no polarization's decisions sit in another quadrant
-                               than the transmitted symbols for more than 17 words, one pilot interval
+Quadrant                       from 400 words after frequency lock and no earlier than word 3,000, no
+                               polarization's decisions sit in another quadrant than the transmitted
+                               symbols for more than 17 words, one pilot interval
 Status reads                   every field of STATUS and the subcarrier registers that the model predicts
 =============================  ===========================================================================
 

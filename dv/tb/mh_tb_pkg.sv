@@ -48,6 +48,8 @@ package mh_tb_pkg;
   localparam int PHASE_MEAN_WORDS = 4 * PILOT_PERIOD_WORDS;
   localparam int PHASE_SETTLE_WORDS = ZERO_WEIGHT_GRACE;
   localparam int REACQUIRE_WORDS = 400;
+  localparam int ACQUIRE_WORDS = 400;
+  localparam int SETTLE_WORDS = 3000;
 
   // register map
   localparam int ADDR_ID = 'h000;

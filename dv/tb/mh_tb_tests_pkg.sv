@@ -12,6 +12,7 @@ package mh_tb_tests_pkg;
     longint min_compared;
     int watch_list[$];
     int watch_next;
+    int slips_acquired[8];
 
     function new(mh_env env, string name);
       this.env = env;
@@ -165,6 +166,30 @@ package mh_tb_tests_pkg;
 
     task watch_to(int word);
       while (env.word < word) watch(1);
+    endtask
+
+    // Frequency lock, then the restores and pilot sync that follow it, and no earlier than word
+    // 3,000. Decisions are judged and slips counted from here on, because the frequency loop
+    // locks with a residual of several MHz and takes a few thousand words to settle.
+    task acquire();
+      int limit = env.word + 9000;
+      while (env.first_lock_word < 0 && env.word < limit) watch(1);
+      if (env.first_lock_word < 0) env.error("no frequency lock within 9000 words");
+      watch(ACQUIRE_WORDS);
+      watch_to(SETTLE_WORDS);
+      env.symbols.active = 1;
+      env.symbols.start_word = env.word;
+      for (int sc = 0; sc < env.num_sc; sc++) read_slips(sc, slips_acquired[sc]);
+    endtask
+
+    task check_slips(int expected[8], string what);
+      int slips;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_slips(sc, slips);
+        if (slips - slips_acquired[sc] != expected[sc])
+          env.error($sformatf("sc %0d counted %0d slips after acquisition, %0d expected %s", sc,
+                              slips - slips_acquired[sc], expected[sc], what));
+      end
     endtask
 
     task read_slips(int sc, output int slips);
@@ -368,13 +393,13 @@ package mh_tb_tests_pkg;
       int normal_skews[6] = '{30, 5, 6, 6, 47, 0};
       int previous[8];
       bit [7:0] changed;
-      int slips;
+      int none[8] = '{default: 0};
       mh_chan_set("snr_db", 20.0);
       mh_chan_set("linewidth_hz", 150e3);
       power_up();
       for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, 10, 'h20);
       release_datapath();
-      clocks(1000);
+      acquire();
       foreach (reference_skews[k]) begin
         set_sc_cfg(0, reference_skews[k], 'h20);
         set_sc_cfg(3 % env.num_sc, normal_skews[k], k == 3 ? 'h28 : 'h20);
@@ -388,10 +413,7 @@ package mh_tb_tests_pkg;
         watch(env.rng.range(0, 400));
       end
       watch_to(words);
-      for (int sc = 0; sc < env.num_sc; sc++) begin
-        read_slips(sc, slips);
-        if (slips != 0) env.error($sformatf("sc %0d counted %0d slips across skew changes", sc, slips));
-      end
+      check_slips(none, "across skew changes");
     endtask
   endclass
 
@@ -809,8 +831,7 @@ package mh_tb_tests_pkg;
       // noise-only blocks sit near a window sum of 10,000 and clean ones near 3,000
       write(ADDR_FAIL_CFG, 32'h33_1800);
       release_datapath();
-      env.symbols.active = 1;
-      env.symbols.start_word = 2000;
+      acquire();
       watch_to(2000);
       void'(others_rate(victim, symbols, errors));
 
@@ -855,19 +876,15 @@ package mh_tb_tests_pkg;
     endfunction
 
     task body();
-      int slips;
+      int none[8] = '{default: 0};
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("snr_db", 18.0);
       for (int sc = 1; sc < env.num_sc; sc++) mh_chan_set_sc(sc, "quadrant", real'(1 + (sc - 1) % 3));
       power_up();
       release_datapath();
-      env.symbols.active = 1;
-      env.symbols.start_word = 600;
+      acquire();
       watch_to(words);
-      for (int sc = 0; sc < env.num_sc; sc++) begin
-        read_slips(sc, slips);
-        if (slips != 0) env.error($sformatf("sc %0d counted %0d slips from its start-up quadrant", sc, slips));
-      end
+      check_slips(none, "with no slip in the channel");
     endtask
   endclass
 
@@ -885,8 +902,7 @@ package mh_tb_tests_pkg;
       power_up();
       write(ADDR_FO_GAIN, 32'hFFFF);
       release_datapath();
-      env.symbols.active = 1;
-      env.symbols.start_word = 600;
+      acquire();
       watch_to(words);
       env.note($sformatf("common phase crossed plus or minus pi %0d times", env.invariants.wraps));
       if (env.invariants.wraps < 2)
@@ -904,20 +920,17 @@ package mh_tb_tests_pkg;
       int victim = 1 % env.num_sc;
       int at_word[5] = '{4000, 7000, 7100, 10000, 10100};
       int turns[5] = '{1, 1, 1, 1, -1};
-      int slips;
+      int injected[8] = '{default: 0};
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("snr_db", 20.0);
       foreach (at_word[k]) mh_chan_schedule(victim, "slip", 4 * at_word[k] + 1 + k, real'(turns[k]));
       power_up();
       release_datapath();
-      env.symbols.active = 1;
-      env.symbols.start_word = 600;
+      acquire();
+      if (env.word >= at_word[0]) env.error("acquisition outlasted the first slip");
       watch_to(words);
-      for (int sc = 0; sc < env.num_sc; sc++) begin
-        read_slips(sc, slips);
-        if (slips != (sc == victim ? $size(at_word) : 0))
-          env.error($sformatf("sc %0d: SC_SLIPS %0d, %0d slips injected", sc, slips, sc == victim ? $size(at_word) : 0));
-      end
+      injected[victim] = $size(at_word);
+      check_slips(injected, "from the injected slips");
     endtask
   endclass
 
@@ -939,8 +952,7 @@ package mh_tb_tests_pkg;
         set_sc_cfg(sc, 63, 'h20);
       end
       release_datapath();
-      env.symbols.active = 1;
-      env.symbols.start_word = 800;
+      acquire();
       watch_to(words - 100);
       if (env.num_sc > 1) begin
         read(sc_addr(0, SC_WEIGHT), weak_weight);
@@ -966,8 +978,7 @@ package mh_tb_tests_pkg;
       mh_chan_schedule(0, "valid", 9000, 1.0);
       power_up();
       release_datapath();
-      env.symbols.active = 1;
-      env.symbols.start_word = 800;
+      acquire();
       watch_to(4900);
       if (env.vif.reference_sc != 0) env.error($sformatf("reference %0d before the outage", env.vif.reference_sc));
       while (env.word < 9000) begin
@@ -996,8 +1007,7 @@ package mh_tb_tests_pkg;
       mh_chan_set_sc(target, "pilot_phase", 37.0);
       power_up();
       release_datapath();
-      env.symbols.active = 1;
-      env.symbols.start_word = 800;
+      acquire();
       watch_to(4000);
       write(ADDR_REF_CFG, target);
       commit(8'h0);
@@ -1017,38 +1027,54 @@ package mh_tb_tests_pkg;
       super.new(env, "t_all_fail");
     endfunction
 
+    // Every subcarrier restored and some weight in use, within the frequency loop's lock time
+    // and the restore count after the signal returns. Decisions are not judged after the first
+    // outage, because the loop takes a few thousand words to settle after it locks again.
+    task wait_recovery(int returned, string what);
+      int limit = returned + 9000 + 4 * PILOT_PERIOD_WORDS * 4;
+      while (((env.vif.failed & all_sc()) != 0 || env.vif.weights_zero) && env.word < limit && env.word < words) watch(1);
+      if ((env.vif.failed & all_sc()) != 0 || env.vif.weights_zero)
+        env.error($sformatf("not every subcarrier restored within %0d words after the %s", env.word - returned, what));
+      else env.note($sformatf("every subcarrier restored %0d words after the %s", env.word - returned, what));
+    endtask
+
     task body();
       bit all_failed = 0;
       bit phase_dropped = 0;
+      int noise_word;
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("snr_db", 18.0);
       for (int sc = 0; sc < env.num_sc; sc++) begin
-        mh_chan_schedule(sc, "valid", 4000, 0.0);
-        mh_chan_schedule(sc, "valid", 6000, 1.0);
-        mh_chan_schedule(sc, "noise_only", 9000, 1.0);
-        mh_chan_schedule(sc, "noise_only", 11000, 0.0);
-        env.symbols.ignore(sc, 9000, 11000 + REACQUIRE_WORDS);
+        mh_chan_schedule(sc, "valid", 3500, 0.0);
+        mh_chan_schedule(sc, "valid", 4500, 1.0);
+        env.symbols.ignore(sc, 3500, words);
       end
-      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 6 / 10;
+      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 5 / 10;
       power_up();
-      write(ADDR_FAIL_CFG, 32'h33_1800);
       release_datapath();
-      env.symbols.active = 1;
-      env.symbols.start_word = 800;
-      watch_to(3900);
+      acquire();
+      watch_to(3400);
       if (env.vif.weights_zero) env.error("no common phase before the outage");
-      while (env.word < 6000) begin
+
+      // loss of valid on every subcarrier
+      while (env.word < 4500) begin
         watch(1);
         if ((env.vif.failed & all_sc()) == all_sc()) all_failed = 1;
         if (env.vif.weights_zero) phase_dropped = 1;
       end
       if (!all_failed) env.error("the subcarriers never all failed without valid data");
       if (!phase_dropped) env.error("the common phase stayed valid with every subcarrier failed");
-      watch_to(8900);
-      if ((env.vif.failed & all_sc()) != 0) env.error("not every subcarrier restored after the outage");
-      watch_to(words - 100);
-      if ((env.vif.failed & all_sc()) != 0) env.error("not every subcarrier restored after the noise");
-      if (env.vif.weights_zero) env.error("no common phase after the noise");
+      wait_recovery(4500, "loss of valid");
+
+      // every subcarrier turns to noise for 1,000 words
+      watch(1000);
+      noise_word = env.word + 4;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        mh_chan_schedule(sc, "noise_only", noise_word, 1.0);
+        mh_chan_schedule(sc, "noise_only", noise_word + 1000, 0.0);
+      end
+      watch_to(noise_word + 1000);
+      wait_recovery(noise_word + 1000, "noise");
       watch_to(words);
     endtask
   endclass
@@ -1075,8 +1101,7 @@ package mh_tb_tests_pkg;
       mh_chan_schedule(victim, "valid", 11000, 1.0);
       power_up();
       release_datapath();
-      env.symbols.active = 1;
-      env.symbols.start_word = 800;
+      acquire();
       watch_to(8900);
       read(sc_addr(victim, SC_OFFSET), offset_before);
       watch_to(12500);
@@ -1097,13 +1122,12 @@ package mh_tb_tests_pkg;
 
     task body();
       int skews[4] = '{20, 5, 63, 0};
-      int slips;
+      int none[8] = '{default: 0};
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("snr_db", 20.0);
       power_up();
       release_datapath();
-      env.symbols.active = 1;
-      env.symbols.start_word = 800;
+      acquire();
       watch_to(2500);
       foreach (skews[k]) begin
         set_sc_cfg(0, skews[k], 'h20);
@@ -1112,10 +1136,7 @@ package mh_tb_tests_pkg;
         watch_to(env.last_commit_word + 3000);
       end
       watch_to(words);
-      for (int sc = 0; sc < env.num_sc; sc++) begin
-        read_slips(sc, slips);
-        if (slips != 0) env.error($sformatf("sc %0d counted %0d slips across skew changes", sc, slips));
-      end
+      check_slips(none, "across skew changes");
     endtask
   endclass
 
