@@ -255,6 +255,11 @@ t_adapt_delay      one valid word after silence, loop delay on the update probe 
 t_reference_late   the preferred reference acquires from identity taps while the others run
                    DD-LMS, then a load on it while it is the reference, both restored before it
                    anchors the phase again
+unit_eq_adapt      mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), random words on every
+                   input at the clock the schedule of the specification gives for them, commits
+                   with random modes, steps, thresholds, loads and degenerate taps, a lock drop
+                   and a failure, every coefficient, ``acquiring`` and ``restore`` compared in
+                   every clock
 =================  ===============================================================================
 
 The adaptation tests at NUM_SC = 2 and seed 1 are bit exact to the model on
@@ -265,37 +270,51 @@ result and run time of each at NUM_SC = 8.
 =================  ============================================================  =============
 Test               Result at NUM_SC = 2                                          NUM_SC = 8
 =================  ============================================================  =============
-t_regs             fails, the testbench's register map still has the old         fails, 8 s
-                   FAIL_CFG reset value
-t_cma              passes, crosstalk 0.002 on both subcarriers after 14,000      passes, 8 s
+t_regs             fails only on the testbench's register map, which still       fails, 8 s
+                   resets ADAPT_STEP to 0xE97 (header and RTL 0xB97)
+t_cma              passes, crosstalk 0.002 on both subcarriers after 14,000      passes, 7 s
                    words
-t_auto_switch      fails, first channel passes (BER 2.4e-3, 1.6e-3), second      fails, 7 s
-                   channel (1.2 rad, 25 MHz) BER 1.5e-1 and 1.9e-1 with
-                   crosstalk 0.005
-t_dd_offset        fails, crosstalk at most 0.001 but BER 1.3e-2 and 1.8e-2 at   fails, 8 s
-                   50 MHz, 7.7e-2 and 9.9e-2 at 90 MHz, 3.6e-2 and 5.6e-2 at
+t_auto_switch      fails only on the common-phase step check (68 LSB at the      fails, 6 s
+                   switch), DD-LMS reached with BER 4.9e-3 and 2.7e-3, then
+                   1.2e-3 on the second channel, crosstalk at most 0.002
+t_dd_offset        fails, BER 9.9e-4 and 8.6e-4 at 50 MHz, 4.7e-3 and 3.3e-3 at  passes, 8 s
+                   90 MHz from the reset, 1.07e-2 and 1.10e-2 (limit 1e-2) at
                    90 MHz after lock
-t_degenerate       fails, one re-seed per subcarrier counted and recovered, BER  fails, 8 s
-                   1.25e-1 on subcarrier 1 after the second degenerate load
-t_leakage          passes                                                        passes, 12 s
-t_coef_load_adapt  passes, an unrelated commit moves the taps by 21 LSB in all,  passes, 7 s
-                   a load leaves them 2 LSB at most from the programmed taps
-t_resets_adapt     passes (at NUM_SC = 8 subcarrier 6 is left in a degenerate    fails, 10 s
-                   solution after presetn, crosstalk 0.997)
-t_adapt_delay      passes, loop delay 24 clocks on both subcarriers              passes, 7 s
-t_reference_late   fails on the common-phase step check, 440 LSB across the      passes, 7 s
-                   restores of the reference
+t_degenerate       fails, one re-seed per subcarrier counted and recovered, but  fails, 7 s
+                   BER 1.3e-1 on subcarrier 1 after the second degenerate load,
+                   and a common-phase step of 405 LSB
+t_leakage          fails only on the common-phase step check while the taps      fails, 11 s
+                   decay, BER 1.9e-3 and 1.8e-3 with the reset steps
+t_coef_load_adapt  passes, an unrelated commit moves the taps by 39 LSB in all,  passes, 6 s
+                   a load leaves them 5 LSB at most from the programmed taps
+t_resets_adapt     fails on the register map's ADAPT_STEP reset value and a      fails, 8 s
+                   common-phase step of 277 LSB
+t_adapt_delay      passes, loop delay 24 clocks on both subcarriers              passes, 5 s
+t_reference_late   fails only on the common-phase step check (107 and 94 LSB     fails, 7 s
+                   across the restores of the reference)
+unit_eq_adapt      fails, 671,888 tap comparisons over 12,000 clocks match,      at 2 only
+                   acquiring is one clock late in the 5 clocks in which a
+                   commit changes the configured mode
 =================  ============================================================  =============
 
 The accuracy run was repeated with adaptation. ``make accuracy`` with the
 register overrides of identity taps and automatic mode on every subcarrier
-(Es/N0 14.59 dB, seed 21, 2^22 symbols per subcarrier, reset steps) gives a
-fixed-point BER of 5.87e-3, below the 1e-2 that the double-precision model
-reaches with the channel's fixed taps at that Es/N0. The double-precision
-chain does not adapt, so the ratio that the run prints does not apply. The
-slip figures of that run do not apply to X either, because the slip count is
-taken against the channel's phase and the adapted X row keeps its own phase
-offset. On Y every slip was corrected within 63 symbols.
+(Es/N0 14.59 dB, seed 21, 2^22 symbols per subcarrier) gives the
+fixed-point BER below. The double-precision chain does not adapt, so the ratio
+that the run prints does not apply, and the reference is the 1e-2 that the
+double-precision model reaches with the channel's fixed taps at that Es/N0.
+The slip figures of the run do not apply either, because the slips are counted
+against the channel's phase and each adapted row keeps a phase of its own.
+
+=============================  =================
+ADAPT_STEP                     Fixed-point BER
+=============================  =================
+0xB97 (reset, LEAK_SHIFT 11)   4.46e-2
+0xE97 (LEAK_SHIFT 14)          5.81e-3
+=============================  =================
+
+The unit test ``unit_eq_adapt`` runs at NUM_SC = 2 only and takes under one
+second.
 
 Planned tests
 -------------
