@@ -828,7 +828,7 @@ package mh_tb_tests_pkg;
       min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 7 / 10;
       power_up();
 
-      // noise-only blocks sit near a window sum of 10,000 and clean ones near 3,000
+      // a lower variance threshold, so that a subcarrier carrying noise fails while locked
       write(ADDR_FAIL_CFG, 32'h33_1800);
       release_datapath();
       acquire();
