@@ -260,6 +260,27 @@ t_reference_late   the preferred reference acquires from identity taps while the
                    anchors the phase again
 =================  ===============================================================================
 
+Run time
+--------
+
+``make test`` builds one top-level testbench for every test and one binary
+per unit testbench, then runs the tests two at a time with ``JOBS=2``. The
+generated C++ is compiled at ``-O1``. The figures below were taken at
+NUM_SC = 8 on two cores of a shared machine, so they vary with its load.
+
+=====================================  ==================
+Step                                   Wall time
+=====================================  ==================
+``make lint``                          49 to 156 s
+Top-level testbench build              about 4 to 5 min
+Both unit testbench builds             about 1.5 min
+t_fo_lock                              19 s
+t_latency                              0.5 s
+Every other top-level test             5 to 9 s
+``make test``, builds included         503 to 533 s
+``make elab``                          107 s
+=====================================  ==================
+
 Planned tests
 -------------
 
