@@ -278,7 +278,7 @@ t_fo_lock                              19 s
 t_latency                              0.5 s
 Every other top-level test             5 to 9 s
 ``make test``, builds included         503 to 533 s
-``make elab``                          107 s
+``make elab``                          107 to 159 s
 =====================================  ==================
 
 Planned tests
