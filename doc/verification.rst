@@ -270,7 +270,7 @@ every output symbol, on the coefficient state in every clock and on every
 status read, also at NUM_SC = 8. Their outcome is given below, with the
 result and run time of each at NUM_SC = 8.
 
-=================  ============================================================  =============
+=================  ============================================================  ======
 Test               Result at NUM_SC = 2                                          NUM_SC = 8
 =================  ============================================================  =============
 t_regs             fails only on the testbench's register map, which still       fails, 8 s
@@ -318,6 +318,27 @@ ADAPT_STEP                     Fixed-point BER
 
 The unit test ``unit_eq_adapt`` runs at NUM_SC = 2 only and takes under one
 second.
+=======
+Run time
+--------
+
+``make test`` builds one top-level testbench for every test and one binary
+per unit testbench, then runs the tests two at a time with ``JOBS=2``. The
+generated C++ is compiled at ``-O1``. The figures below were taken at
+NUM_SC = 8 on two cores of a shared machine, so they vary with its load.
+
+=====================================  ==================
+Step                                   Wall time
+=====================================  ==================
+``make lint``                          49 to 156 s
+Top-level testbench build              about 4 to 5 min
+Both unit testbench builds             about 1.5 min
+t_fo_lock                              19 s
+t_latency                              0.5 s
+Every other top-level test             5 to 9 s
+``make test``, builds included         503 to 533 s
+``make elab``                          107 to 159 s
+=====================================  ==================
 
 Planned tests
 -------------
