@@ -174,12 +174,24 @@ def run_test(tree, test, num_sc, cache):
     # in one module, so most of the generated C++ is a cache hit
     environment = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(tree),
                        CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
-    command = [
-        "make", "-C", str(tree), "mutant-test", f"TEST={test}", f"BUILD={tree / 'build'}",
-        f"NUM_SC={num_sc}", "JOBS=1", "OPT_FAST=-O0", "OPT_SLOW=-O0",
-        "TB_RUN_FLAGS=+verilator+rand+reset+2 +STOP_ON_ERROR",
-    ]
+    flags = [f"BUILD={tree / 'build'}", "JOBS=1", "OPT_FAST=-O0", "OPT_SLOW=-O0",
+             "TB_RUN_FLAGS=+verilator+rand+reset+2 +STOP_ON_ERROR"]
     log = tree / f"{test}.log"
+
+    # a unit testbench builds at its own size and leaves its verdict in a result file
+    if test.startswith("unit_"):
+        binary = tree / "build" / "unit" / test / "Vtb"
+        result = tree / "build" / "unit" / f"{test}.result"
+        with log.open("w") as handle:
+            subprocess.run(["make", "-C", str(tree), str(binary)] + flags, stdout=handle,
+                           stderr=subprocess.STDOUT, env=environment)
+            if not binary.exists():
+                return "no build"
+            subprocess.run(["make", "-C", str(tree), str(result)] + flags, stdout=handle,
+                           stderr=subprocess.STDOUT, env=environment)
+        return "pass" if result.exists() and result.read_text().strip() == f"{test} passed" else "fail"
+
+    command = ["make", "-C", str(tree), "mutant-test", f"TEST={test}", f"NUM_SC={num_sc}"] + flags
     with log.open("w") as handle:
         status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, env=environment).returncode
     if "MUTANT-BUILD-FAILED" in log.read_text():
