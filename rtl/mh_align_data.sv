@@ -126,11 +126,7 @@ module mh_align_data
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      newest_bank <= 1'b0;
-    end else begin
-      newest_bank <= newest_index[0];
-    end
+    newest_bank <= newest_index[0];
   end
 
   // lane select
@@ -156,20 +152,24 @@ module mh_align_data
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_word <= '0;
       out_valid <= '0;
       out_pilot <= '0;
       out_tag   <= '0;
-      out_data  <= '0;
     end else begin
-      held_word <= newest_word;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         out_valid[lane] <= lane_entry[lane].valid && allowed_pipe[SELECT_DELAY-1][lane];
         out_pilot[lane] <= lane_entry[lane].pilot;
         out_tag[lane]   <= lane_entry[lane].tag;
-        for (int pol = 0; pol < NUM_POL; pol++) begin
-          out_data[pol][lane] <= lane_entry[lane].symbol[pol];
-        end
+      end
+    end
+  end
+
+  // the allowed pipe qualifies every lane, so the words and symbols need no reset
+  always_ff @(posedge clk) begin
+    held_word <= newest_word;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        out_data[pol][lane] <= lane_entry[lane].symbol[pol];
       end
     end
   end
