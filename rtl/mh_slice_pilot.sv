@@ -58,12 +58,10 @@ module mh_slice_pilot
   // a restart clears acquisition ahead of the pilot of its own word
   logic sync_now;
   logic [PILOT_FILL_W-1:0] fill_now;
-  count_t [NUM_HYPOTHESES-1:0] hits_now;
   count_t failures_now;
 
   assign sync_now = in_sync && !restart;
   assign fill_now = restart ? '0 : fill;
-  assign hits_now = restart ? '0 : hits;
   assign failures_now = restart ? '0 : failures;
   assign fill_done = fill_now == PILOT_FILL_W'(PILOT_FILL);
 
@@ -80,8 +78,8 @@ module mh_slice_pilot
     for (int h = 0; h < NUM_HYPOTHESES; h++) begin
       decoded[h] = to_bits(quadrant - QUADRANT_W'(h));
       matched[h] = fill_done && decoded[h] == predict(history[h]);
-      ready[h] = matched[h] && reaches(hits_now[h], sync_count);
-      hits_next[h] = matched[h] ? increment(hits_now[h]) : '0;
+      ready[h] = matched[h] && reaches(hits[h], sync_count);
+      hits_next[h] = matched[h] ? increment(hits[h]) : '0;
     end
   end
 
@@ -128,7 +126,6 @@ module mh_slice_pilot
       in_sync <= sync_now;
       correction <= next_correction;
       fill <= fill_now;
-      hits <= hits_now;
       failures <= failures_now;
       if (check && sync_now) begin
         lfsr <= advance(lfsr, predicted);
