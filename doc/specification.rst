@@ -195,6 +195,13 @@ CMA_THRESHOLD, CMA_INTERVALS        the boundary clock
 DEGEN_THRESHOLD                     the clock in which the subcarrier is checked
 ==================================  ===============================================
 
+A commit on word M that changes ADAPT_MODE changes the mode in use in clock
+M + 1. ``acquiring``, ``tracking`` and the mode on the status bus are decoded
+from the active configuration and the registered CMA or DD-LMS phase without
+a further register, so they also change in clock M + 1, and a status read
+shows the new mode from clock M + 2. A testbench must sample them after the
+inputs of the clock are applied.
+
 Update
 ~~~~~~
 
