@@ -97,7 +97,7 @@ Offset   Name          Type  Reset      Fields
 0x024    OUTLIER_QUAL  RW    0x1FFFF    [16:0] OUTLIER_QUALITY
 0x028    FAIL_CFG      RW    0x332F00   [15:0] VAR_THRESHOLD, [19:16] FAIL_COUNT, [23:20] RESTORE_COUNT
 0x02C    PILOT_CFG     RW    0x43       [3:0] SYNC_COUNT, [7:4] LOSS_COUNT
-0x030    ADAPT_STEP    RW    0xB97      [3:0] MU_CMA, [7:4] MU_DD, [11:8] LEAK_SHIFT (leak h >>> (LEAK_SHIFT + 4),
+0x030    ADAPT_STEP    RW    0xE97      [3:0] MU_CMA, [7:4] MU_DD, [11:8] LEAK_SHIFT (leak h >>> (LEAK_SHIFT + 4),
                                         0 is no leakage)
 0x034    CMA_RADIUS    RW    0x34D      [15:0] CMA_RADIUS, the 16QAM ratio E|z|^4 / E|z|^2 divided by 64
 0x038    CMA_SWITCH    RW    0x801A0    [15:0] CMA_THRESHOLD, mean CMA dispersion of an interval in
@@ -105,6 +105,10 @@ Offset   Name          Type  Reset      Fields
 0x03C    DEGEN_CFG     RW    0x100      [11:0] DEGEN_THRESHOLD in 2^-12 of the row-norm product
 0x040    COUNT_CLEAR   WO    0x0        [7:0] clear slip counters, [15:8] clear re-seed counters, reads zero
 =======  ============  ====  =========  ============================================================================
+
+LEAK_SHIFT resets to a weak leak (h >>> 18), because a stronger leak lowers
+the gain of converged DD-LMS taps and with it the margin of the outer 16QAM
+decisions.
 
 Subcarrier registers
 ~~~~~~~~~~~~~~~~~~~~
