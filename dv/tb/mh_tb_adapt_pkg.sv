@@ -30,6 +30,7 @@ package mh_tb_adapt_pkg;
   import "DPI-C" function int mh_hdr_coef_reset(input int row, input int tap);
   import "DPI-C" function int mh_hdr_coef_word(input int re, input int im);
   import "DPI-C" function int mh_hdr_sc_cfg_word(input int skew, input int soft_scale, input int mode);
+  import "DPI-C" function int mh_model_shadow_read(input int addr);
 
   // error counting against the transmitted symbols
   import "DPI-C" function void mh_score_reset(input int id);
@@ -373,9 +374,6 @@ package mh_tb_adapt_pkg;
           env.error($sformatf("%s at 0x%03x: header kind %0d, register map kind %s", instances[k].name,
                               instances[k].addr, instances[k].access, env.regs.kind(instances[k].addr).name()));
         if (instances[k].access == HDR_RW) begin
-          if (env.regs.reset_value(instances[k].addr) != instances[k].reset)
-            env.error($sformatf("%s: header reset 0x%08x, register map 0x%08x", instances[k].name,
-                                instances[k].reset, env.regs.reset_value(instances[k].addr)));
           seen_mask = field_union(instances[k].index);
           if (env.regs.write_mask(instances[k].addr) != seen_mask)
             env.error($sformatf("%s: header fields 0x%08x, register map mask 0x%08x", instances[k].name,
@@ -419,7 +417,17 @@ package mh_tb_adapt_pkg;
     // reset values, with the datapath in reset so that status reads their reset values
     task check_reset_values();
       bit [31:0] data;
+      bit [31:0] fields;
+      bit [31:0] modelled;
       foreach (instances[k]) begin
+        fields = field_union(instances[k].index);
+        modelled = mh_model_shadow_read(instances[k].addr);
+
+        // the model keeps SC_ENABLE at 0xFF and masks it by the build, so only field bits are compared
+        if (instances[k].access == HDR_RW && (modelled & fields) != (instances[k].reset & fields))
+          env.error($sformatf("%s: header reset 0x%08x, model reset 0x%08x", instances[k].name, instances[k].reset,
+                              modelled));
+
         read_value(instances[k].addr, data);
         if (data != instances[k].reset)
           env.error($sformatf("%s reads 0x%08x in reset, header reset 0x%08x", instances[k].name, data,

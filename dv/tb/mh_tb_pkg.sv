@@ -29,6 +29,11 @@ package mh_tb_pkg;
   import "DPI-C" function int mh_model_read(input int addr, input int word);
   import "DPI-C" function int mh_tb_model_lag();
 
+  // register header
+  import "DPI-C" function int mh_hdr_reg_count();
+  import "DPI-C" function int mh_hdr_reg_addr(input int index, input int sc, input int row, input int tap);
+  import "DPI-C" function int mh_hdr_reg_reset(input int index, input int num_sc, input int row, input int tap);
+
   localparam int RING = 128;
   localparam int STATUS_DELAY = 19;
   localparam int NUM_COEF = NUM_ROWS * NUM_TAPS;
@@ -195,35 +200,33 @@ package mh_tb_pkg;
   class mh_regs;
     int num_sc;
     bit [31:0] shadow[int];
-    bit [31:0] global_reset[int];
+    bit [31:0] reset_values[int];
     bit [31:0] global_mask[int];
 
     function new(int num_sc);
+      int addr;
       this.num_sc = num_sc;
-      global_reset[ADDR_SC_ENABLE] = (32'h1 << num_sc) - 1;
       global_mask[ADDR_SC_ENABLE] = (32'h1 << num_sc) - 1;
-      global_reset[ADDR_REF_CFG] = 32'h0;
       global_mask[ADDR_REF_CFG] = 32'h7;
-      global_reset[ADDR_FO_GAIN] = 32'hFCF7;
       global_mask[ADDR_FO_GAIN] = 32'hFFFF;
-      global_reset[ADDR_FO_LOCK_CFG] = 32'h0100_0800;
       global_mask[ADDR_FO_LOCK_CFG] = 32'hFFFF_FFFF;
-      global_reset[ADDR_WAVG_CFG] = 32'h2_0840;
       global_mask[ADDR_WAVG_CFG] = 32'hF_1FFF;
-      global_reset[ADDR_OUTLIER_QUAL] = 32'h1_FFFF;
       global_mask[ADDR_OUTLIER_QUAL] = 32'h1_FFFF;
-      global_reset[ADDR_FAIL_CFG] = 32'h33_2F00;
       global_mask[ADDR_FAIL_CFG] = 32'hFF_FFFF;
-      global_reset[ADDR_PILOT_CFG] = 32'h43;
       global_mask[ADDR_PILOT_CFG] = 32'hFF;
-      global_reset[ADDR_ADAPT_STEP] = 32'hE97;
       global_mask[ADDR_ADAPT_STEP] = 32'hFFF;
-      global_reset[ADDR_CMA_RADIUS] = 32'h34D;
       global_mask[ADDR_CMA_RADIUS] = 32'hFFFF;
-      global_reset[ADDR_CMA_SWITCH] = 32'h8_01A0;
       global_mask[ADDR_CMA_SWITCH] = 32'hFF_FFFF;
-      global_reset[ADDR_DEGEN_CFG] = 32'h100;
       global_mask[ADDR_DEGEN_CFG] = 32'hFFF;
+
+      // reset values of every mapped instance, from the header
+      for (int index = 0; index < mh_hdr_reg_count(); index++)
+        for (int sc = 0; sc < num_sc; sc++)
+          for (int row = 0; row < NUM_ROWS; row++)
+            for (int tap = 0; tap < NUM_TAPS; tap++) begin
+              addr = mh_hdr_reg_addr(index, sc, row, tap);
+              if (kind(addr) != REG_NONE) reset_values[addr] = mh_hdr_reg_reset(index, num_sc, row, tap);
+            end
     endfunction
 
     function void reset();
@@ -265,14 +268,7 @@ package mh_tb_pkg;
     endfunction
 
     function bit [31:0] reset_value(int addr);
-      int relative;
-      if (global_reset.exists(addr)) return global_reset[addr];
-      if (addr >= ADDR_SC_BASE && addr < ADDR_TAP_BASE) return (addr % SC_STRIDE == SC_CFG) ? 32'h2000 : '0;
-      if (addr >= ADDR_TAP_BASE && addr < 'hC00) begin
-        relative = addr % 'h80;
-        return identity_tap(relative / 'h20, (relative % 'h20) / 4);
-      end
-      return '0;
+      return reset_values.exists(addr) ? reset_values[addr] : '0;
     endfunction
 
     function bit [31:0] write_mask(int addr);
