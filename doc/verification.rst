@@ -270,7 +270,7 @@ every output symbol, on the coefficient state in every clock and on every
 status read, also at NUM_SC = 8. Their outcome is given below, with the
 result and run time of each at NUM_SC = 8.
 
-=================  ============================================================  ======
+=================  ============================================================  =============
 Test               Result at NUM_SC = 2                                          NUM_SC = 8
 =================  ============================================================  =============
 t_regs             fails only on the testbench's register map, which still       fails, 8 s
@@ -318,7 +318,7 @@ ADAPT_STEP                     Fixed-point BER
 
 The unit test ``unit_eq_adapt`` runs at NUM_SC = 2 only and takes under one
 second.
-=======
+
 Run time
 --------
 
