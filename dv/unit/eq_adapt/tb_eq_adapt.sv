@@ -330,8 +330,11 @@ module tb_eq_adapt
       for (int sc = 0; sc < NUM_SC; sc++)
         mh_unit_adapt_clock(t - 1, sc, ((load[slot(t - 1)] >> sc) & 1) & marker[slot(t - 1)], settings[slot(t - 1)][sc],
                             coef_re[slot(t - 1)][sc], coef_im[slot(t - 1)][sc]);
-      if (t >= 2) compare(t);
       drive(t);
+
+      // acquiring is decoded from cfg_if without a register, so the outputs are sampled after this clock's inputs
+      #0.1;
+      if (t >= 2) compare(t);
     end
     $display("unit_eq_adapt: %0d taps compared over %0d clocks, %0d restore pulses", compared, WORDS, loads);
     if (errors == 0) $display("unit_eq_adapt PASSED");
