@@ -224,6 +224,10 @@ subcarrier with the model in every clock. Every read of SC_STATE, SC_RESEEDS
 and the adapted taps is compared with the model's value for the clock in which
 it completes. The register tests reach the registers through a DPI view of the
 register header, so every address and field macro of the header is used.
+The testbench's register mirror takes its reset values from the header through
+the same view. t_regs compares them with the model's register reset, which is
+written from the interface document, so a reset value changed in the header
+alone is caught.
 
 Convergence is judged against the channel. The adapted taps, summed per row,
 are multiplied by the channel's Jones matrix, and the crosstalk is the power
@@ -235,9 +239,10 @@ reset value of ADAPT_STEP unless the table says otherwise.
 =================  ===============================================================================
 Test               Stimulus and checks
 =================  ===============================================================================
-t_regs             header against the register map, reset values during ``rst_n``, each field
-                   alone, reserved bits, byte strobes, errors on every unmapped and misaligned
-                   address, COMMIT request and load mask, COUNT_CLEAR
+t_regs             header against the register map and the model's reset values, reset values
+                   during ``rst_n``, each field alone, reserved bits, byte strobes, errors on
+                   every unmapped and misaligned address, COMMIT request and load mask,
+                   COUNT_CLEAR
 t_cma              CMA from identity taps at 30 MHz under a rotation drawn from the seed,
                    crosstalk below 0.1
 t_auto_switch      automatic mode from identity taps with a 45 degree X/Y phase difference, a
@@ -261,8 +266,9 @@ t_reference_late   the preferred reference acquires from identity taps while the
 unit_eq_adapt      mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), random words on every
                    input at the clock the schedule of the specification gives for them, commits
                    with random modes, steps, thresholds, loads and degenerate taps, a lock drop
-                   and a failure, every coefficient, ``acquiring`` and ``restore`` compared in
-                   every clock
+                   and a failure, every coefficient, ``acquiring``, ``restore`` and the status
+                   mode, ``acquiring`` and ``tracking`` compared in every clock after its inputs
+                   are applied
 =================  ===============================================================================
 
 The adaptation tests at NUM_SC = 2 and seed 1 are bit exact to the model on
@@ -273,8 +279,7 @@ result and run time of each at NUM_SC = 8.
 =================  ============================================================  =============
 Test               Result at NUM_SC = 2                                          NUM_SC = 8
 =================  ============================================================  =============
-t_regs             fails only on the testbench's register map, which still       fails, 8 s
-                   resets ADAPT_STEP to 0xE97 (header and RTL 0xB97)
+t_regs             passes                                                        passes, 6 s
 t_cma              passes, crosstalk 0.002 on both subcarriers after 14,000      passes, 7 s
                    words
 t_auto_switch      fails only on the common-phase step check (68 LSB at the      fails, 6 s
@@ -290,14 +295,13 @@ t_leakage          fails only on the common-phase step check while the taps     
                    decay, BER 1.9e-3 and 1.8e-3 with the reset steps
 t_coef_load_adapt  passes, an unrelated commit moves the taps by 39 LSB in all,  passes, 6 s
                    a load leaves them 5 LSB at most from the programmed taps
-t_resets_adapt     fails on the register map's ADAPT_STEP reset value and a      fails, 8 s
-                   common-phase step of 277 LSB
+t_resets_adapt     fails only on the common-phase step check (275 LSB at         fails, 8 s
+                   aligned word 5429)
 t_adapt_delay      passes, loop delay 24 clocks on both subcarriers              passes, 5 s
 t_reference_late   fails only on the common-phase step check (107 and 94 LSB     fails, 7 s
                    across the restores of the reference)
-unit_eq_adapt      fails, 671,888 tap comparisons over 12,000 clocks match,      at 2 only
-                   acquiring is one clock late in the 5 clocks in which a
-                   commit changes the configured mode
+unit_eq_adapt      passes, 671,888 tap comparisons over 12,000 clocks, 128       at 2 only
+                   restore pulses
 =================  ============================================================  =============
 
 The accuracy run was repeated with adaptation. ``make accuracy`` with the

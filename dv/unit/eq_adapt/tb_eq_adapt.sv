@@ -305,6 +305,11 @@ module tb_eq_adapt
       model_flag = mh_adapt_acquiring(t, sc);
       if (model_flag >= 0 && int'(adapt_bus.acquiring[sc]) != model_flag)
         error($sformatf("clock %0d sc %0d: acquiring %0b, model %0d", t, sc, adapt_bus.acquiring[sc], model_flag));
+      model_flag = mh_adapt_probe("adapt_mode", t - 1, sc, 0, 0);
+      if (int'(status_bus.mode[sc]) != model_flag || status_bus.acquiring[sc] != (model_flag == int'(MODE_CMA)) ||
+          status_bus.tracking[sc] != (model_flag == int'(MODE_DD)))
+        error($sformatf("clock %0d sc %0d: status mode %0d acquiring %0b tracking %0b, model mode %0d", t, sc,
+                        status_bus.mode[sc], status_bus.acquiring[sc], status_bus.tracking[sc], model_flag));
       model_flag = mh_adapt_restore(t, sc);
       if (model_flag >= 0 && int'(adapt_bus.restore[sc]) != model_flag)
         error($sformatf("clock %0d sc %0d: restore %0b, model %0d", t, sc, adapt_bus.restore[sc], model_flag));
