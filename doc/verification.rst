@@ -282,24 +282,25 @@ Test               Result at NUM_SC = 2                                         
 t_regs             passes                                                        passes, 6 s
 t_cma              passes, crosstalk 0.002 on both subcarriers after 14,000      passes, 7 s
                    words
-t_auto_switch      fails only on the common-phase step check (68 LSB at the      fails, 6 s
-                   switch), DD-LMS reached with BER 4.9e-3 and 2.7e-3, then
-                   1.2e-3 on the second channel, crosstalk at most 0.002
-t_dd_offset        fails, BER 9.9e-4 and 8.6e-4 at 50 MHz, 4.7e-3 and 3.3e-3 at  passes, 8 s
-                   90 MHz from the reset, 1.07e-2 and 1.10e-2 (limit 1e-2) at
-                   90 MHz after lock
+t_auto_switch      fails, DD-LMS reached with BER 2.4e-3 and 1.6e-3 on the       fails, 6 s
+                   first channel, but 8.7e-2 and 1.2e-1 on the second channel
+                   (1.2 rad at 25 MHz), crosstalk at most 0.005
+t_dd_offset        fails, BER 7.9e-4 and 5.3e-4 at 50 MHz, 3.1e-1 and 3.0e-1 at  passes, 8 s
+                   90 MHz from the reset, 9.0e-3 and 8.3e-3 at 90 MHz after
+                   lock
 t_degenerate       fails, one re-seed per subcarrier counted and recovered, but  fails, 7 s
-                   BER 1.3e-1 on subcarrier 1 after the second degenerate load,
-                   and a common-phase step of 405 LSB
+                   BER 1.25e-1 on subcarrier 1 after the second degenerate load,
+                   and a common-phase step of 157 LSB
 t_leakage          fails only on the common-phase step check while the taps      fails, 11 s
-                   decay, BER 1.9e-3 and 1.8e-3 with the reset steps
-t_coef_load_adapt  passes, an unrelated commit moves the taps by 39 LSB in all,  passes, 6 s
-                   a load leaves them 5 LSB at most from the programmed taps
-t_resets_adapt     fails only on the common-phase step check (275 LSB at         fails, 8 s
-                   aligned word 5429)
+                   decay (4 steps, 212 to 501 LSB), BER 1.1e-3 and 1.2e-3 with
+                   the reset steps
+t_coef_load_adapt  passes, an unrelated commit moves the taps by 26 and 24 LSB   passes, 6 s
+                   in all, a load leaves them 3 LSB at most from the programmed
+                   taps
+t_resets_adapt     passes, crosstalk 0.012 and 0.008 after ``presetn``          fails, 8 s
 t_adapt_delay      passes, loop delay 24 clocks on both subcarriers              passes, 5 s
-t_reference_late   fails only on the common-phase step check (107 and 94 LSB     fails, 7 s
-                   across the restores of the reference)
+t_reference_late   fails only on the common-phase step check (133 LSB across     fails, 7 s
+                   the second restore of the reference)
 unit_eq_adapt      passes, 671,888 tap comparisons over 12,000 clocks, 128       at 2 only
                    restore pulses
 =================  ============================================================  =============
@@ -316,8 +317,8 @@ against the channel's phase and each adapted row keeps a phase of its own.
 =============================  =================
 ADAPT_STEP                     Fixed-point BER
 =============================  =================
-0xB97 (reset, LEAK_SHIFT 11)   4.46e-2
-0xE97 (LEAK_SHIFT 14)          5.81e-3
+0xB97 (LEAK_SHIFT 11)          4.46e-2
+0xE97 (reset, LEAK_SHIFT 14)   5.81e-3
 =============================  =================
 
 The unit test ``unit_eq_adapt`` runs at NUM_SC = 2 only and takes under one
