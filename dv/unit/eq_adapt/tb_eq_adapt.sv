@@ -305,6 +305,11 @@ module tb_eq_adapt
       model_flag = mh_adapt_acquiring(t, sc);
       if (model_flag >= 0 && int'(adapt_bus.acquiring[sc]) != model_flag)
         error($sformatf("clock %0d sc %0d: acquiring %0b, model %0d", t, sc, adapt_bus.acquiring[sc], model_flag));
+      model_flag = mh_adapt_probe("adapt_mode", t - 1, sc, 0, 0);
+      if (int'(status_bus.mode[sc]) != model_flag || status_bus.acquiring[sc] != (model_flag == int'(MODE_CMA)) ||
+          status_bus.tracking[sc] != (model_flag == int'(MODE_DD)))
+        error($sformatf("clock %0d sc %0d: status mode %0d acquiring %0b tracking %0b, model mode %0d", t, sc,
+                        status_bus.mode[sc], status_bus.acquiring[sc], status_bus.tracking[sc], model_flag));
       model_flag = mh_adapt_restore(t, sc);
       if (model_flag >= 0 && int'(adapt_bus.restore[sc]) != model_flag)
         error($sformatf("clock %0d sc %0d: restore %0b, model %0d", t, sc, adapt_bus.restore[sc], model_flag));
@@ -330,8 +335,11 @@ module tb_eq_adapt
       for (int sc = 0; sc < NUM_SC; sc++)
         mh_unit_adapt_clock(t - 1, sc, ((load[slot(t - 1)] >> sc) & 1) & marker[slot(t - 1)], settings[slot(t - 1)][sc],
                             coef_re[slot(t - 1)][sc], coef_im[slot(t - 1)][sc]);
-      if (t >= 2) compare(t);
       drive(t);
+
+      // acquiring is decoded from cfg_if without a register, so the outputs are sampled after this clock's inputs
+      #0.1;
+      if (t >= 2) compare(t);
     end
     $display("unit_eq_adapt: %0d taps compared over %0d clocks, %0d restore pulses", compared, WORDS, loads);
     if (errors == 0) $display("unit_eq_adapt PASSED");
