@@ -3,9 +3,12 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and a second set of cases was later found by
-reading the plan and the requirements. Each row gives the failing case, its
-severity, the fix, and the test or run that covers it. Test names are
-top-level tests of ``make test`` unless stated otherwise.
+reading the plan and the requirements. The changes made to the architecture
+while the averaging, pilot and adaptation units were built were reviewed in
+the same way, from the requirements and the specification only. Each row
+gives the failing case, its severity, the fix, and the test or run that
+covers it. Test names are tests of ``make test`` unless stated otherwise. A
+covering test that still fails is listed in the known issues of the README.
 
 First review
 ------------
@@ -25,9 +28,8 @@ First review
      - High
      - Coefficients load only for subcarriers whose load bit is set in the
        commit. Adapted coefficients are readable as status.
-     - ``t_coef_load`` covers the load rule with fixed taps. The part with
-       converged adaptation is not covered yet, because adaptation is not
-       built.
+     - ``t_coef_load`` (fixed taps) and ``t_coef_load_adapt`` (converged
+       adaptation, an unrelated commit and a commit with one load bit).
    * - 2
      - The adaptation derotated z, which already carries the NCO phasor, by
        the NCO phase again, so DD-LMS diverged at 50 MHz offset.
@@ -35,8 +37,8 @@ First review
      - Derotate by the BPS phase only and rotate the error back by the BPS
        phase plus the NCO phase applied to that symbol, which mh_fo carries
        with the word.
-     - Not covered yet, because adaptation is not built. The applied NCO
-       phase is already carried on the NCO interface.
+     - ``t_dd_offset`` (DD-LMS at 50 and 90 MHz, bit exact, BER checked) and
+       ``unit_eq_adapt``.
    * - 3
      - The latency pad delayed the data but not the phase, so each block was
        derotated with the phase of a block 44 symbols later.
@@ -52,8 +54,8 @@ First review
      - High
      - Each pilot is compared after the held correction, and a non-zero
        residual is added modulo 4 and counted once.
-     - Not covered yet, because pilot acquisition and slip correction are
-       not built.
+     - ``unit_slice`` (two slips in one direction, a slip and its reverse)
+       and ``t_slip_one`` (slip counter against the injected slips).
    * - 5
      - A skew change at a commit made old and new words collide or left
        holes and repeats marked valid.
@@ -62,8 +64,9 @@ First review
        rule of the specification. No symbol is delivered twice and the gap
        is invalid.
      - ``t_commit_skew`` (increases and decreases on a normal subcarrier and
-       on subcarrier 0) and mh_align's checker. The pilot-sync side waits for
-       pilot acquisition.
+       on subcarrier 0, pilot sync restarts, no slip counted),
+       ``t_skew_reference`` (skew changes on the reference) and mh_align's
+       checker.
    * - 6
      - Failed subcarriers were removed from the frequency detector before
        lock, so the loop never locked from 100 MHz.
@@ -71,15 +74,16 @@ First review
      - Failed subcarriers leave the detector only while the loop is locked,
        and failure decisions are suspended while it is unlocked.
      - ``t_fo_lock`` (lock from -100, -50, 0, 50 and 100 MHz with default
-       thresholds). The failure side is not covered yet, because mh_wavg is
-       not built.
+       thresholds) and ``t_all_fail`` (every subcarrier fails and recovers).
    * - 7
      - CMA leaves the two output rows at unrelated phases, so the joint phase
        search fits neither and the switch to DD-LMS never happens.
      - High
      - The second row is rotated onto the first modulo a quarter turn at the
        switch and after every re-seed.
-     - Not covered yet, because adaptation is not built.
+     - ``t_auto_switch`` (45 degree X/Y phase difference, automatic switch
+       to DD-LMS) and ``t_degenerate`` (forced degenerate solution, re-seed
+       and realignment).
    * - 8
      - Pilot intervals came from the reference's pilot flag, so a dead
        reference stopped every per-interval action and a handover could
@@ -87,19 +91,21 @@ First review
      - High
      - A free-running 16-clock interval counter, phased to a healthy
        reference by stretching only.
-     - Not covered yet, because mh_wavg is not built.
+     - ``t_reference_dies``, ``t_handover`` (handover to another pilot
+       phase), the weight-sum check in every test and the bound proof of
+       the weight sum in ``make formal``.
    * - 9
      - A subcarrier that lost its valid accumulated zero variance and took
        almost all the weight.
      - High
      - Only valid blocks are accumulated, the variance is normalized and
        floored, and too few valid blocks give weight zero.
-     - Not covered yet, because mh_wavg is not built.
+     - ``t_sc_dies`` (a subcarrier loses valid, and turns to noise).
    * - 10
      - Layout of one subcarrier exceeds what these machines can route.
      - Medium
      - Layout runs unit by unit at reduced sizes from one configuration.
-     - Not run yet.
+     - ``make pnr``, run so far on the phasor lookup only (see the README).
 
 Second review
 -------------
@@ -129,9 +135,9 @@ Second review
      - High
      - The average is formed modulo a quarter turn and unwrapped against the
        previous word in a one-clock recurrence, so one quadrant state exists.
-     - Rule in the specification (mh_wavg). Not covered yet, because mh_wavg
-       is not built. Planned test: start-up at 50 MHz residual offset with
-       every word's quadrant checked against the pilots.
+     - ``t_quadrant_start`` (start-up at 50 MHz residual offset, the
+       quadrant of every output word checked against the transmitted
+       symbols).
    * - 13
      - A reference leaving CMA late, or a coefficient load on a running
        reference, could stay wrongly derotated because its offset is frozen
@@ -139,8 +145,8 @@ Second review
      - High
      - After CMA, a load or a re-seed the subcarrier is treated as restored
        and is not eligible as reference until its offset is re-initialized.
-     - Rule in the specification (mh_eq_adapt, mh_wavg). Not covered yet,
-       because adaptation and mh_wavg are not built.
+     - ``t_reference_late`` (the preferred reference leaves CMA after the
+       others, then a load on the running reference).
    * - 14
      - One output valid per subcarrier could not describe words that a skew
        mixes from valid and invalid input words.
@@ -164,6 +170,78 @@ Second review
      - The deviation for c_k is accumulated on the unwrapped phase with the
        quarter turn chosen at the interval's first block and reduced only at
        the end.
-     - Rule in the specification (mh_wavg). Not covered yet, because mh_wavg
-       is not built. Planned test: restore with a deviation of 45 degrees
-       plus or minus 2.
+     - ``t_restore`` (restore after a true phase step of 45 degrees, offset
+       within a quarter turn of the truth).
+
+Review of the changes
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - A reference that turns to full-power noise with valid high stays the
+       anchor until it fails three intervals later. Every other subcarrier
+       is then an outlier against it in about half the words, so the common
+       phase follows the noise and often settles a quarter turn off.
+     - High
+     - Proposed: hold the common phase in a lane where the outlier test
+       rejects every other weighted subcarrier, and anchor on the reference
+       only while its failure count is zero. Not made in this release.
+     - Not covered. Proposed test: ``t_reference_dies`` with the reference
+       turned to noise, no slip counted on the others.
+   * - 18
+     - A restored subcarrier's offset is re-initialized from an interval
+       whose words were mostly equalized before the load, re-seed, alignment
+       or skew restart that caused the restore. A load that rotates the taps
+       by 20 degrees leaves the offset near zero and moves the common phase
+       by about 114 LSB.
+     - High
+     - Proposed: take a restore request only at a decision whose interval
+       holds changed words only, and raise a restore again when an
+       alignment's rotation takes effect. Not made in this release.
+     - Not covered. Proposed test: ``t_restore`` with a rotated load.
+   * - 19
+     - When the reference's lane cannot be used, the deviations fall back to
+       the common phase of six words before without renormalizing the
+       weights, so with a frequency residual of 2 MHz the common phase lags
+       by about 110 LSB and jumps back when the reference's weight reaches
+       zero.
+     - Medium
+     - Proposed: a backup anchor, the active subcarrier of largest weight
+       other than the reference. Not made in this release.
+     - Not covered. Proposed test: ``unit_align_wavg`` with a phase ramp and
+       the reference's lanes invalid.
+   * - 20
+     - The row alignment after a re-seed is measured on an interval of which
+       10 of 16 words came from the degenerate rows, so the rotation angle is
+       wrong.
+     - Medium
+     - Proposed: start the alignment at the second boundary after a
+       re-seed. Not made in this release.
+     - ``t_degenerate`` fails on its error rate after the second degenerate
+       load, which this case can explain.
+   * - 21
+     - The leak term is floored, so positive taps below 0.125 never leak
+       while negative ones rise by one LSB per update, and idle taps drift
+       positive.
+     - Low
+     - Proposed: a symmetric leak (sign and magnitude, or rounding). Not
+       made in this release.
+     - Not covered. Proposed test: ``unit_eq_adapt`` with zero samples and
+       taps loaded at +100 and -100.
+   * - 22
+     - The specification does not say whether a datapath reset clears the
+       weights in use, the ramp step and the weight slots, so a reset inside
+       a ramp can leave weights that no longer sum exactly.
+     - Low
+     - Proposed: list them among the state the datapath reset clears. Not
+       made in this release.
+     - Not covered. Proposed test: ``t_resets`` with the reset inside a
+       ramp.

@@ -369,19 +369,29 @@ Mutants
 
 ``make mutants`` applies one-line faults to a copy of the RTL and runs the
 named test against each. The faults are deliberate test bugs listed in
-``dv/mutants/mutants.tsv`` with the old text, the new text and the test that
-must catch them. The lines were drawn with ``shuf`` by ``scripts/mutants.py``
-and each fault taken from its fixed operator list, half of them in control
-logic. A mutant is killed when its test fails, the testbench's cycle watchdog
-included. A build error or a wall-clock time-out is no kill. A mutant that
-survives its test and names a module in the table's equivalence column is
-proved equivalent to the original module in the same run, either because
-both elaborate to the same netlist or by eqy, and counts as a survivor if the
-proof fails or takes longer than 20 minutes. At most two survivors are waived,
-each with its reason in the table. The mutants run at NUM_SC = 2, where every
-unit is still a full per-subcarrier instance, so that the 16 builds fit the
-CI time, and every test named in the table must first pass on the unmutated
-copy.
+``dv/mutants/mutants.tsv`` with the old text, the new text, the test that
+must catch them and the subcarrier count at which that test is built. The
+lines were drawn with ``shuf`` by ``scripts/mutants.py`` and each fault taken
+from its fixed operator list, half of them in control logic. A mutant is
+killed when its test fails, the testbench's cycle watchdog included. A build
+error or a wall-clock time-out is no kill. In a mutant run the testbench stops
+at its first mismatch (``+STOP_ON_ERROR``).
+
+A row that names a module in the equivalence column is settled by a proof:
+the original and the mutated module either elaborate to the same netlist or
+eqy proves them equivalent, and the simulation runs only when the proof
+fails. At most two survivors are waived, each with its reason in the table.
+
+Each mutant is built at the smallest subcarrier count its test needs, with
+unoptimized C++ and a compiler cache shared by all builds of the run, two at
+a time. Every test named in the table must first pass on the unmutated copy
+at the same count. A row left the table only when its line was gone. Three
+rows left in this way: one on an equalizer sum line that the three-multiply
+product rewrote, one on a reset value of the alignment delay that the reset
+rule removed, and one on a restart clear of the pilot hit counts. That mutant
+survived because the restart also clears the fill count, so no hypothesis can
+match before the counts are cleared again, and the redundant clear was then
+removed. Each row was replaced by a new draw.
 
 Formal
 ------
