@@ -854,6 +854,7 @@ package mh_tb_pkg;
     int active_skew[8];
     bit [7:0] active_enable;
     bit [31:0] active_coef[8][NUM_COEF];
+    bit channel_follows_skew;
 
     // status seen through reads
     int first_lock_word;
@@ -927,6 +928,8 @@ package mh_tb_pkg;
       vif.rst_n = rst_n_ctl;
       vif.presetn = presetn_ctl;
       word = rst_n_ctl ? word + 1 : -1;
+      if (channel_follows_skew && rst_n_ctl && (word == 0 || (pending && word % SUPERFRAME_CLOCKS == 0)))
+        match_channel_skew();
       source.next(rst_n_ctl, drive_word);
       for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
         vif.in_valid[sc] = drive_word.valid[sc][0];
@@ -939,6 +942,14 @@ package mh_tb_pkg;
         end
       end
       apb_drive();
+    endfunction
+
+    // The channel delays the transmit-laser phase of subcarrier k by 63 - d_k symbols, so that
+    // the committed skew d_k brings every subcarrier to the same laser phase. The channel skew
+    // changes with the input word that carries the commit marker, as the delay line does.
+    function void match_channel_skew();
+      for (int sc = 0; sc < num_sc; sc++)
+        mh_chan_set_sc(sc, "skew_symbols", real'(63 - int'(regs.get(sc_addr(sc, SC_CFG)) & 32'h3F)));
     endfunction
 
     function void apb_drive();
