@@ -292,11 +292,9 @@ package mh_tb_tests_pkg;
       mh_chan_set("pol_phi", env.rng.uniform() * 3.14159);
       mh_chan_set("tilt_db", env.rng.uniform() * 6.0);
       mh_chan_set("snr_db", 14.0 + env.rng.uniform() * 12.0);
-      for (int sc = 0; sc < env.num_sc; sc++) begin
-        mh_chan_set_sc(sc, "skew_symbols", real'(env.rng.range(0, 63)));
-        mh_chan_set_sc(sc, "valid_gap_prob", env.rng.uniform() * 0.2);
-      end
+      for (int sc = 0; sc < env.num_sc; sc++) mh_chan_set_sc(sc, "valid_gap_prob", env.rng.uniform() * 0.2);
       min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 4 / 10;
+      env.channel_follows_skew = 1;
       power_up();
       program_channel_taps();
       random_config();
@@ -770,13 +768,15 @@ package mh_tb_tests_pkg;
         env.error($sformatf("read with access in a commit clock completed in word %0d", item.done_word));
 
       // load masks of two requests are ORed
+      // The loaded taps stay close to the channel's inverse, because taps that do not equalize
+      // the channel would turn the phase of the loaded subcarriers and move the common phase.
       for (int sc = 0; sc < env.num_sc; sc++) begin
+        mh_chan_taps(sc, coef_re, coef_im);
         for (int c = 0; c < NUM_COEF; c++) begin
-          coef_re[c] = env.rng.range(-300, 300);
-          coef_im[c] = env.rng.range(-300, 300);
+          if (c % NUM_TAPS == CENTER_TAP) continue;
+          coef_re[c] = env.rng.range(-12, 12);
+          coef_im[c] = env.rng.range(-12, 12);
         end
-        coef_re[CENTER_TAP] = 900;
-        coef_re[ROW_YY*NUM_TAPS+CENTER_TAP] = 900;
         write_taps(sc, coef_re, coef_im);
       end
       wait_superframe_clock(10);
