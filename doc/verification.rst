@@ -109,6 +109,16 @@ watchdog fails a test that stops producing output. The testbench computes the
 commit clocks from the rules of the interface document and mirrors every
 completed register write into the model.
 
+The skew registers exist to cancel the walk-off of the transmit laser's phase
+noise, so a skew that does not match the channel is a misconfigured link and
+makes the subcarriers' phases disagree. In t_commit_skew, t_skew_reference and
+t_random the channel follows the committed skews. The channel delays the laser
+phase of subcarrier k by 63 - d_k symbols, where d_k is its committed skew,
+and the new channel skew takes effect with the input word that carries the
+commit marker. The local oscillator's phase noise is added after the skew, so
+a skew change still moves the subcarrier's phase by the oscillator's walk over
+the skew difference (about 114 LSB rms for 58 symbols at 150 kHz).
+
 Tests
 -----
 
@@ -121,18 +131,22 @@ Test                   Stimulus and checks
 =====================  ===========================================================================
 t_smoke                noise only, identity taps, bit exact
 t_channel              every channel impairment with matching skews and fixed taps, bit exact
-t_random               random enables, skews, soft scales and gains from the seed, valid gaps
+t_random               random enables, skews, soft scales and gains from the seed, valid gaps,
+                       a second random configuration committed mid-traffic, channel skews
+                       matching the committed ones
 t_valid_gaps           random valid gaps with a skew that is not a multiple of 4, lane valids exact
 t_latency              latency at skews 0, 1, 2, 3, 17 and 63 measured on the outputs
 t_commit_skew          skew increases and decreases committed mid-traffic, also on subcarrier 0,
-                       pilot sync drops and returns on each changed subcarrier, no slip counted
+                       with the channel skew changed at the marker word, pilot sync drops and
+                       returns on each changed subcarrier, no slip counted
 t_coef_load            an unrelated commit keeps the taps, a commit with one load bit reloads one
 t_fo_lock              lock from -100, -50, 0, 50 and 100 MHz within 9,000 clocks, status bit exact
 t_fo_delay             probe of the frequency loop delay on the applied NCO phase
 t_reacquire            all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
 t_resets               each reset alone in mid-traffic, an access in the first clock after each,
                        datapath reset pulses of one and two clocks in mid-traffic
-t_apb                  every register, reset values, strobes, error responses, held writes
+t_apb                  every register, reset values, strobes, error responses, held writes,
+                       two ORed load requests with taps near the channel's inverse
 t_quadrant_start       start-up at 50 MHz residual offset, the quadrant of every output word
                        judged against the transmitted symbols from 300 words after lock
 t_quadrant_disagree    every subcarrier but the reference starts one to three quarter turns off
@@ -157,7 +171,8 @@ t_all_fail             every subcarrier loses valid for 1,000 words, later turns
 t_restore              a subcarrier fails and restores, then restores after a true phase step of
                        45 degrees plus or minus 2 (minimum 2), its new offset within pi/32 of
                        the truth modulo a quarter turn
-t_skew_reference       four skew changes on the reference, pilot sync restarts, no slip counted
+t_skew_reference       four skew changes on the reference, with the channel skew changed at the
+                       marker word, pilot sync restarts, no slip counted
 model_selftest         the model's own checks, run as one more result of ``make test``
 =====================  ===========================================================================
 
@@ -189,7 +204,10 @@ Status reads                   every field of STATUS and the subcarrier register
 
 The common phase is compared with the channel phase of subcarrier 0 at the
 first symbol of each word, less the NCO phase applied to that word, modulo a
-quarter turn.
+quarter turn. t_skew_reference and t_commit_skew (from NUM_SC = 3) compare it
+with subcarrier 1 instead, because they change the skew of subcarrier 0, and
+the oscillator phase carried by a subcarrier jumps with its own skew while the
+common phase should not.
 
 Unit testbenches
 ----------------

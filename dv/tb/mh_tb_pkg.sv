@@ -653,9 +653,11 @@ package mh_tb_pkg;
       return 1;
     endfunction
 
-    // Common phase of an aligned word against the channel phase of subcarrier 0, less the NCO
-    // phase applied to the same symbol, averaged over the lanes modulo a quarter turn. Words
-    // without any valid input carry no phase to compare.
+    // Common phase of an aligned word against the channel phase of one subcarrier (0 unless the
+    // test picks another), less the NCO phase applied to the same symbol, averaged over the lanes
+    // modulo a quarter turn. Words without any valid input carry no phase to compare.
+    // A test that changes the skew of subcarrier 0 picks another one, because the oscillator
+    // phase that subcarrier 0 carries jumps with its own skew while the common phase does not.
     function bit word_deviation(int aligned, output int value);
       int symbol;
       int source_word;
@@ -665,13 +667,13 @@ package mh_tb_pkg;
       int difference;
       bit any_valid;
       for (int l = 0; l < NUM_LANES; l++) begin
-        symbol = env.predictor.source_symbol(aligned, 0, l);
+        symbol = env.predictor.source_symbol(aligned, env.truth_sc, l);
         if (symbol < 0) continue;
         source_word = symbol / 4;
         any_valid = 0;
         for (int sc = 0; sc < env.num_sc; sc++) any_valid |= env.predictor.input_valid[sc][source_word%RING];
         if (!any_valid) continue;
-        difference = int'(env.vif.common_phase[l]) - phase_word(mh_chan_true_phase_at(0, symbol)) +
+        difference = int'(env.vif.common_phase[l]) - phase_word(mh_chan_true_phase_at(env.truth_sc, symbol)) +
                      int'(nco_phase[source_word%RING][symbol%4]);
         if (count == 0) anchor = difference;
         sum += quarter_distance(difference - anchor);
@@ -855,6 +857,7 @@ package mh_tb_pkg;
     bit [7:0] active_enable;
     bit [31:0] active_coef[8][NUM_COEF];
     bit channel_follows_skew;
+    int truth_sc;
 
     // status seen through reads
     int first_lock_word;
