@@ -209,6 +209,36 @@ with subcarrier 1 instead, because they change the skew of subcarrier 0, and
 the oscillator phase carried by a subcarrier jumps with its own skew while the
 common phase should not.
 
+Skew and slip results
+---------------------
+
+The table gives seed 1 of the tests that change skews or count slips, with
+the channel following the committed skews. The largest common-phase step is
+the one that the common phase step check measures.
+
+=================  =========================================  =========================================
+Test               NUM_SC = 2                                 NUM_SC = 8
+=================  =========================================  =========================================
+t_commit_skew      RESULT2_CS                                 passes, largest step 46 LSB
+t_skew_reference   RESULT2_SR                                 passes, largest step 9 LSB
+t_random           RESULT2_RA                                 fails, step of 167 LSB after the second
+                                                              configuration (seeds 2 and 3: 420 and
+                                                              448 LSB)
+t_apb              fails only on the register map's reset     fails only on the register map's reset
+                   value of ADAPT_STEP                        value of ADAPT_STEP, largest step 1 LSB
+t_slip_one         fails, 4 slips counted on each subcarrier  passes, also on seeds 2, 3 and 4
+                   beyond the injected ones (seeds 2 and 4:
+                   6 and 3, seeds 3 and 5 pass)
+=================  =========================================  =========================================
+
+In t_slip_one at NUM_SC = 2 the extra slips come in equal numbers on both
+subcarriers in every failing seed, so they are quarter-turn steps of the
+common phase, which is averaged over only two subcarriers there. t_random
+changes the skew of every subcarrier in one commit, so every subcarrier
+restarts at once and none holds the common phase. Seed 2 also fails before
+the second configuration, on a drop or restore of a subcarrier with a random
+enable, gain and SNR, and that case is not explained yet.
+
 Unit testbenches
 ----------------
 
