@@ -216,20 +216,24 @@ The table gives seed 1 of the tests that change skews or count slips, with
 the channel following the committed skews. The largest common-phase step is
 the one that the common phase step check measures.
 
-=================  =========================================  =========================================
-Test               NUM_SC = 2                                 NUM_SC = 8
-=================  =========================================  =========================================
-t_commit_skew      RESULT2_CS                                 passes, largest step 46 LSB
-t_skew_reference   RESULT2_SR                                 passes, largest step 9 LSB
-t_random           RESULT2_RA                                 fails, step of 167 LSB after the second
-                                                              configuration (seeds 2 and 3: 420 and
-                                                              448 LSB)
-t_apb              fails only on the register map's reset     fails only on the register map's reset
-                   value of ADAPT_STEP                        value of ADAPT_STEP, largest step 1 LSB
-t_slip_one         fails, 4 slips counted on each subcarrier  passes, also on seeds 2, 3 and 4
+=================  ==========================================  =========================================
+Test               NUM_SC = 2                                  NUM_SC = 8
+=================  ==========================================  =========================================
+t_commit_skew      fails, both subcarriers change skew in      passes, largest step 46 LSB
+                   every commit, steps of 113 to 486 LSB and
+                   9 quadrant runs, no slip counted
+t_skew_reference   passes, largest step 44 LSB                 passes, largest step 9 LSB
+t_random           fails, step of 99 LSB after the second      fails, step of 167 LSB after the second
+                   configuration                               configuration (seeds 2 and 3: 420 and
+                                                               448 LSB)
+t_apb              fails on the register map's reset value     fails only on the register map's reset
+                   of ADAPT_STEP and a step of 135 LSB at      value of ADAPT_STEP, largest step 1 LSB
+                   the tap load (seeds 2 to 4: 17 LSB at
+                   most)
+t_slip_one         fails, 4 slips counted on each subcarrier   passes, also on seeds 2, 3 and 4
                    beyond the injected ones (seeds 2 and 4:
                    6 and 3, seeds 3 and 5 pass)
-=================  =========================================  =========================================
+=================  ==========================================  =========================================
 
 In t_slip_one at NUM_SC = 2 the extra slips come in equal numbers on both
 subcarriers in every failing seed, so they are quarter-turn steps of the
