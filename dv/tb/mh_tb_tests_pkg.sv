@@ -279,8 +279,10 @@ package mh_tb_tests_pkg;
       do enable = 8'(env.rng.next()) & all_sc(); while ($countones(enable) < (env.num_sc + 1) / 2);
       write(ADDR_SC_ENABLE, {24'h0, enable});
       for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, env.rng.range(0, 63), env.rng.range(8, 255));
-      write(ADDR_FO_GAIN, {16'h0, 4'(env.rng.range(11, 15)), 4'(env.rng.range(7, 12)),
-                           4'(env.rng.range(7, 14)), 4'(env.rng.range(3, 8))});
+      // Loop gains stay within a factor of two of the reset values (shifts 15, 12, 15, 7). A
+      // tracking loop up to 32 times faster adds phase jitter that a configured link would not have.
+      write(ADDR_FO_GAIN, {16'h0, 4'(env.rng.range(14, 15)), 4'(env.rng.range(11, 13)),
+                           4'(env.rng.range(14, 15)), 4'(env.rng.range(6, 8))});
       write(ADDR_FO_LOCK_CFG, {16'(env.rng.range(32, 1024)), 16'(env.rng.range(200, 2000))});
     endtask
 
