@@ -649,9 +649,11 @@ package mh_tb_pkg;
       return 1;
     endfunction
 
-    // Common phase of an aligned word against the channel phase of subcarrier 0, less the NCO
-    // phase applied to the same symbol, averaged over the lanes modulo a quarter turn. Words
-    // without any valid input carry no phase to compare.
+    // Common phase of an aligned word against the channel phase of one subcarrier (0 unless the
+    // test picks another), less the NCO phase applied to the same symbol, averaged over the lanes
+    // modulo a quarter turn. Words without any valid input carry no phase to compare.
+    // A test that changes the skew of subcarrier 0 picks another one, because the oscillator
+    // phase that subcarrier 0 carries jumps with its own skew while the common phase does not.
     function bit word_deviation(int aligned, output int value);
       int symbol;
       int source_word;
@@ -661,13 +663,13 @@ package mh_tb_pkg;
       int difference;
       bit any_valid;
       for (int l = 0; l < NUM_LANES; l++) begin
-        symbol = env.predictor.source_symbol(aligned, 0, l);
+        symbol = env.predictor.source_symbol(aligned, env.truth_sc, l);
         if (symbol < 0) continue;
         source_word = symbol / 4;
         any_valid = 0;
         for (int sc = 0; sc < env.num_sc; sc++) any_valid |= env.predictor.input_valid[sc][source_word%RING];
         if (!any_valid) continue;
-        difference = int'(env.vif.common_phase[l]) - phase_word(mh_chan_true_phase_at(0, symbol)) +
+        difference = int'(env.vif.common_phase[l]) - phase_word(mh_chan_true_phase_at(env.truth_sc, symbol)) +
                      int'(nco_phase[source_word%RING][symbol%4]);
         if (count == 0) anchor = difference;
         sum += quarter_distance(difference - anchor);
@@ -850,6 +852,8 @@ package mh_tb_pkg;
     int active_skew[8];
     bit [7:0] active_enable;
     bit [31:0] active_coef[8][NUM_COEF];
+    bit channel_follows_skew;
+    int truth_sc;
 
     // status seen through reads
     int first_lock_word;
@@ -923,6 +927,8 @@ package mh_tb_pkg;
       vif.rst_n = rst_n_ctl;
       vif.presetn = presetn_ctl;
       word = rst_n_ctl ? word + 1 : -1;
+      if (channel_follows_skew && rst_n_ctl && (word == 0 || (pending && word % SUPERFRAME_CLOCKS == 0)))
+        match_channel_skew();
       source.next(rst_n_ctl, drive_word);
       for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
         vif.in_valid[sc] = drive_word.valid[sc][0];
@@ -935,6 +941,14 @@ package mh_tb_pkg;
         end
       end
       apb_drive();
+    endfunction
+
+    // The channel delays the transmit-laser phase of subcarrier k by 63 - d_k symbols, so that
+    // the committed skew d_k brings every subcarrier to the same laser phase. The channel skew
+    // changes with the input word that carries the commit marker, as the delay line does.
+    function void match_channel_skew();
+      for (int sc = 0; sc < num_sc; sc++)
+        mh_chan_set_sc(sc, "skew_symbols", real'(63 - int'(regs.get(sc_addr(sc, SC_CFG)) & 32'h3F)));
     endfunction
 
     function void apb_drive();

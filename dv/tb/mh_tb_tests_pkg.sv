@@ -279,8 +279,10 @@ package mh_tb_tests_pkg;
       do enable = 8'(env.rng.next()) & all_sc(); while ($countones(enable) < (env.num_sc + 1) / 2);
       write(ADDR_SC_ENABLE, {24'h0, enable});
       for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, env.rng.range(0, 63), env.rng.range(8, 255));
-      write(ADDR_FO_GAIN, {16'h0, 4'(env.rng.range(11, 15)), 4'(env.rng.range(7, 12)),
-                           4'(env.rng.range(7, 14)), 4'(env.rng.range(3, 8))});
+      // Loop gains stay within a factor of two of the reset values (shifts 15, 12, 15, 7). A
+      // tracking loop up to 32 times faster adds phase jitter that a configured link would not have.
+      write(ADDR_FO_GAIN, {16'h0, 4'(env.rng.range(14, 15)), 4'(env.rng.range(11, 13)),
+                           4'(env.rng.range(14, 15)), 4'(env.rng.range(6, 8))});
       write(ADDR_FO_LOCK_CFG, {16'(env.rng.range(32, 1024)), 16'(env.rng.range(200, 2000))});
     endtask
 
@@ -292,11 +294,9 @@ package mh_tb_tests_pkg;
       mh_chan_set("pol_phi", env.rng.uniform() * 3.14159);
       mh_chan_set("tilt_db", env.rng.uniform() * 6.0);
       mh_chan_set("snr_db", 14.0 + env.rng.uniform() * 12.0);
-      for (int sc = 0; sc < env.num_sc; sc++) begin
-        mh_chan_set_sc(sc, "skew_symbols", real'(env.rng.range(0, 63)));
-        mh_chan_set_sc(sc, "valid_gap_prob", env.rng.uniform() * 0.2);
-      end
+      for (int sc = 0; sc < env.num_sc; sc++) mh_chan_set_sc(sc, "valid_gap_prob", env.rng.uniform() * 0.2);
       min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 4 / 10;
+      env.channel_follows_skew = 1;
       power_up();
       program_channel_taps();
       random_config();
@@ -396,6 +396,8 @@ package mh_tb_tests_pkg;
       int none[8] = '{default: 0};
       mh_chan_set("snr_db", 20.0);
       mh_chan_set("linewidth_hz", 150e3);
+      env.channel_follows_skew = 1;
+      env.truth_sc = env.num_sc > 2 ? 1 : 0;
       power_up();
       for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, 10, 'h20);
       release_datapath();
@@ -769,13 +771,15 @@ package mh_tb_tests_pkg;
         env.error($sformatf("read with access in a commit clock completed in word %0d", item.done_word));
 
       // load masks of two requests are ORed
+      // The loaded taps stay close to the channel's inverse, because taps that do not equalize
+      // the channel would turn the phase of the loaded subcarriers and move the common phase.
       for (int sc = 0; sc < env.num_sc; sc++) begin
+        mh_chan_taps(sc, coef_re, coef_im);
         for (int c = 0; c < NUM_COEF; c++) begin
-          coef_re[c] = env.rng.range(-300, 300);
-          coef_im[c] = env.rng.range(-300, 300);
+          if (c % NUM_TAPS == CENTER_TAP) continue;
+          coef_re[c] = env.rng.range(-12, 12);
+          coef_im[c] = env.rng.range(-12, 12);
         end
-        coef_re[CENTER_TAP] = 900;
-        coef_re[ROW_YY*NUM_TAPS+CENTER_TAP] = 900;
         write_taps(sc, coef_re, coef_im);
       end
       wait_superframe_clock(10);
@@ -1125,6 +1129,8 @@ package mh_tb_tests_pkg;
       int none[8] = '{default: 0};
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("snr_db", 20.0);
+      env.channel_follows_skew = 1;
+      env.truth_sc = 1 % env.num_sc;
       power_up();
       release_datapath();
       acquire();
