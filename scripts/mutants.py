@@ -202,18 +202,26 @@ def run_test(tree, test, num_sc, cache):
 def elaborate(files, module, output):
     script = f"read_slang {' '.join(files)} --top {module}; prep -top {module}; opt_clean -purge; "
     script += f"write_verilog -noattr {output}"
-    subprocess.run(["yosys", "-q", "-p", script], check=True, capture_output=True)
-    return output.read_text()
+    result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
+    return output.read_text() if result.returncode == 0 else None
+
+
+def design_files(tree):
+    listed = (ROOT / "rtl" / "mh_cpr.f").read_text().split()
+    return [str(tree / name) for name in listed if name.endswith(".sv")]
 
 
 def prove_equivalent(row, tree):
     module = row["equivalence"]
-    packages = [str(ROOT / "rtl" / "mh_pkg.sv"), str(ROOT / "rtl" / "mh_phasor_table_pkg.sv")]
-    gold = packages + [str(ROOT / row["file"])]
-    gate = packages + [str(tree / row["file"])]
+    gold = design_files(ROOT)
+    gate = design_files(tree)
 
     # a fault inside an elaboration-time function can leave the netlist unchanged
-    if elaborate(gold, module, tree / "gold.v") == elaborate(gate, module, tree / "gate.v"):
+    gold_netlist = elaborate(gold, module, tree / "gold.v")
+    if gold_netlist is None:
+        (tree / "equivalence.log").write_text(f"{module} does not elaborate\n")
+        return False
+    if gold_netlist == elaborate(gate, module, tree / "gate.v"):
         (tree / "equivalence.log").write_text("identical netlists after elaboration\n")
         return True
 

@@ -16,13 +16,16 @@ include dv/tb/adapt.mk
 # Warnings stay visible but do not stop the build, because a mutant can add a width warning
 # and would then count as not built. The lint target checks the RTL with -Wall.
 # The generated C++ is compiled at -O1 rather than the default -Os. At NUM_SC = 8 this saves
-# about a fifth of the build, which dominates the CI time, and the tests run no slower.
+# about a fifth of the build, which dominates the CI time, and the tests run no slower. The
+# mutant runs lower it to -O0, because there the build is most of the time.
 # Inlining is turned off in Verilator so that the eight subcarriers share one C++ class per
 # module. This shrinks the generated C++ at NUM_SC = 8 from about 106 MB to 64 MB.
+OPT_FAST ?= -O1
+
 TB_FLAGS := --binary --timing --assert -O3 -fno-inline --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
             --x-initial unique --x-assign unique \
             --top-module tb_top -GNUM_SC=$(NUM_SC) -j $(JOBS) \
-            -LDFLAGS -lm -MAKEFLAGS OPT_FAST=-O1
+            -LDFLAGS -lm -MAKEFLAGS OPT_FAST=$(OPT_FAST)
 
 .PHONY: tb test test-results mutant-test tb-always
 
@@ -67,10 +70,26 @@ include dv/unit/unit.mk
 test:
 	@$(MAKE) --no-print-directory -j $(JOBS) test-results
 
+# Each test in KNOWN_FAILING fails and stands in the known issues of the README. It runs and
+# reports like any other, but its failure does not fail the target. A listed test that passes
+# is reported, so the list can be shortened.
+KNOWN_FAILING :=
+
 test-results: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TESTS))) \
               $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS)))
-	@passed=$$(cat $^ | grep -c ' passed$$'); failed=$$(cat $^ | grep -c ' failed$$'); \
-	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+	@passed=0; failed=0; known=0; \
+	for result in $^; do \
+	  read name verdict < $$result; \
+	  listed=$$(echo " $(KNOWN_FAILING) " | grep -c " $$name "); \
+	  if [ "$$verdict" = passed ]; then \
+	    passed=$$((passed + 1)); [ $$listed -eq 0 ] || echo "$$name passes but is listed as a known issue"; \
+	  elif [ $$listed -ne 0 ]; then \
+	    known=$$((known + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$known failed as known issues, $$failed failed"; test $$failed -eq 0
 
 mutant-test:
 	@$(MAKE) --no-print-directory $(TB_BIN) || { echo "MUTANT-BUILD-FAILED"; exit 1; }

@@ -2,7 +2,7 @@ UNIT_TESTS := unit_slice unit_align_wavg
 UNIT_DIR := $(BUILD)/unit
 # modules are not inlined, as in the top-level testbench, to keep the generated C++ small
 UNIT_FLAGS := --binary --timing --assert -O3 -fno-inline --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
-              --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm -MAKEFLAGS OPT_FAST=-O1
+              --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm -MAKEFLAGS OPT_FAST=$(OPT_FAST)
 
 unit_slice_TOP := tb_slice
 unit_slice_F := dv/unit/slice/slice.f
