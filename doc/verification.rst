@@ -274,18 +274,23 @@ unit_eq_adapt      mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), rando
 The adaptation tests at NUM_SC = 2 and seed 1 are bit exact to the model on
 every output symbol, on the coefficient state in every clock and on every
 status read, also at NUM_SC = 8. Their outcome is given below, with the
-result and run time of each at NUM_SC = 8.
+result and run time of each at NUM_SC = 8. At NUM_SC = 8, t_auto_switch ends
+with BER 7.6e-2 to 1.3e-1 on four subcarriers, t_dd_offset with 1.01e-2 and
+1.11e-2 at 90 MHz from the reset, t_degenerate with BER 9.3e-2 to 1.5e-1 on
+four subcarriers after the second degenerate load, and t_resets_adapt leaves
+subcarrier 6 at crosstalk 0.997 after ``presetn``. The other failures there are
+common-phase steps.
 
 =================  ============================================================  =============
 Test               Result at NUM_SC = 2                                          NUM_SC = 8
 =================  ============================================================  =============
-t_regs             passes                                                        passes, 6 s
-t_cma              passes, crosstalk 0.002 on both subcarriers after 14,000      passes, 7 s
+t_regs             passes                                                        passes, 7 s
+t_cma              passes, crosstalk 0.002 on both subcarriers after 14,000      passes, 6 s
                    words
-t_auto_switch      fails, DD-LMS reached with BER 2.4e-3 and 1.6e-3 on the       fails, 6 s
+t_auto_switch      fails, DD-LMS reached with BER 2.4e-3 and 1.6e-3 on the       fails, 7 s
                    first channel, but 8.7e-2 and 1.2e-1 on the second channel
                    (1.2 rad at 25 MHz), crosstalk at most 0.005
-t_dd_offset        fails, BER 7.9e-4 and 5.3e-4 at 50 MHz, 3.1e-1 and 3.0e-1 at  passes, 8 s
+t_dd_offset        fails, BER 7.9e-4 and 5.3e-4 at 50 MHz, 3.1e-1 and 3.0e-1 at  fails, 7 s
                    90 MHz from the reset, 9.0e-3 and 8.3e-3 at 90 MHz after
                    lock
 t_degenerate       fails, one re-seed per subcarrier counted and recovered, but  fails, 7 s
@@ -294,12 +299,12 @@ t_degenerate       fails, one re-seed per subcarrier counted and recovered, but 
 t_leakage          fails only on the common-phase step check while the taps      fails, 11 s
                    decay (4 steps, 212 to 501 LSB), BER 1.1e-3 and 1.2e-3 with
                    the reset steps
-t_coef_load_adapt  passes, an unrelated commit moves the taps by 26 and 24 LSB   passes, 6 s
+t_coef_load_adapt  passes, an unrelated commit moves the taps by 26 and 24 LSB   passes, 7 s
                    in all, a load leaves them 3 LSB at most from the programmed
                    taps
-t_resets_adapt     passes, crosstalk 0.012 and 0.008 after ``presetn``          fails, 8 s
-t_adapt_delay      passes, loop delay 24 clocks on both subcarriers              passes, 5 s
-t_reference_late   fails only on the common-phase step check (133 LSB across     fails, 7 s
+t_resets_adapt     passes, crosstalk 0.012 and 0.008 after ``presetn``           fails, 8 s
+t_adapt_delay      passes, loop delay 24 clocks on both subcarriers              passes, 7 s
+t_reference_late   fails only on the common-phase step check (133 LSB across     passes, 7 s
                    the second restore of the reference)
 unit_eq_adapt      passes, 671,888 tap comparisons over 12,000 clocks, 128       at 2 only
                    restore pulses
