@@ -10,7 +10,12 @@ RTL_SRCS := $(shell sed -e 's/\s*\/\/.*//' -e '/^\s*$$/d' $(RTL_F))
 
 all: lint test elab
 
-ci: lint test elab mutants formal
+# lint and elab run side by side, because each is mostly one thread
+ci:
+	$(MAKE) --no-print-directory -j $(JOBS) lint elab
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory mutants
+	$(MAKE) --no-print-directory formal
 
 include dv/model/model.mk
 include dv/tb/tb.mk
