@@ -443,7 +443,8 @@ fails. At most two survivors are waived, each with its reason in the table.
 Each mutant is built at the smallest subcarrier count its test needs, with
 unoptimized C++ and a compiler cache shared by all builds of the run, two at
 a time. Every test named in the table must first pass on the unmutated copy
-at the same count. A row left the table only when its line was gone. Three
+at the same count, and the copies of the different counts are built side by
+side. A row left the table only when its line was gone. Three
 rows left in this way: one on an equalizer sum line that the three-multiply
 product rewrote, one on a reset value of the alignment delay that the reset
 rule removed, and one on a restart clear of the pilot hit counts. That mutant

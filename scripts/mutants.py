@@ -278,14 +278,24 @@ def run(args):
     build = pathlib.Path(args.build).resolve()
     cache = build / "ccache"
 
-    # every test must pass on the unmutated design at its row's size, or a failure would count as a kill
-    for num_sc in sorted({row["num_sc"] for row in rows}):
-        copy_tree(build / f"baseline{num_sc}")
-    for test, num_sc in sorted({(row["test"], row["num_sc"]) for row in rows}):
+    # every test must pass on the unmutated design at its row's size, or a failure would count as a kill;
+    # the tests of one size share a copy and run in turn, the sizes run side by side
+    sizes = sorted({row["num_sc"] for row in rows})
+
+    def baseline(num_sc):
         tree = build / f"baseline{num_sc}"
-        if run_test(tree, test, num_sc, cache) != "pass":
-            print(f"mutants: {test} does not pass on the unmutated design at NUM_SC={num_sc}", file=sys.stderr)
-            return 1
+        copy_tree(tree)
+        for test in sorted({row["test"] for row in rows if row["num_sc"] == num_sc}):
+            if run_test(tree, test, num_sc, cache) != "pass":
+                return f"{test} does not pass on the unmutated design at NUM_SC={num_sc}"
+        return None
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=int(args.jobs)) as pool:
+        problems = [problem for problem in pool.map(baseline, sizes) if problem]
+    for problem in problems:
+        print(f"mutants: {problem}", file=sys.stderr)
+    if problems:
+        return 1
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=int(args.jobs)) as pool:
         verdicts = list(pool.map(lambda row: judge(row, build, cache), rows))

@@ -129,7 +129,7 @@ rotations of the phase search by about 14 %.
 | Review findings 17 to 22 are not fixed | A review of this release's changes found a noisy reference that stays the anchor, a restore whose offset is re-initialized from words before the change, a fallback anchor that lags under a frequency residual, a row alignment after a re-seed measured on degenerate rows, a floored leak that drifts positive, and a datapath reset that is not said to clear the weights. Each has its proposed fix and test in the design review. |
 | Adaptation reset steps trade one case for another | ADAPT_STEP resets to 0xE97 because it meets the accuracy target with adaptation (5.81e-3 against 4.46e-2 at 0xB97), but DD-LMS at 90 MHz from reset and the automatic switch on a rotated second channel then miss their error limits. |
 | Frequency loop wander | The loop wanders by 1 to 2 MHz rms after lock in both the fixed-point and double-precision chains, and the 14 MHz lock band lets it switch to the tracking gains far from zero. The tests judge decisions only from word 3,000. |
-| The pi/32 invariant at NUM_SC = 2 | At two subcarriers a restart moves the common phase by half the difference of two noisy estimates, so t_commit_skew and t_slip_one fail at NUM_SC = 2 while they pass at NUM_SC = 8, the size CI runs. |
+| The pi/32 invariant at one and two subcarriers | With one or two subcarriers a restart or a tap load moves the common phase by half the difference of two noisy estimates or more, so t_commit_skew, t_slip_one and t_apb fail at NUM_SC = 2 (t_apb also at NUM_SC = 1) while they pass at NUM_SC = 8, the size CI runs. The mutant rows of mh_csr therefore use t_regs at NUM_SC = 1. |
 | Coverage below target and outside CI | Branch coverage is 73.9 % against 90 %, because 417 of the missed branches are the constant digit branches of the phase-search rotator, for which no exclusion is written yet. The run takes about ten minutes, so it is not in CI. |
 | Skew-restart proof not written | `make formal` proves mh_csr and the weight ramp only. The proof that a skew change delivers no symbol twice is not written. |
 | Synthesis of this release not finished | `make synth` on the RTL of this release, with the equalizer and phase-search changes and every new unit, needs over an hour for synthesis alone and had not finished when this release was cut, so the cells per unit after the changes and the full-size slack of this release are not measured. A first attempt stopped on the flow's memory limit (below). |
