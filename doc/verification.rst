@@ -444,13 +444,14 @@ Each mutant is built at the smallest subcarrier count its test needs, with
 unoptimized C++ and a compiler cache shared by all builds of the run, two at
 a time. Every test named in the table must first pass on the unmutated copy
 at the same count, and the copies of the different counts are built side by
-side. A row left the table only when its line was gone. Three
-rows left in this way: one on an equalizer sum line that the three-multiply
-product rewrote, one on a reset value of the alignment delay that the reset
-rule removed, and one on a restart clear of the pilot hit counts. That mutant
-survived because the restart also clears the fill count, so no hypothesis can
-match before the counts are cleared again, and the redundant clear was then
-removed. Each row was replaced by a new draw.
+side. A row left the table only when its line was gone. Four rows left in
+this way: one on an equalizer sum line that the three-multiply product
+rewrote, one on a reset value of the alignment delay that the reset rule
+removed, one on a restart clear of the pilot hit counts, and one on the line
+that read the cleared counts. The restart-clear mutant survived because the
+restart also clears the fill count, so no hypothesis can match before the
+counts are cleared again, and the redundant clear was then removed. Each row
+was replaced by a new draw.
 
 Formal
 ------
