@@ -218,6 +218,23 @@ static inline int64_t mh_sat(int64_t v, int bits)
 static inline int64_t mh_mod(int64_t v, int64_t m) { int64_t r = v % m; return r < 0 ? r + m : r; }
 static inline int mh_sext(uint32_t v, int bits) { return (int)((int32_t)(v << (32 - bits)) >> (32 - bits)); }
 
+/* reference choice of mh_wavg: the preferred subcarrier while healthy, else the lowest healthy,
+   then the same among live subcarriers; -1 when none is live */
+static inline int mh_pick_reference(int pref, int num_sc, const int *healthy, const int *live)
+{
+  if (pref < num_sc && healthy[pref])
+    return pref;
+  for (int sc = 0; sc < num_sc; sc++)
+    if (healthy[sc])
+      return sc;
+  if (pref < num_sc && live[pref])
+    return pref;
+  for (int sc = 0; sc < num_sc; sc++)
+    if (live[sc])
+      return sc;
+  return -1;
+}
+
 /* output word of a slot that carries no symbol yet */
 static inline void mh_clear_outputs(int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)
 {

@@ -195,10 +195,7 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     int good = lock && !low && !high;
     int before = a->state[sc];
 
-    if (!enable || acquiring) {
-      a->state[sc] = RESTORING;
-      a->fail_count[sc] = a->restore_count[sc] = 0;
-    } else if (before != FAILED && a->restore_pending[sc]) {
+    if (!enable || acquiring || (before != FAILED && a->restore_pending[sc])) {
       a->state[sc] = RESTORING;
       a->fail_count[sc] = a->restore_count[sc] = 0;
     } else if (before == FAILED) {
@@ -232,19 +229,8 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
 
 static void choose_reference(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
 {
-  int pref = interval_cfg(a, t)->pref_ref;
-  int found = -1;
+  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->healthy, b->live);
 
-  if (pref < a->num_sc && b->healthy[pref])
-    found = pref;
-  for (int sc = 0; sc < a->num_sc && found < 0; sc++)
-    if (b->healthy[sc])
-      found = sc;
-  if (found < 0 && pref < a->num_sc && b->live[pref])
-    found = pref;
-  for (int sc = 0; sc < a->num_sc && found < 0; sc++)
-    if (b->live[sc])
-      found = sc;
   if (found >= 0)
     a->reference = found;
   a->ref_live = found >= 0;

@@ -161,19 +161,8 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
 
 static void choose_reference(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t)
 {
-  int pref = interval_cfg(a, t)->pref_ref;
-  int found = -1;
+  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->healthy, b->live);
 
-  if (pref < a->num_sc && b->healthy[pref])
-    found = pref;
-  for (int sc = 0; sc < a->num_sc && found < 0; sc++)
-    if (b->healthy[sc])
-      found = sc;
-  if (found < 0 && pref < a->num_sc && b->live[pref])
-    found = pref;
-  for (int sc = 0; sc < a->num_sc && found < 0; sc++)
-    if (b->live[sc])
-      found = sc;
   if (found >= 0)
     a->reference = found;
   a->ref_live = found >= 0;
