@@ -11,6 +11,9 @@ rtl/mh_health_if.sv
 rtl/mh_cfg_if.sv
 rtl/mh_status_if.sv
 rtl/mh_adapt_if.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_128x64.sv
 rtl/mh_ram_1r1w.sv
 rtl/mh_phasor.sv
 rtl/mh_eq_mult.sv

@@ -1,3 +1,4 @@
+rtl/checkers/mh_ram_checker.sv
 rtl/checkers/mh_eq_checker.sv
 rtl/checkers/mh_eq_adapt_checker.sv
 rtl/checkers/mh_fo_checker.sv

@@ -1,4 +1,4 @@
-UNIT_TESTS := unit_slice unit_align_wavg
+UNIT_TESTS := unit_slice unit_align_wavg unit_ram
 UNIT_DIR := $(BUILD)/unit
 # modules are not inlined, as in the top-level testbench, to keep the generated C++ small
 UNIT_FLAGS := --binary --timing --assert -O3 -fno-inline --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
@@ -10,6 +10,8 @@ unit_slice_NUM_SC := 2
 unit_align_wavg_TOP := tb_align_wavg
 unit_align_wavg_F := dv/unit/align_wavg/align_wavg.f
 unit_align_wavg_NUM_SC := 3
+unit_ram_TOP := tb_ram
+unit_ram_F := dv/unit/ram/ram.f
 
 .SECONDEXPANSION:
 .PRECIOUS: $(UNIT_DIR)/%/Vtb
@@ -17,7 +19,7 @@ unit_align_wavg_NUM_SC := 3
 $(UNIT_DIR)/%/Vtb: $(RTL_SRCS) $$(shell cat $$($$*_F)) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	@mkdir -p $(dir $@)
 	@rm -f $@
-	verilator $(UNIT_FLAGS) --top-module $($*_TOP) -GNUM_SC=$($*_NUM_SC) -f $(RTL_F) $(TB_CHECKERS) \
+	verilator $(UNIT_FLAGS) --top-module $($*_TOP) $(if $($*_NUM_SC),-GNUM_SC=$($*_NUM_SC)) -f $(RTL_F) $(TB_CHECKERS) \
 	  -f $($*_F) $(abspath $(TB_MODEL_LIB)) -Mdir $(dir $@)obj -o $(abspath $@)
 
 $(UNIT_DIR)/%.result: $(UNIT_DIR)/%/Vtb tb-always

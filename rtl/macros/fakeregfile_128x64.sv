@@ -1,0 +1,33 @@
+module fakeregfile_128x64 (
+    input logic rclk,
+    input logic wclk,
+
+    input  logic [ 6:0] raddr_in,
+    input  logic        ren_in,
+    output logic [63:0] rdata_out,
+
+    input logic [ 6:0] waddr_in,
+    input logic        wen_in,
+    input logic [63:0] wdata_in,
+    input logic [63:0] wmask_in
+);
+
+  logic [63:0] memory[128];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // The output is x after a clock without a read and after a read of the word
+  // written at the same edge, so a user that relies on either sees x.
+  always_ff @(posedge rclk) begin
+    if (!ren_in || (wen_in && waddr_in == raddr_in)) begin
+      rdata_out <= 'x;
+    end else begin
+      rdata_out <= memory[raddr_in];
+    end
+  end
+
+endmodule
