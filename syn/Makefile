@@ -33,44 +33,68 @@ MACRO_MODELS = $(wildcard $(REPO_DIR)/rtl/mh_fakeregfile_*.sv)
 
 .PHONY: synth pnr pnr-unit
 
-# Full-size timing by hierarchy. Each module below is kept as its own
-# hierarchy in synthesis and timed alone, bottom up, with the modules before
-# it bound to their timing models. The top is then timed with all of them as
-# models. A module timed alone gets the top's boundary delays as a budget,
-# and the paths across its boundary are timed in the run of its parent.
-# Without the keep list the flow flattens a module whose own logic is small.
-# The flow stops at the netlist, because its database step flattens the
-# design, which does not fit in memory at full size.
-SYNTH_MODULES ?= mh_eq_mult mh_eq_sum mh_eq_sc mh_bps_argmin mh_bps_sc mh_fo_derotator mh_fo_detector \
-	mh_align_sc mh_wavg_sc mh_slice_sc mh_eq_adapt_sc
+# Full-size timing by hierarchy. A flat netlist of the whole block does not
+# fit the timer, and one synthesis of it takes hours, so every module below
+# is synthesized as its own top and timed alone with the boundary budget of
+# constraint.sdc. Its timing model then stands for it, as a black box, in the
+# synthesis and timing of its parent. The top is synthesized at NUM_SC with
+# all of them as black boxes and its units kept as hierarchy. The runs stop
+# at the netlist, because the flow's database step flattens the design.
+SYNTH_MODULES ?= mh_eq_mult mh_eq_sum mh_eq_sc mh_eq_adapt_sc mh_eq_adapt_degen \
+	mh_fo_derotator mh_fo_detector mh_fo_loop mh_bps_lane mh_bps_argmin mh_bps_sc \
+	mh_align_sc mh_wavg_sc mh_wavg_weights mh_slice_sc
+# modules with a NUM_SC parameter
+SYNTH_SIZED ?= mh_eq_adapt_degen mh_wavg_weights
+# black boxes inside each module, whose models its timing needs
+mh_eq_sc_PARTS = mh_eq_mult mh_eq_sum
+mh_bps_sc_PARTS = mh_bps_lane mh_bps_argmin
+$(DESIGN)_PARTS = $(filter-out $(mh_eq_sc_PARTS) $(mh_bps_sc_PARTS),$(SYNTH_MODULES))
+# units of the top that keep their own hierarchy for the report
+SYNTH_UNITS ?= mh_eq mh_eq_adapt mh_fo mh_bps mh_align mh_wavg mh_slice mh_csr
+SYNTH_JOBS ?= 2
 
 SYNTH_DIR = $(BUILD)/flow
-SYNTH_RUN = $(FLOW) WORK_HOME=$(SYNTH_DIR) DESIGN=$(DESIGN) NUM_SC=$(NUM_SC) \
-	FILE_LIST=$(FILE_LIST) TOP_PARAMS="NUM_SC $(NUM_SC)" SYNTH_KEEP_MODULES="$(SYNTH_MODULES)"
-SYNTH_NETLIST = $(SYNTH_DIR)/results/asap7/$(DESIGN)/base/1_2_yosys.v
-STA_RUN = NETLIST=$(SYNTH_NETLIST) SDC_FILE=$(SYN_DIR)/constraint.sdc MODEL_DIR=$(BUILD)/models \
-	STA_LIB_FILES="$$($(SYNTH_RUN) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
-	nice sta -no_splash -exit $(SYN_DIR)/sta.tcl
+REPORT_DIR = $(BUILD)/reports
+MODEL_DIR = $(BUILD)/models
+SYNTH_SOURCES = $(shell sed -e 's/\s*\/\/.*//' -e '/^\s*$$/d' $(FILE_LIST) | sed 's|^rtl/|$(REPO_DIR)/rtl/|') \
+	$(SYN_DIR)/config.mk $(SYN_DIR)/canonicalize.tcl $(SYN_DIR)/constraint.sdc
+SYNTH_LIB_FILES = $(shell $(FLOW) DESIGN=$(DESIGN) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
+COMMIT = $(shell git -C $(REPO_DIR) describe --always --dirty)
+
+.SECONDEXPANSION:
 
 synth:
-	@mkdir -p $(BUILD)/reports $(BUILD)/models
-	rm -f $(BUILD)/reports/*.rpt $(BUILD)/models/*.lib
-	$(SYNTH_RUN) $(SYNTH_NETLIST)
-	cp $(SYNTH_DIR)/reports/asap7/$(DESIGN)/base/synth_stat.txt $(BUILD)/reports/synth_stat.txt
-	models=""; \
-	for module in $(SYNTH_MODULES); do \
-		echo "sta: $$module"; \
-		DESIGN=$$module MODELS="$$models" TIMING_REPORT=$(BUILD)/reports/$$module.rpt \
-		MODEL_FILE=$(BUILD)/models/$$module.lib \
-		$(STA_RUN) > $(BUILD)/reports/$$module.log 2>&1 || { tail -5 $(BUILD)/reports/$$module.log; exit 1; }; \
-		models="$$models $$module"; \
-	done
-	echo "sta: $(DESIGN)"
-	DESIGN=$(DESIGN) MODELS="$(SYNTH_MODULES)" TIMING_REPORT=$(BUILD)/reports/$(DESIGN).rpt \
-	$(STA_RUN) > $(BUILD)/reports/$(DESIGN).log 2>&1 || { tail -5 $(BUILD)/reports/$(DESIGN).log; exit 1; }
-	tclsh $(SYN_DIR)/report.tcl $(BUILD)/reports $(DESIGN) "$(SYNTH_MODULES)" $(BUILD)/reports/summary.txt \
-		"$(DESIGN) at NUM_SC = $(NUM_SC), slow corner, 2222 ps, timed by hierarchy"
-	@cat $(BUILD)/reports/summary.txt
+	@mkdir -p $(SYNTH_DIR) $(REPORT_DIR) $(MODEL_DIR)
+	$(MAKE) --no-print-directory -j $(SYNTH_JOBS) BUILD=$(BUILD) NUM_SC=$(NUM_SC) \
+		$(SYNTH_REPORTS)
+	tclsh $(SYN_DIR)/report.tcl $(REPORT_DIR) $(DESIGN) "$(SYNTH_MODULES)" $(REPORT_DIR)/summary.txt \
+		"$(DESIGN) at NUM_SC = $(NUM_SC) on $(COMMIT), slow corner, 2222 ps, timed by hierarchy"
+	@cat $(REPORT_DIR)/summary.txt
+
+# one flow run per module, started afresh so that no stale step is reused
+SYNTH_NETLISTS = $(patsubst %,$(SYNTH_DIR)/%.v,$(SYNTH_MODULES) $(DESIGN))
+SYNTH_REPORTS = $(patsubst %,$(REPORT_DIR)/%.rpt,$(SYNTH_MODULES) $(DESIGN))
+
+$(SYNTH_NETLISTS): $(SYNTH_DIR)/%.v: $(SYNTH_SOURCES)
+	rm -rf $(SYNTH_DIR)/$*
+	nice $(FLOW) WORK_HOME=$(SYNTH_DIR)/$* DESIGN=$* FILE_LIST=$(FILE_LIST) \
+		TOP_PARAMS="$(if $(filter $*,$(DESIGN) $(SYNTH_SIZED)),NUM_SC $(NUM_SC))" \
+		SYNTH_HIERARCHICAL=$(if $(filter $*,$(DESIGN)),1,0) \
+		SYNTH_KEEP_MODULES="$(if $(filter $*,$(DESIGN)),$(SYNTH_UNITS))" \
+		SYNTH_BLACKBOXES="$(filter-out $*,$(SYNTH_MODULES))" \
+		$(SYNTH_DIR)/$*/results/asap7/$*/base/1_2_yosys.v > $(SYNTH_DIR)/$*.log 2>&1 \
+		|| { tail -20 $(SYNTH_DIR)/$*.log; exit 1; }
+	cp $(SYNTH_DIR)/$*/results/asap7/$*/base/1_2_yosys.v $@
+
+# a module's report comes with its timing model
+$(SYNTH_REPORTS): $(REPORT_DIR)/%.rpt: $(SYNTH_DIR)/%.v $$(addprefix $(REPORT_DIR)/,$$(addsuffix .rpt,$$($$*_PARTS))) \
+		$(SYN_DIR)/sta.tcl $(SYN_DIR)/constraint.sdc
+	rm -f $(REPORT_DIR)/$*.rpt $(MODEL_DIR)/$*.lib
+	DESIGN=$* NETLIST=$(SYNTH_DIR)/$*.v MODELS="$($*_PARTS)" MODEL_DIR=$(MODEL_DIR) \
+	SDC_FILE=$(SYN_DIR)/constraint.sdc STA_LIB_FILES="$(SYNTH_LIB_FILES)" \
+	TIMING_REPORT=$(REPORT_DIR)/$*.rpt $(if $(filter $*,$(DESIGN)),,MODEL_FILE=$(MODEL_DIR)/$*.lib) \
+		nice sta -no_splash -exit $(SYN_DIR)/sta.tcl > $(REPORT_DIR)/$*.log 2>&1 \
+		|| { tail -20 $(REPORT_DIR)/$*.log; exit 1; }
 
 # unit by unit layout
 pnr:

@@ -24,7 +24,7 @@ export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/canonicalize.tcl
 export ADDER_MAP_FILE :=
 
 # memory macros
-MACRO_NAMES = fakeregfile_32x46 fakeregfile_64x64
+MACRO_NAMES = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -6,28 +6,43 @@ foreach lib $::env(STA_LIB_FILES) {
   read_liberty $lib
 }
 
-# Modules that already have a timing model are cut out of the netlist and
-# bound to their models, so only this design's own cells are loaded.
+# A black box that the netlist still defines as an empty module would hide
+# its timing model, so such definitions are cut out before reading. The
+# timer takes no parameters on instances either. Those of a black box are
+# its local parameters or the NUM_SC that its own run was given, so they are
+# dropped.
 set netlist $::env(NETLIST)
+foreach model $models {
+  read_liberty [file join $::env(MODEL_DIR) $model.lib]
+}
 if { [llength $models] > 0 } {
-  foreach model $models {
-    read_liberty [file join $::env(MODEL_DIR) $model.lib]
-  }
   set netlist [file rootname $report_file].v
   set source [open $::env(NETLIST) r]
   set copy [open $netlist w]
   set skip 0
-  set found {}
+  set in_parameters 0
   set attributes {}
   while { [gets $source line] >= 0 } {
+    if { $in_parameters } {
+      if { [regexp {^\s*\)\s+(\S.*)$} $line -> rest] } {
+        puts $copy "  $rest"
+        set in_parameters 0
+      }
+      continue
+    }
+    if { !$skip && [regexp {^\s+(\S+) #\($} $line -> name] && $name in $models } {
+      foreach attribute $attributes { puts $copy $attribute }
+      set attributes {}
+      puts $copy "  $name"
+      set in_parameters 1
+      continue
+    }
     if { !$skip && [string match "(\\**" $line] } {
       lappend attributes $line
       continue
     }
     if { [regexp {^module\s+(\\\S+|[^\s(]+)} $line -> name] } {
-      set name [string trimleft $name "\\"]
-      set skip [expr { $name in $models }]
-      if { $skip } { lappend found $name }
+      set skip [expr { [string trimleft $name "\\"] in $models }]
     }
     if { !$skip } {
       foreach attribute $attributes { puts $copy $attribute }
@@ -38,9 +53,6 @@ if { [llength $models] > 0 } {
   }
   close $source
   close $copy
-  foreach model $models {
-    if { $model ni $found } { error "module $model is not in $::env(NETLIST)" }
-  }
 }
 
 read_verilog $netlist
