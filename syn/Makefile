@@ -40,18 +40,23 @@ MACRO_MODELS = $(wildcard $(REPO_DIR)/rtl/mh_fakeregfile_*.sv)
 # synthesis and timing of its parent. The top is synthesized at NUM_SC with
 # all of them as black boxes and its units kept as hierarchy. The runs stop
 # at the netlist, because the flow's database step flattens the design.
-SYNTH_MODULES ?= mh_eq_mult mh_eq_sum mh_eq_sc mh_eq_adapt_sc mh_eq_adapt_degen \
-	mh_fo_derotator mh_fo_detector mh_fo_loop mh_bps_lane mh_bps_argmin mh_bps_sc \
-	mh_align_sc mh_wavg_sc mh_wavg_weights mh_slice_sc
+SYNTH_MODULES ?= mh_eq_mult mh_eq_sum mh_eq_sc mh_eq_adapt_delay mh_eq_adapt_error \
+	mh_eq_adapt_stats mh_eq_adapt_control mh_eq_adapt_align mh_eq_adapt_coef mh_eq_adapt_sc \
+	mh_eq_adapt_degen mh_fo_derotator mh_fo_detector mh_fo_loop mh_bps_lane mh_bps_argmin \
+	mh_bps_sc mh_align_sc mh_wavg_sc mh_wavg_weights mh_slice_sc
 # modules with a NUM_SC parameter
 SYNTH_SIZED ?= mh_eq_adapt_degen mh_wavg_weights
 # black boxes inside each module, whose models its timing needs
 mh_eq_sc_PARTS = mh_eq_mult mh_eq_sum
+mh_eq_adapt_sc_PARTS = mh_eq_adapt_delay mh_eq_adapt_error mh_eq_adapt_stats mh_eq_adapt_control \
+	mh_eq_adapt_align mh_eq_adapt_coef
 mh_bps_sc_PARTS = mh_bps_lane mh_bps_argmin
-$(DESIGN)_PARTS = $(filter-out $(mh_eq_sc_PARTS) $(mh_bps_sc_PARTS),$(SYNTH_MODULES))
+$(DESIGN)_PARTS = $(filter-out $(mh_eq_sc_PARTS) $(mh_eq_adapt_sc_PARTS) $(mh_bps_sc_PARTS),$(SYNTH_MODULES))
 # units of the top that keep their own hierarchy for the report
 SYNTH_UNITS ?= mh_eq mh_eq_adapt mh_fo mh_bps mh_align mh_wavg mh_slice mh_csr
-SYNTH_JOBS ?= 2
+SYNTH_JOBS ?= 3
+# the longest runs start first, the top with them because it needs no model
+SYNTH_FIRST = $(patsubst %,$(SYNTH_DIR)/%.v,mh_bps_lane mh_eq_adapt_delay mh_eq_adapt_coef mh_bps_sc)
 
 SYNTH_DIR = $(BUILD)/flow
 REPORT_DIR = $(BUILD)/reports
@@ -66,7 +71,7 @@ COMMIT = $(shell git -C $(REPO_DIR) describe --always --dirty)
 synth:
 	@mkdir -p $(SYNTH_DIR) $(REPORT_DIR) $(MODEL_DIR)
 	$(MAKE) --no-print-directory -j $(SYNTH_JOBS) BUILD=$(BUILD) NUM_SC=$(NUM_SC) \
-		$(SYNTH_REPORTS)
+		$(SYNTH_DIR)/$(DESIGN).v $(SYNTH_FIRST) $(SYNTH_REPORTS)
 	tclsh $(SYN_DIR)/report.tcl $(REPORT_DIR) $(DESIGN) "$(SYNTH_MODULES)" $(REPORT_DIR)/summary.txt \
 		"$(DESIGN) at NUM_SC = $(NUM_SC) on $(COMMIT), slow corner, 2222 ps, timed by hierarchy"
 	@cat $(REPORT_DIR)/summary.txt

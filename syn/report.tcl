@@ -37,6 +37,7 @@ proc read_run { file_name } {
   set units [require $sections "cells per unit" {^total\s+\S+\s+\d+}]
   set models [require $sections "models per unit" {^end$}]
   set paths [require $sections "paths per unit" {^\S+\s+(to|from)\s}]
+  set unconstrained [require $sections "unconstrained endpoints" {^end$}]
   require $sections "worst slack" {^wns }
   require $sections "worst endpoints" {\((MET|VIOLATED)\)$}
   set path [join [require $sections "worst path" {slack \((MET|VIOLATED)\)}] "\n"]
@@ -47,7 +48,12 @@ proc read_run { file_name } {
     error "worst path in $file_name has no startpoint, endpoint or slack"
   }
 
-  set run [dict create slack $slack path "$startpoint -> $endpoint" paths $paths]
+  set run [dict create slack $slack path "$startpoint -> $endpoint" paths $paths unconstrained 0]
+  foreach line $unconstrained {
+    if { [regexp {There (?:is|are) (\d+) unconstrained endpoint} $line -> count] } {
+      dict set run unconstrained $count
+    }
+  }
   set unit_cells {}
   foreach line $units {
     lassign $line unit module cells area
@@ -101,15 +107,16 @@ foreach module [concat $modules [list $design]] {
 set out [open $summary_file w]
 puts $out $title
 puts $out ""
-set row "%-18s %9s %10s %13s %10s  %s"
-puts $out [format $row module instances cells "area um2" "slack ps" "worst path"]
+set row "%-18s %9s %10s %13s %10s %9s  %s"
+puts $out [format $row module instances cells "area um2" "slack ps" untimed "worst path"]
 set worst_slack ""
 foreach module [concat $modules [list $design]] {
   set run [dict get $runs $module]
   lassign [expand $runs $module] cells area
   set count [instances $runs $module $design]
   if { $count == 0 } { error "module $module is not instantiated in $design" }
-  puts $out [format $row $module $count $cells [format "%.1f" $area] [dict get $run slack] [dict get $run path]]
+  puts $out [format $row $module $count $cells [format "%.1f" $area] [dict get $run slack] \
+    [dict get $run unconstrained] [dict get $run path]]
   if { $worst_slack eq "" || [dict get $run slack] < $worst_slack } {
     set worst_slack [dict get $run slack]
     set worst_module $module

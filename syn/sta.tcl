@@ -163,6 +163,12 @@ foreach unit $units {
 puts $out [format "%-20s to   %s" "(outputs)" [worst_path to [all_outputs]]]
 puts $out [format "%-20s from %s" "(inputs)" [worst_path from [all_inputs -no_clocks]]]
 
+section $out "unconstrained endpoints"
+close $out
+check_setup -verbose -unconstrained_endpoints >> $report_file
+set out [open $report_file a]
+puts $out "end"
+
 section $out "worst slack"
 close $out
 report_wns -digits 1 >> $report_file
