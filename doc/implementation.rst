@@ -109,3 +109,39 @@ the top, cells and area with its black boxes expanded, worst setup slack and
 path, and the number of endpoints without a timing check. It then gives the
 top's cells per unit and its worst path per unit. The summary fails when a
 run's report or a section of it is missing.
+
+One endpoint of the top has no timing check: ``first_clock`` in mh_csr, whose
+only input is ``rst_n`` and so lies behind the reset exception.
+
+Results
+~~~~~~~
+
+The run below took 66 minutes of wall time with three runs at a time on a
+shared machine of 8 cores, and no synthesis run needed more than 0.8 GB. The
+figures are before placement, at the slow corner and 2,222 ps. Cells and area
+include the 80 register-file macros of mh_align.
+
+=============  ==========  ==========  ===================================
+Unit           Cells       Area (um2)  Worst setup slack at the top (ps)
+=============  ==========  ==========  ===================================
+mh_eq          3,066,205   380,850     +621.8 (in mh_eq_sum, products
+                                       into the adder tree)
+mh_eq_adapt    2,462,337   303,229     +109.4 (in mh_eq_adapt_coef, error
+                                       into the gradient products)
+mh_bps         1,544,855   192,117     +230.9 (in mh_bps_sc, input word
+                                       into a test-phase rotation)
+mh_fo          690,154     81,587      +122.4 (in mh_fo_detector), +204.3
+                                       for the detector sum at the top
+mh_slice       442,064     55,015      +600.2
+mh_wavg        112,680     14,720      +246.1 (failed flag of mh_wavg_sc
+                                       to the detector sum)
+mh_align       95,202      18,311      +811.8
+mh_csr         50,187      6,391       +730.6 (psel to prdata)
+Total          8,463,684   1,052,219   +109.4, no failing path
+=============  ==========  ==========  ===================================
+
+The slack of a unit is the worst of its own modules timed alone and of its
+paths at the top. The cells of the adaptation unit are mostly the gradient
+products and coefficient update (160,515 cells per subcarrier in
+mh_eq_adapt_coef). The summary of ``make synth`` gives every module and path.
+
