@@ -54,6 +54,9 @@ proc read_run { file_name } {
       dict set run unconstrained $count
     }
   }
+  if { [llength $unconstrained] > 1 && [dict get $run unconstrained] == 0 } {
+    error "unconstrained endpoints in $file_name are listed without a count"
+  }
   set unit_cells {}
   foreach line $units {
     lassign $line unit module cells area
