@@ -17,8 +17,8 @@ depends on the form.
 An array of at most 4,096 bits is kept in flops, because the flow refuses a
 larger flop array. A larger array is tiled in width and depth over one of the
 platform's one-read one-write register-file macros. Of the three, the wrapper
-takes the one whose tiles have the least total area. Unused bits and words of
-the last tiles are left unconnected.
+takes the one whose tiles have the least total area. The unused bits of the
+last column are written as zeros and never read.
 
 =====================  =====  =====  ==========
 Macro                  Words  Bits   Area (um2)
@@ -75,9 +75,9 @@ slow corner with the constraints of the top and written as a timing model
 place of the black boxes, so every path that crosses a module boundary is
 timed in the parent. The top ``mh_cpr`` is synthesized with all the modules
 as black boxes and with its units kept as hierarchy, so the units' own logic
-is reported per unit. This contains the frequency detector sum, the averaging
-sums and normalization, the weight and reference fan-out, the register read
-multiplexer and the configuration and status fan-out.
+is reported per unit. The top's own logic contains the frequency detector
+sum, the averaging sums and normalization, the weight and reference fan-out,
+the register read multiplexer and the configuration and status fan-out.
 
 ===================  =====================================================
 Module               Black boxes inside
@@ -116,13 +116,13 @@ only input is ``rst_n`` and so lies behind the reset exception.
 Results
 ~~~~~~~
 
-The run below took 66 minutes of wall time with three runs at a time on a
+The run of the table took 66 minutes of wall time with three runs at a time on a
 shared machine of 8 cores, and no synthesis run needed more than 0.8 GB. The
 figures are before placement, at the slow corner and 2,222 ps. Cells and area
 include the 80 register-file macros of mh_align.
 
 =============  ==========  ==========  ===================================
-Unit           Cells       Area (um2)  Worst setup slack at the top (ps)
+Unit           Cells       Area (um2)  Worst setup slack (ps)
 =============  ==========  ==========  ===================================
 mh_eq          3,066,205   380,850     +621.8 (in mh_eq_sum, products
                                        into the adder tree)
