@@ -565,7 +565,8 @@ output lane holds two symbols. The restart flag is raised on output word
 M + floor(d_old / 4), the word that holds position 4M + d_old, and only when
 the skew of a running subcarrier changes. The commit at the end of a datapath
 reset raises no restart. The subcarrier's pilot sync restarts and it
-re-enters the average as a restored subcarrier.
+re-enters the average as a restored subcarrier, except for the reference in a
+mass skew change (see `Restore requests`_).
 
 Offset. The phase sent to mh_wavg is ``v = (u - c_k) mod 4096`` per lane,
 where c_k is the subcarrier's offset as mh_wavg holds it in the clock in which
@@ -603,45 +604,61 @@ For lane L of word n, every deviation is resolved against an anchor a_L. A
 lane is usable when it is valid and its subcarrier is enabled. It is ok when
 it is usable, its block quality is at most OUTLIER_QUALITY and its
 subcarrier is not excluded. A subcarrier is excluded in clock n + 22 while it
-is acquiring, is RESTORING or has a restore request pending (see `Health`_),
-because its equalizer has just changed and its phase may have stepped. It
-also stays excluded in clocks B + 4 to B + 6 after it became TRACKING from
-RESTORING in the decision clock B + 3, because its new offset reaches the
-mh_wavg input only in clock B + 7. An excluded subcarrier therefore neither
-anchors nor enters the average, although its interval statistics go on. The anchor is the
-reference's own phase v_r in that lane when the reference is live and its
-lane is ok, with the reference and its live flag read in clock n + 22.
-Otherwise the anchor is Psi, the common phase of lane 3 of word n - 6. The
-reference anchor follows a residual frequency without the lag of Psi, and
-only then is the phase outlier test made.
+is acquiring, is RESTORING or has a restore request pending (see
+`Restore requests`_), because its equalizer or its skew has just changed and
+its phase may have stepped. It also stays excluded in clocks B + 4 to B + 6
+after it became TRACKING from RESTORING in the decision clock B + 3, because
+its new offset reaches the mh_wavg input only in clock B + 7. An excluded
+subcarrier therefore neither anchors nor enters the average, although its
+interval statistics go on.
+
+A subcarrier can anchor lane L of word n when its lane is ok, the block
+quality of that lane is at most VAR_THRESHOLD, the subcarrier is live and its
+failure count is zero. The anchor is the first of:
+
+#. v_r, the reference's own phase in that lane, if the reference can anchor
+   the lane,
+#. v_b, where b is the lowest-numbered subcarrier other than the reference
+   that can anchor the lane and whose weight in use W_b is not zero,
+#. Psi, the common phase of lane 3 of word n - 6.
+
+The reference number, the live flags, the failure counts and the weights in
+use are read in clock n + 22, and OUTLIER_QUALITY and VAR_THRESHOLD are the
+fields that word n uses at the input stage. A subcarrier anchor follows a
+residual frequency without the lag of Psi. A reference whose blocks turn to
+noise stops anchoring with its first block above VAR_THRESHOLD, and one whose
+last interval was bad anchors again only after a good interval. The phase
+outlier test is made against either subcarrier anchor:
 
 .. code-block:: text
 
     delta_k = ((v_k - a_L + 512) mod 1024) - 512                      10 bits
-    keep_k  = ok_k and |delta_k| <= 4 OUTLIER_PHASE                   anchor v_r
+    keep_k  = ok_k and |delta_k| <= 4 OUTLIER_PHASE                   anchor v_r or v_b
     keep_k  = ok_k                                                    anchor Psi
     d_k     = keep_k ? delta_k : 0
 
-The weights in use W_k (21 bits, 1.0 = 2^20), the reference and its live
-flag are read again in clock n + 23 for the products. While every W_k is
-zero, the reference alone is used with weight one, provided it is live (see
-`Reference`_).
+The weights in use W_k (21 bits, 1.0 = 2^20) are read again in clock n + 23
+for the products.
 
 .. code-block:: text
 
-    G_k   = W_k                                        some W_j is not zero
-    G_k   = 2^20 if k is the reference and it is live, else 0     every W_j is zero
-    P     = sum over k of G_k d_k                      31 bits signed
+    P     = sum over k of W_k d_k                      31 bits signed
     A     = (a_L + ((P + 2^19) >>> 20)) mod 4096
 
-Subcarrier k contributes to the lane when keep_k is true and G_k is not zero.
-The common phase Phi_L is then unwrapped against Phi'_3, lane 3 of word
-n - 1, so all lanes share one quadrant state:
+Subcarrier k contributes to the lane when keep_k is true and W_k is not zero.
+The anchor's own deviation is zero, so the weight of every subcarrier that
+does not contribute acts as weight on the anchor. The common phase Phi_L is
+then unwrapped against Phi'_3, lane 3 of word n - 1, so all lanes share one
+quadrant state:
 
 .. code-block:: text
 
-    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    some subcarrier contributes
-    Phi_L = Phi'_3                                                       no subcarrier contributes
+    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    anchor v_r or v_b, or some subcarrier contributes
+    Phi_L = Phi'_3                                                       anchor Psi and no subcarrier contributes
+
+While every weight in use is zero, as after ``rst_n``, the common phase
+therefore follows the reference alone whenever it can anchor, and holds
+otherwise.
 
 The common phase of every lane before word 0 is zero. The phase sent to
 mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096`` with c_k read in
@@ -724,7 +741,8 @@ clock B + 3. The first rule that applies is taken:
 #. A disabled or acquiring subcarrier becomes RESTORING and both counts
    clear.
 #. A subcarrier that is not FAILED and has a restore request pending becomes
-   RESTORING and both counts clear. A FAILED subcarrier ignores the request.
+   RESTORING and both counts clear, whether or not the request's wait has
+   ended. A FAILED subcarrier ignores the request.
 #. TRACKING. A bad interval increments the failure count, and when the count
    reaches ``max(FAIL_COUNT, 1)`` the subcarrier becomes FAILED and both
    counts clear. A good interval clears the failure count. Otherwise the
@@ -737,15 +755,68 @@ clock B + 3. The first rule that applies is taken:
    both counts clear. A bad interval clears the restore count. Otherwise it
    holds.
 
-Every pending restore request is cleared in the decision clock. A restore
-pulse from mh_eq_adapt or a restart flag at the mh_wavg input in clock t sets
-the request at the end of t, so it is taken by the first decision clock after
-t. After ``rst_n`` every subcarrier is RESTORING with both counts zero.
+After ``rst_n`` every subcarrier is RESTORING with both counts zero.
 
 A subcarrier is live when it is enabled, not acquiring and not FAILED. It is
 healthy when it is enabled, not acquiring and TRACKING. It is active when it
 is healthy and its interval was not low. Enable and acquiring are those of
 the decision clock.
+
+Restore requests
+~~~~~~~~~~~~~~~~
+
+A restore pulse from mh_eq_adapt in clock t, or a restart flag at the
+mh_wavg input in clock t, sets the subcarrier's restore request at the end of
+t and loads its wait with 31. The wait counts down by one at the end of every
+later clock until it is zero, and every new request loads it with 31 again.
+A decision clock clears a pending request when the request's wait is zero in
+that clock and leaves it pending otherwise. Requests and waits reset to zero.
+
+The wait keeps words from before the change out of the interval that
+re-initializes the offset. The first word equalized after a load, re-seed,
+alignment or mode change reaches the interval stage 26 clocks after the
+pulse, and its blocks are free of older symbols from four words on, while a
+request is cleared only at a decision clock D at least 32 clocks after it was
+set. The subcarrier is RESTORING after D, and the interval that ends at the
+next boundary, from which its offset is re-initialized, holds only words
+after that. A change that comes while the subcarrier is RESTORING keeps it
+RESTORING at the next decision, so an offset is never re-initialized from an
+interval that holds a change.
+
+A commit can change the skew of every subcarrier that holds the common phase
+at once. When the marker of a commit on word M is at the mh_wavg input, in
+clock M + 22, the commit is a mass skew change if the reference's live flag
+is set, the reference's skew changes, and every other subcarrier whose
+weight in use is not zero and that is not excluded in that clock changes its
+skew as well. The skews are compared between the configuration and mh_wavg's own
+copy. In a mass skew change the restart flags of the reference that reach the
+mh_wavg input from clock M + 22 until the next commit marker set no request.
+The reference keeps its offset and goes on anchoring, so the common phase
+follows the reference's phase through its skew change instead of holding
+while every subcarrier restores, and the other subcarriers restore against
+it. In any other commit the reference restarts like the others, and the
+common phase stays with the subcarriers that keep their skew.
+
+The cases where several subcarriers change together therefore resolve as
+follows.
+
+==========================================  ==========================================================
+Case                                        Common phase, anchor and offsets
+==========================================  ==========================================================
+A subset changes, and some weighted         The subcarriers that did not change carry the common
+subcarrier keeps its skew and equalizer     phase, one of them anchors while the reference cannot,
+                                            and every changed subcarrier is re-initialized against
+                                            the common phase
+Every weighted subcarrier changes skew in   The reference keeps its offset and goes on anchoring, the
+one commit (mass skew change)               common phase follows its phase, and the others are
+                                            re-initialized against it as their decisions come
+Every weighted subcarrier is excluded or    The anchor is Psi and nothing contributes, so the common
+not live for another reason (loads on all,  phase holds until the first of them is TRACKING again and
+acquiring, nothing healthy)                 its new offset is in use, and from then on it carries the
+                                            common phase
+Subcarriers come back one after another     Each is re-initialized against the common phase carried
+                                            by those already back
+==========================================  ==========================================================
 
 Reference
 ~~~~~~~~~
@@ -832,6 +903,13 @@ A subcarrier that is not active at a boundary has zero weight in that
 boundary's vector, so its weight in use is zero from clock B + 49 on until a
 later vector gives it weight.
 
+The datapath reset sets every weight in use to zero, ends a ramp that is
+running and drops the slots of every boundary whose work has not finished, so
+no vector computed before the reset is applied after it. The weights in use
+are all zero while ``rst_n`` is low and until the first boundary's vector is
+applied in clock B + 33, which takes it whole. The sum rule therefore holds
+across a reset at any clock of a ramp.
+
 The SNR estimate of subcarrier k is set in clock B + 8 + k to
 ``min(r_k >> 8, 65535)`` when n_k is at least 1, and to zero otherwise, even
 when the subcarrier is not active.
@@ -839,9 +917,10 @@ when the subcarrier is not active.
 Configuration
 ~~~~~~~~~~~~~
 
-mh_wavg keeps its own copy of the enables, PREF_REF, OUTLIER_PHASE,
-OUTLIER_QUALITY, MIN_VALID, TRACK_SHIFT, VAR_THRESHOLD, FAIL_COUNT and
-RESTORE_COUNT, loaded when the commit marker is at its input. Word M, which
+mh_wavg keeps its own copy of the enables, the skews, PREF_REF,
+OUTLIER_PHASE, OUTLIER_QUALITY, MIN_VALID, TRACK_SHIFT, VAR_THRESHOLD,
+FAIL_COUNT and RESTORE_COUNT, loaded when the commit marker is at its input
+and reset to zero. Word M, which
 carries the marker, and every later word use the new fields at the input
 stage, and every per-interval step from clock M + 23 on uses them. The
 usable flags of lane 0 reach the interval stage from the input stage with
