@@ -789,8 +789,9 @@ clock M + 22, the commit is a mass skew change if the reference's live flag
 is set, the reference's skew changes, and every other subcarrier whose
 weight in use is not zero and that is not excluded in that clock changes its
 skew as well. The skews are compared between the configuration and mh_wavg's own
-copy. In a mass skew change the restart flags of the reference that reach the
-mh_wavg input from clock M + 22 until the next commit marker set no request.
+copy. In a mass skew change the restart flags of the subcarrier that is the
+reference in clock M + 22 set no request when they reach the mh_wavg input
+from that clock until the next commit marker.
 The reference keeps its offset and goes on anchoring, so the common phase
 follows the reference's phase through its skew change instead of holding
 while every subcarrier restores, and the other subcarriers restore against

@@ -29,6 +29,7 @@ module mh_wavg
   // configuration copy, taken with the commit marker at the input
   typedef struct packed {
     logic [NUM_SC-1:0] enable;
+    logic [NUM_SC-1:0][SKEW_W-1:0] skew;
     logic [2:0] pref_ref;
     logic [7:0] outlier_phase;
     logic [QUAL_W-1:0] outlier_quality;
@@ -44,9 +45,13 @@ module mh_wavg
   logic [NUM_SC-1:0] word_enable;
   logic [7:0] word_outlier_phase;
   logic [QUAL_W-1:0] word_outlier_quality;
+  logic [15:0] word_var_threshold;
 
   always_comb begin
-    for (int sc = 0; sc < NUM_SC; sc++) committed.enable[sc] = cfg_if.sc[sc].enable;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      committed.enable[sc] = cfg_if.sc[sc].enable;
+      committed.skew[sc]   = cfg_if.sc[sc].skew;
+    end
     committed.pref_ref = cfg_if.cpr.pref_ref;
     committed.outlier_phase = cfg_if.cpr.outlier_phase;
     committed.outlier_quality = cfg_if.cpr.outlier_quality;
@@ -60,6 +65,7 @@ module mh_wavg
   assign word_enable = in_if.marker ? committed.enable : held.enable;
   assign word_outlier_phase = in_if.marker ? committed.outlier_phase : held.outlier_phase;
   assign word_outlier_quality = in_if.marker ? committed.outlier_quality : held.outlier_quality;
+  assign word_var_threshold = in_if.marker ? committed.var_threshold : held.var_threshold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,24 +79,11 @@ module mh_wavg
   logic [REF_W-1:0] reference;
   logic reference_live;
 
-  // weights in use and the weight of the reference while they are all zero
+  // weights in use
   logic [NUM_SC-1:0][WEIGHT_USE_W-1:0] weight_in_use;
   logic weights_zero;
-  logic [NUM_SC-1:0][WEIGHT_USE_W-1:0] weight_applied;
 
-  always_comb begin
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      if (!weights_zero) begin
-        weight_applied[sc] = weight_in_use[sc];
-      end else if (reference_live && reference == REF_W'(sc)) begin
-        weight_applied[sc] = WEIGHT_USE_W'(WEIGHT_USE_ONE);
-      end else begin
-        weight_applied[sc] = '0;
-      end
-    end
-  end
-
-  // common phase, whose lane 3 unwraps the next word and is the fallback anchor six words on
+  // common phase, whose lane 3 unwraps the next word and is the last anchor six words on
   lane_phase_t common_phase;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -99,12 +92,14 @@ module mh_wavg
   /* verilator lint_on UNUSEDSIGNAL */
   phase_t psi;
   lane_phase_t anchor;
-  logic [NUM_LANES-1:0] anchor_is_reference;
+  logic [NUM_LANES-1:0] anchor_is_subcarrier;
 
   assign psi = common_phase[NUM_LANES-1];
 
   // per-subcarrier logic
   logic [7:0] outlier_phase;
+  logic [NUM_SC-1:0][NUM_LANES-1:0] can_anchor;
+  logic [NUM_SC-1:0] restore_request;
   logic [NUM_SC-1:0][NUM_LANES-1:0][AVG_PRODUCT_W-1:0] product;
   logic [NUM_SC-1:0][NUM_LANES-1:0] contributes;
   logic [NUM_SC-1:0] stage_pilot;
@@ -124,75 +119,130 @@ module mh_wavg
 
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
     mh_wavg_sc u_sc (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .in_valid           (in_if.lane_valid[sc]),
-        .in_phase           (in_if.phase[sc]),
-        .in_quality         (in_if.quality[sc]),
-        .in_tag             (in_if.tag[sc]),
-        .in_pilot           (in_if.pilot[sc]),
-        .in_restart         (in_if.restart[sc]),
-        .enable             (word_enable[sc]),
-        .outlier_quality    (word_outlier_quality),
-        .anchor             (anchor),
-        .anchor_is_reference(anchor_is_reference),
-        .outlier_phase      (outlier_phase),
-        .weight             (weight_applied[sc]),
-        .product            (product[sc]),
-        .contributes        (contributes[sc]),
-        .common_phase       (common_phase),
-        .counting           (counting),
-        .first_word         (first_word),
-        .boundary           (boundary),
-        .stage_pilot        (stage_pilot[sc]),
-        .decide             (since_boundary[3]),
-        .update_offset      (since_boundary[5]),
-        .offset_applied     (since_boundary[6]),
-        .is_reference       (reference == REF_W'(sc)),
-        .locked             (fo_locked),
-        .acquiring          (adapt_if.acquiring[sc]),
-        .restore            (adapt_if.restore[sc]),
-        .enabled            (held.enable[sc]),
-        .min_valid          (held.min_valid),
-        .var_threshold      (held.var_threshold),
-        .fail_count         (held.fail_count),
-        .restore_count      (held.restore_count),
-        .track_shift        (held.track_shift),
-        .variance           (variance[sc]),
-        .has_blocks         (has_blocks[sc]),
-        .healthy            (healthy[sc]),
-        .live               (live[sc]),
-        .active             (active[sc]),
-        .failed             (failed[sc]),
-        .excluded           (excluded[sc]),
-        .offset             (offset[sc]),
-        .out_valid          (out_if.lane_valid[sc]),
-        .out_phase          (out_if.phase[sc]),
-        .out_tag            (out_if.tag[sc]),
-        .out_pilot          (out_if.pilot[sc]),
-        .out_restart        (out_if.restart[sc])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .in_valid            (in_if.lane_valid[sc]),
+        .in_phase            (in_if.phase[sc]),
+        .in_quality          (in_if.quality[sc]),
+        .in_tag              (in_if.tag[sc]),
+        .in_pilot            (in_if.pilot[sc]),
+        .in_restart          (in_if.restart[sc]),
+        .enable              (word_enable[sc]),
+        .outlier_quality     (word_outlier_quality),
+        .anchor_quality      (word_var_threshold),
+        .can_anchor          (can_anchor[sc]),
+        .anchor              (anchor),
+        .anchor_is_subcarrier(anchor_is_subcarrier),
+        .outlier_phase       (outlier_phase),
+        .weight              (weight_in_use[sc]),
+        .product             (product[sc]),
+        .contributes         (contributes[sc]),
+        .common_phase        (common_phase),
+        .counting            (counting),
+        .first_word          (first_word),
+        .boundary            (boundary),
+        .stage_pilot         (stage_pilot[sc]),
+        .decide              (since_boundary[3]),
+        .update_offset       (since_boundary[5]),
+        .offset_applied      (since_boundary[6]),
+        .is_reference        (reference == REF_W'(sc)),
+        .locked              (fo_locked),
+        .acquiring           (adapt_if.acquiring[sc]),
+        .request             (restore_request[sc]),
+        .enabled             (held.enable[sc]),
+        .min_valid           (held.min_valid),
+        .var_threshold       (held.var_threshold),
+        .fail_count          (held.fail_count),
+        .restore_count       (held.restore_count),
+        .track_shift         (held.track_shift),
+        .variance            (variance[sc]),
+        .has_blocks          (has_blocks[sc]),
+        .healthy             (healthy[sc]),
+        .live                (live[sc]),
+        .active              (active[sc]),
+        .failed              (failed[sc]),
+        .excluded            (excluded[sc]),
+        .offset              (offset[sc]),
+        .out_valid           (out_if.lane_valid[sc]),
+        .out_phase           (out_if.phase[sc]),
+        .out_tag             (out_if.tag[sc]),
+        .out_pilot           (out_if.pilot[sc]),
+        .out_restart         (out_if.restart[sc])
     );
   end
 
-  // the reference's own phase anchors each lane, and the lagged common phase stands in for it
-  logic [NUM_SC_MAX-1:0][NUM_LANES-1:0] ref_valid;
-  lane_phase_t [NUM_SC_MAX-1:0] ref_phase;
-  logic [NUM_SC_MAX-1:0][NUM_LANES-1:0][QUAL_W-1:0] ref_quality;
-  logic [NUM_SC_MAX-1:0] ref_enable;
-  logic [NUM_SC_MAX-1:0] ref_excluded;
+  // anchor of each lane: the reference, else the lowest weighted subcarrier that can anchor, else psi
+  logic [NUM_SC_MAX-1:0][NUM_LANES-1:0] anchor_capable;
+  lane_phase_t [NUM_SC_MAX-1:0] anchor_phase;
+  logic [NUM_SC_MAX-1:0] weighted;
 
-  assign ref_valid = (NUM_SC_MAX * NUM_LANES)'(in_if.lane_valid);
-  assign ref_phase = (NUM_SC_MAX * NUM_LANES * PHASE_W)'(in_if.phase);
-  assign ref_quality = (NUM_SC_MAX * NUM_LANES * QUAL_W)'(in_if.quality);
-  assign ref_enable = NUM_SC_MAX'(word_enable);
-  assign ref_excluded = NUM_SC_MAX'(excluded);
+  always_comb begin
+    anchor_capable = '0;
+    anchor_phase = '0;
+    weighted = '0;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      anchor_capable[sc] = can_anchor[sc];
+      anchor_phase[sc] = in_if.phase[sc];
+      weighted[sc] = weight_in_use[sc] != '0;
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      anchor_is_reference[lane] = reference_live && ref_valid[reference][lane]
-          && ref_enable[reference] && !ref_excluded[reference]
-          && ref_quality[reference][lane] <= word_outlier_quality;
-      anchor[lane] = anchor_is_reference[lane] ? ref_phase[reference][lane] : psi;
+      logic   found;
+      phase_t backup;
+
+      found  = 1'b0;
+      backup = psi;
+      for (int sc = NUM_SC - 1; sc >= 0; sc--) begin
+        if (anchor_capable[sc][lane] && weighted[sc] && reference != REF_W'(sc)) begin
+          found  = 1'b1;
+          backup = anchor_phase[sc][lane];
+        end
+      end
+      if (anchor_capable[reference][lane]) begin
+        anchor_is_subcarrier[lane] = 1'b1;
+        anchor[lane] = anchor_phase[reference][lane];
+      end else begin
+        anchor_is_subcarrier[lane] = found;
+        anchor[lane] = backup;
+      end
+    end
+  end
+
+  // a commit that changes the skew of the reference and of every other subcarrier that carries the
+  // common phase leaves the reference anchoring through its own restart
+  logic [NUM_SC-1:0] skew_changes;
+  logic [NUM_SC-1:0] carries;
+  logic [NUM_SC_MAX-1:0] skew_changes_any;
+  logic mass_now;
+  logic mass_held;
+  logic [REF_W-1:0] mass_reference_held;
+  logic mass;
+  logic [REF_W-1:0] mass_reference;
+
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      skew_changes[sc] = committed.skew[sc] != held.skew[sc];
+      carries[sc] = weight_in_use[sc] != '0 && !excluded[sc] && reference != REF_W'(sc);
+    end
+    skew_changes_any = NUM_SC_MAX'(skew_changes);
+    mass_now = reference_live && skew_changes_any[reference] && (carries & ~skew_changes) == '0;
+    mass = in_if.marker ? mass_now : mass_held;
+    mass_reference = in_if.marker ? reference : mass_reference_held;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      restore_request[sc] = adapt_if.restore[sc]
+          || (in_if.restart[sc] && !(mass && mass_reference == REF_W'(sc)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mass_held <= 1'b0;
+      mass_reference_held <= '0;
+    end else if (in_if.marker) begin
+      mass_held <= mass_now;
+      mass_reference_held <= reference;
     end
   end
 
@@ -206,9 +256,18 @@ module mh_wavg
 
   // the anchor travels with its word to the unwrap
   lane_phase_t [ANCHOR_STAGES-1:0] anchor_pipe;
+  logic [ANCHOR_STAGES-1:0][NUM_LANES-1:0] anchor_kind_pipe;
 
   always_ff @(posedge clk) begin
     anchor_pipe <= {anchor_pipe[ANCHOR_STAGES-2:0], anchor};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      anchor_kind_pipe <= '0;
+    end else begin
+      anchor_kind_pipe <= {anchor_kind_pipe[ANCHOR_STAGES-2:0], anchor_is_subcarrier};
+    end
   end
 
   // sum over the subcarriers, one adder level per clock
@@ -249,7 +308,7 @@ module mh_wavg
     end
   end
 
-  // quadrant unwrap against lane 3 of the previous word, or hold when nothing contributes
+  // quadrant unwrap against lane 3 of the previous word, or hold when psi anchors and nothing contributes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       common_phase <= '0;
@@ -260,13 +319,13 @@ module mh_wavg
         logic signed [DEV_W-1:0] step;
         averaged = anchor_pipe[ANCHOR_STAGES-1][lane] + phase_t'(average[lane]);
         step = DEV_W'(averaged - common_phase[NUM_LANES-1]);
-        if (any_pipe[SUM_LEVELS-1][lane]) begin
+        if (any_pipe[SUM_LEVELS-1][lane] || anchor_kind_pipe[ANCHOR_STAGES-1][lane]) begin
           common_phase[lane] <= common_phase[NUM_LANES-1] + phase_t'(step);
         end else begin
           common_phase[lane] <= common_phase[NUM_LANES-1];
         end
       end
-      common_valid <= any_pipe[SUM_LEVELS-1];
+      common_valid <= any_pipe[SUM_LEVELS-1] | anchor_kind_pipe[ANCHOR_STAGES-1];
     end
   end
 

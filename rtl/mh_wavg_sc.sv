@@ -5,17 +5,19 @@ module mh_wavg_sc
     input logic clk,
     input logic rst_n,
 
-    input logic        [NUM_LANES-1:0]             in_valid,
-    input lane_phase_t                             in_phase,
-    input logic        [NUM_LANES-1:0][QUAL_W-1:0] in_quality,
-    input logic        [NUM_LANES-1:0][ TAG_W-1:0] in_tag,
-    input logic        [NUM_LANES-1:0]             in_pilot,
-    input logic                                    in_restart,
-    input logic                                    enable,
-    input logic        [   QUAL_W-1:0]             outlier_quality,
-    input lane_phase_t                             anchor,
-    input logic        [NUM_LANES-1:0]             anchor_is_reference,
-    input logic        [          7:0]             outlier_phase,
+    input  logic        [NUM_LANES-1:0]             in_valid,
+    input  lane_phase_t                             in_phase,
+    input  logic        [NUM_LANES-1:0][QUAL_W-1:0] in_quality,
+    input  logic        [NUM_LANES-1:0][ TAG_W-1:0] in_tag,
+    input  logic        [NUM_LANES-1:0]             in_pilot,
+    input  logic                                    in_restart,
+    input  logic                                    enable,
+    input  logic        [   QUAL_W-1:0]             outlier_quality,
+    input  logic        [         15:0]             anchor_quality,
+    output logic        [NUM_LANES-1:0]             can_anchor,
+    input  lane_phase_t                             anchor,
+    input  logic        [NUM_LANES-1:0]             anchor_is_subcarrier,
+    input  logic        [          7:0]             outlier_phase,
 
     input  logic [WEIGHT_USE_W-1:0]                    weight,
     output logic [   NUM_LANES-1:0][AVG_PRODUCT_W-1:0] product,
@@ -33,7 +35,7 @@ module mh_wavg_sc
     input  logic                        is_reference,
     input  logic                        locked,
     input  logic                        acquiring,
-    input  logic                        restore,
+    input  logic                        request,
     input  logic                        enabled,
     input  logic   [               4:0] min_valid,
     input  logic   [              15:0] var_threshold,
@@ -64,6 +66,8 @@ module mh_wavg_sc
   localparam int QUAL_MEAN_W = QUAL_PRODUCT_W - COUNT_RECIP_SHIFT;
   localparam int ROUND_HALF = 1 << (COUNT_RECIP_SHIFT - 1);
   localparam int STEP_W = DEV_W + 8;
+  localparam int RESTORE_WAIT = 31;
+  localparam int WAIT_W = $clog2(RESTORE_WAIT + 1);
 
   typedef enum logic [1:0] {
     TRACKING,
@@ -84,19 +88,28 @@ module mh_wavg_sc
     end
   end
 
+  // lanes that are ok on arrival
+  logic [NUM_LANES-1:0] lane_ok_now;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_ok_now[lane] = in_valid[lane] && enable && !excluded && in_quality[lane] <= outlier_quality;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lane_ok  <= '0;
       anchored <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        lane_ok[lane] <= in_valid[lane] && enable && !excluded && in_quality[lane] <= outlier_quality;
+        lane_ok[lane] <= lane_ok_now[lane];
       end
-      anchored <= anchor_is_reference;
+      anchored <= anchor_is_subcarrier;
     end
   end
 
-  // phase outliers, tested only against the reference's own phase
+  // phase outliers, tested only against a subcarrier's own phase
   logic [NUM_LANES-1:0] keep;
 
   always_comb begin
@@ -263,6 +276,7 @@ module mh_wavg_sc
   logic [HEALTH_COUNT_W-1:0] fail_run;
   logic [HEALTH_COUNT_W-1:0] restore_run;
   logic pending;
+  logic [WAIT_W-1:0] wait_left;
   logic decided_enable;
   logic decided_acquiring;
   logic decided_low;
@@ -288,11 +302,18 @@ module mh_wavg_sc
   assign fail_run_up = fail_run + 1'b1;
   assign restore_run_up = restore_run + 1'b1;
 
+  // a request is taken only once the words before its change have left the next window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending <= 1'b0;
+      pending   <= 1'b0;
+      wait_left <= '0;
     end else begin
-      pending <= (pending && !decide) || restore || in_restart;
+      pending <= (pending && !(decide && wait_left == '0)) || request;
+      if (request) begin
+        wait_left <= WAIT_W'(RESTORE_WAIT);
+      end else if (wait_left != '0) begin
+        wait_left <= wait_left - 1'b1;
+      end
     end
   end
 
@@ -354,6 +375,14 @@ module mh_wavg_sc
 
   // a subcarrier whose equalizer has just changed stays out of the average until its new offset is in use
   assign excluded = pending || state == RESTORING || acquiring || settling;
+
+  // lanes that may anchor the average
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      can_anchor[lane] = lane_ok_now[lane] && in_quality[lane] <= QUAL_W'(anchor_quality) && live
+          && fail_run == '0;
+    end
+  end
 
   // offset tracker
   phase_t track_step;
