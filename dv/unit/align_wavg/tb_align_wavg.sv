@@ -22,9 +22,17 @@ module tb_align_wavg
   localparam int PHASE_CLOCK = BLOCK_CLOCK + LAT_ALIGN_PHASE + LAT_WAVG;
   localparam int PILOT_SPACING = 64;
   localparam int WEIGHT_ONE = 1 << WEIGHT_FRAC;
+  localparam int PHASE_STEP_LIMIT = 64;
+  localparam int LAG_MEAN_WORDS = 64;
+  localparam int LAG_LAST = REF_SILENT_FIRST + 64;
   localparam int SKEW[3] = '{5, 0, 13};
 
   // events, in words
+  localparam int RAMP_FIRST = 1200;
+  localparam int RAMP_LAST = 2800;
+  localparam int RAMP_WORDS_PER_STEP = 2;
+  localparam int REF_SILENT_FIRST = 2000;
+  localparam int REF_SILENT_LAST = 2300;
   localparam int SILENT_FIRST = 3000;
   localparam int SILENT_LAST = 4500;
   localparam int NOISY_FIRST = 6000;
@@ -102,6 +110,12 @@ module tb_align_wavg
   int block_index[RING][8];
   int block_quality[RING][8];
   int index_state[NUM_SC];
+  int ramp_phase[RING];
+  int lag_sum_before;
+  int lag_count_before;
+  int lag_largest;
+  int lag_first;
+  bit lag_first_valid;
 
   // model results of the call in clock c, checked in clock c + 1
   int model_valid[8];
@@ -149,6 +163,7 @@ module tb_align_wavg
   // block of word n: index walk per subcarrier, noise-like quality while noisy
   task automatic make_word(int word);
     int slot = word % RING;
+    ramp_phase[slot] = word >= RAMP_FIRST ? 64 * ((word < RAMP_LAST ? word : RAMP_LAST) / RAMP_WORDS_PER_STEP) : 0;
     for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
       word_valid[slot][sc] = 0;
       word_pilot[slot][sc] = 0;
@@ -156,12 +171,18 @@ module tb_align_wavg
       block_quality[slot][sc] = 0;
     end
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      word_valid[slot][sc] = int'(!(sc == 1 && word >= SILENT_FIRST && word <= SILENT_LAST) && $urandom % 64 != 0);
+      word_valid[slot][sc] = int'(!(sc == 1 && word >= SILENT_FIRST && word <= SILENT_LAST)
+          && !(sc == 0 && word >= REF_SILENT_FIRST && word <= REF_SILENT_LAST) && $urandom % 64 != 0);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if ((4 * word + lane) % PILOT_SPACING == (11 + 23 * sc) % PILOT_SPACING) word_pilot[slot][sc] = 1 << lane;
         for (int pol = 0; pol < NUM_POL; pol++) word_data[slot][sc][pol][lane] = random_range(0, (1 << (2 * SYM_W)) - 1);
       end
-      if ($urandom % 8 == 0) index_state[sc] = (index_state[sc] + random_range(-1, 1) + 16) % 16;
+      // a common phase ramp of 32 LSB per word, or a random walk of each subcarrier's own
+      if (word >= RAMP_FIRST && word <= RAMP_LAST) begin
+        if (word % RAMP_WORDS_PER_STEP == 0) index_state[sc] = (index_state[sc] + 1) % 16;
+      end else if ($urandom % 8 == 0) begin
+        index_state[sc] = (index_state[sc] + random_range(-1, 1) + 16) % 16;
+      end
       block_index[slot][sc] = index_state[sc];
       block_quality[slot][sc] = random_range(1500, 2500) + 600 * sc;
       if (sc == NUM_SC - 1 && word >= NOISY_FIRST && word <= NOISY_LAST) begin
@@ -224,6 +245,38 @@ module tb_align_wavg
     model_ready = n >= 7;
   endtask
 
+  function automatic int quarter_distance(int value);
+    return ((value % 1024) + 1024 + 512) % 1024 - 512;
+  endfunction
+
+  // The common phase against the ramp while the reference's lanes are invalid, word by word,
+  // against its mean over the words just before. Lane 3 of the word that mh_wavg sends out is used.
+  function automatic void lag_check(int out_word);
+    int difference;
+    int step;
+    if (out_word < REF_SILENT_FIRST - LAG_MEAN_WORDS || out_word >= LAG_LAST) return;
+    difference = int'(u_wavg.common_phase[NUM_LANES-1]) - ramp_phase[(out_word + 1) % RING];
+    if (!lag_first_valid) begin
+      lag_first = difference;
+      lag_first_valid = 1;
+    end
+    difference = quarter_distance(difference - lag_first);
+    if (out_word < REF_SILENT_FIRST) begin
+      lag_sum_before += difference;
+      lag_count_before++;
+      return;
+    end
+    step = quarter_distance(difference - lag_sum_before / lag_count_before);
+    if (step < 0) step = -step;
+    if (step > lag_largest) lag_largest = step;
+    if (out_word == LAG_LAST - 1) begin
+      $display("tb_align_wavg: common phase up to %0d LSB off the ramp while the reference's lanes are invalid",
+               lag_largest);
+      if (lag_largest > PHASE_STEP_LIMIT)
+        error($sformatf("common phase %0d LSB off the ramp while the reference's lanes are invalid", lag_largest));
+    end
+  endfunction
+
   task automatic check(int c);
     int out_word = c - PHASE_CLOCK;
     int position;
@@ -280,6 +333,8 @@ module tb_align_wavg
     if (int'(status_bus.phase_valid) != model_phase_valid)
       error($sformatf("phase valid %0b, model %0d", status_bus.phase_valid, model_phase_valid));
     if (status_bus.reference_sc == 1) handed_over++;
+
+    lag_check(out_word);
 
     // floor(W / 16) of each weight loses less than one LSB
     weight_checks++;
@@ -355,6 +410,7 @@ module tb_align_wavg
     if (boundaries_failed[1] == 0) error("sc 1 never failed while silent");
     if (NUM_SC > 2 && boundaries_failed[2] == 0) error("sc 2 never failed while noisy");
     if (handed_over == 0) error("the reference never moved to sc 1");
+    if (lag_count_before == 0) error("the common phase was never measured against the ramp");
     if (compared < longint'(WORDS) * NUM_SC * NUM_LANES / 2) error($sformatf("only %0d lanes compared", compared));
     finish();
   end
