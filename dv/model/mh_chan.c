@@ -34,6 +34,7 @@ typedef struct {
   int valid;
   unsigned char word_valid[TX_RING / 4];
   int noise_only;
+  int pilot_runs_on;
   double gap_prob;
   double phase_offset;
   double last_phase;
@@ -123,6 +124,7 @@ static int lfsr_bit(uint32_t *s)
 /*
  * Word validity is drawn with the word's first symbol, so that a pilot in a word
  * that will be invalid does not advance the sequence, which pauses over gaps.
+ * A transmitter that runs on through the gap advances it anyway.
  */
 static void make_symbol(chan_sc_t *c)
 {
@@ -142,7 +144,7 @@ static void make_symbol(chan_sc_t *c)
       uint32_t state = c->lfsr[pol];
       c->tx_i[pol][slot] = lfsr_bit(&c->lfsr[pol]) ? -3 : 3;
       c->tx_q[pol][slot] = lfsr_bit(&c->lfsr[pol]) ? -3 : 3;
-      if (!c->word_valid[word_slot])
+      if (!c->word_valid[word_slot] && !c->pilot_runs_on)
         c->lfsr[pol] = state;
     } else {
       uint64_t bits = rng_next(&c->rng) >> 60;
@@ -259,6 +261,7 @@ void mh_chan_set_sc(int sc, const char *name, double value)
   }
   else if (!strcmp(name, "noise_only")) c->noise_only = value != 0.0;
   else if (!strcmp(name, "valid_gap_prob")) c->gap_prob = value;
+  else if (!strcmp(name, "pilot_runs_on")) c->pilot_runs_on = value != 0.0;
   else if (!strcmp(name, "slip")) c->phase_offset = wrap(c->phase_offset + lround(value) * M_PI / 2.0);
   else if (!strcmp(name, "quadrant")) c->phase_offset = wrap(lround(value) * M_PI / 2.0);
   else if (!strcmp(name, "phase_offset_rad")) c->phase_offset = wrap(value);

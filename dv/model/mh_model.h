@@ -29,7 +29,9 @@ double mh_chan_true_phase(int sc, int pol);
  * symbol) and "freq_offset_hz" for the common timeline. An event takes effect only
  * if it is scheduled at least 8 words ahead of the word that holds it. A gap in
  * valid pauses the pilot sequence, which an immediate "valid" of mh_chan_set_sc
- * cannot do for the few words the channel has already drawn.
+ * cannot do for the few words the channel has already drawn, unless "pilot_runs_on"
+ * of mh_chan_set_sc is 1, in which case the transmitter's sequence runs on through
+ * every gap of that subcarrier.
  */
 void mh_chan_schedule(int sc, const char *name, int at, double value);
 

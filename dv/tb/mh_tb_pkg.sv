@@ -619,6 +619,13 @@ package mh_tb_pkg;
     longint weight_checks;
     longint phase_checks;
     longint failed_clocks[8];
+    int hold_first;
+    int hold_last;
+    int hold_baseline;
+    bit hold_baseline_valid;
+    bit hold_failed;
+    int hold_largest;
+    longint hold_checks;
 
     function new(mh_env env);
       this.env = env;
@@ -627,6 +634,9 @@ package mh_tb_pkg;
 
     function void restart();
       measure_word = -1;
+      hold_first = -1;
+      hold_last = -1;
+      hold_baseline_valid = 0;
       baseline_valid = 0;
       last_reference = -1;
       last_lane3 = -1;
@@ -635,6 +645,17 @@ package mh_tb_pkg;
         last_weight[sc] = '0;
         zero_clocks[sc] = 0;
       end
+    endfunction
+
+    // The common phase must stay where it was at aligned word `first` until aligned word
+    // `last`, also while nothing changes any weight.
+    function void hold_phase(int first, int last);
+      hold_first = first;
+      hold_last = last;
+      hold_baseline_valid = 0;
+      hold_failed = 0;
+      hold_largest = 0;
+      hold_checks = 0;
     endfunction
 
     // mean deviation over the last words, relative to the latest one
@@ -758,6 +779,24 @@ package mh_tb_pkg;
       deviation_valid[phase_index%RING] = 0;
       if (phase_valid[phase_index%RING] && word_deviation(phase_index, deviation[phase_index%RING]))
         deviation_valid[phase_index%RING] = 1;
+      // held window
+      if (phase_index == hold_first) begin
+        hold_baseline_valid = window_mean(phase_index, hold_baseline);
+        if (!hold_baseline_valid)
+          env.error($sformatf("aligned word %0d: no common phase to hold from", phase_index));
+      end else if (hold_baseline_valid && phase_index > hold_first && phase_index <= hold_last &&
+                   window_mean(phase_index, mean)) begin
+        step = quarter_distance(mean - hold_baseline);
+        if (step < 0) step = -step;
+        hold_checks++;
+        if (step > hold_largest) hold_largest = step;
+        if (step > PHASE_STEP_LIMIT && !hold_failed) begin
+          hold_failed = 1;
+          env.error($sformatf("aligned word %0d: common phase moved %0d LSB from aligned word %0d", phase_index,
+                              step, hold_first));
+        end
+      end
+
       // one interval after the ramp has ended, against the mean before the first change
       if (phase_index == measure_word) begin
         measure_word = -1;

@@ -182,9 +182,10 @@ package mh_tb_tests_pkg;
       for (int sc = 0; sc < env.num_sc; sc++) read_slips(sc, slips_acquired[sc]);
     endtask
 
-    task check_slips(int expected[8], string what);
+    task check_slips(int expected[8], string what, bit [7:0] skip = '0);
       int slips;
       for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (skip[sc]) continue;
         read_slips(sc, slips);
         if (slips - slips_acquired[sc] != expected[sc])
           env.error($sformatf("sc %0d counted %0d slips after acquisition, %0d expected %s", sc,
@@ -218,6 +219,12 @@ package mh_tb_tests_pkg;
         else if (!back[sc])
           env.error($sformatf("sc %0d: no pilot sync within 800 words of the skew change of word %0d", sc, commit_word));
       end
+    endtask
+
+    task end_hold(string what);
+      if (env.invariants.hold_checks == 0) env.error($sformatf("the common phase was never measured %s", what));
+      env.note($sformatf("common phase %s: largest move %0d LSB over %0d words", what, env.invariants.hold_largest,
+                         env.invariants.hold_checks));
     endtask
 
     task poll_for_lock(int limit);
@@ -654,7 +661,37 @@ package mh_tb_tests_pkg;
       clocks(1500);
       datapath_reset(2);
       check_read(sc_addr(0, SC_STATE));
+
+      // datapath reset of one clock five steps into a weight ramp
+      clocks(1500);
+      reset_in_ramp();
+      check_read(ADDR_STATUS);
       clocks(words - env.word);
+    endtask
+
+    task reset_in_ramp();
+      bit [WEIGHT_W+3:0] last[8];
+      bit moved = 0;
+      int waited = 0;
+      foreach (last[sc]) last[sc] = env.vif.weight[sc];
+      while (!moved && waited < 200) begin
+        clocks(1);
+        waited++;
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          if (env.vif.weight[sc] != last[sc] && last[sc] != 0 && env.vif.weight[sc] != 0) moved = 1;
+          last[sc] = env.vif.weight[sc];
+        end
+      end
+      if (!moved) begin
+        env.error("no weight ramp within 200 clocks");
+        return;
+      end
+      clocks(4);
+      moved = 0;
+      for (int sc = 0; sc < env.num_sc; sc++) if (env.vif.weight[sc] != last[sc]) moved = 1;
+      if (!moved) env.error("the weight ramp ended before the datapath reset");
+      env.note($sformatf("datapath reset inside a weight ramp at word %0d", env.word));
+      datapath_reset(1);
     endtask
   endclass
 
@@ -969,6 +1006,9 @@ package mh_tb_tests_pkg;
   endclass
 
   class t_reference_dies extends mh_test;
+    localparam int NOISE_FIRST = 11_000;
+    localparam int NOISE_LAST = 13_500;
+
     function new(mh_env env);
       super.new(env, "t_reference_dies");
       min_sc = 2;
@@ -976,10 +1016,14 @@ package mh_tb_tests_pkg;
 
     task body();
       bit handed_over = 0;
+      int none[8] = '{default: 0};
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("snr_db", 18.0);
       mh_chan_schedule(0, "valid", 5000, 0.0);
       mh_chan_schedule(0, "valid", 9000, 1.0);
+      mh_chan_schedule(0, "noise_only", NOISE_FIRST, 1.0);
+      mh_chan_schedule(0, "noise_only", NOISE_LAST, 0.0);
+      env.symbols.ignore(0, NOISE_FIRST, NOISE_LAST + REACQUIRE_WORDS);
       power_up();
       release_datapath();
       acquire();
@@ -990,10 +1034,26 @@ package mh_tb_tests_pkg;
         if (env.vif.reference_sc != 0) handed_over = 1;
       end
       if (!handed_over) env.error("the reference was never handed over while it had no valid data");
+
+      // the reference turns to full-power noise with its valid high
+      watch_to(NOISE_FIRST - 200);
+      if (env.vif.reference_sc != 0)
+        env.error($sformatf("reference %0d before the noise, preferred 0", env.vif.reference_sc));
+      env.invariants.hold_phase(NOISE_FIRST - 1, NOISE_LAST + REACQUIRE_WORDS);
+      handed_over = 0;
+      while (env.word < NOISE_LAST) begin
+        watch(1);
+        if (env.vif.reference_sc != 0) handed_over = 1;
+      end
+      if (!handed_over) env.error("the reference was never handed over while it carried noise");
+      watch_to(NOISE_LAST + REACQUIRE_WORDS + LAT_TOTAL);
+      end_hold("while the reference carried noise");
+
       watch_to(words - 100);
       if (env.vif.reference_sc != 0)
         env.error($sformatf("reference %0d after the preferred subcarrier recovered", env.vif.reference_sc));
       watch_to(words);
+      check_slips(none, "on the other subcarriers", 8'h01);
     endtask
   endclass
 
@@ -1084,6 +1144,8 @@ package mh_tb_tests_pkg;
   endclass
 
   class t_restore extends mh_test;
+    localparam real LOAD_ROTATION = 20.0 / 360.0 * TWO_PI;
+
     function new(mh_env env);
       super.new(env, "t_restore");
       min_sc = 2;
@@ -1096,6 +1158,11 @@ package mh_tb_tests_pkg;
       bit [31:0] offset_before;
       bit [31:0] offset_after;
       int miss;
+      int coef_re[NUM_COEF];
+      int coef_im[NUM_COEF];
+      real rotated_re;
+      real rotated_im;
+      int load_word;
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("snr_db", 18.0);
       mh_chan_schedule(victim, "valid", 4000, 0.0);
@@ -1115,6 +1182,28 @@ package mh_tb_tests_pkg;
                          degrees, offset_before[PHASE_W-1:0], offset_after[PHASE_W-1:0], miss));
       if (miss > PHASE_STEP_LIMIT || miss < -PHASE_STEP_LIMIT)
         env.error($sformatf("restored offset %0d LSB off the true step modulo a quarter turn", miss));
+
+      // a coefficient load that rotates the victim's taps by 20 degrees
+      watch_to(12_900);
+      read(sc_addr(victim, SC_OFFSET), offset_before);
+      mh_chan_taps(victim, coef_re, coef_im);
+      for (int c = 0; c < NUM_COEF; c++) begin
+        rotated_re = $floor(coef_re[c] * $cos(LOAD_ROTATION) - coef_im[c] * $sin(LOAD_ROTATION) + 0.5);
+        rotated_im = $floor(coef_re[c] * $sin(LOAD_ROTATION) + coef_im[c] * $cos(LOAD_ROTATION) + 0.5);
+        coef_re[c] = int'(rotated_re);
+        coef_im[c] = int'(rotated_im);
+      end
+      write_taps(victim, coef_re, coef_im);
+      commit(8'(1 << victim));
+      load_word = env.last_commit_word;
+      watch_to(load_word + 1500);
+      read(sc_addr(victim, SC_OFFSET), offset_after);
+      truth = phase_word(LOAD_ROTATION);
+      miss = quarter_distance(int'(offset_after[PHASE_W-1:0]) - int'(offset_before[PHASE_W-1:0]) - truth);
+      env.note($sformatf("taps loaded on word %0d turned by 20 degrees, offset %0d before and %0d after, %0d LSB off",
+                         load_word, offset_before[PHASE_W-1:0], offset_after[PHASE_W-1:0], miss));
+      if (miss > PHASE_STEP_LIMIT || miss < -PHASE_STEP_LIMIT)
+        env.error($sformatf("offset after the rotated load %0d LSB off the rotation modulo a quarter turn", miss));
       watch_to(words);
     endtask
   endclass
@@ -1171,6 +1260,109 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  class t_pilot_gap extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_pilot_gap");
+      min_sc = 3;
+    endfunction
+
+    // Gaps of 10, 17, 40 and 400 words on two subcarriers. The pilot sequence of subcarrier 1
+    // pauses over every gap, and that of subcarrier 2 runs on through it.
+    task body();
+      int gap_first[4] = '{4000, 6000, 8000, 11_000};
+      int gap_words[4] = '{10, 17, 40, 400};
+      int none[8] = '{default: 0};
+      bit [7:0] victims = 8'h06;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      mh_chan_set_sc(2, "pilot_runs_on", 1.0);
+      for (int sc = 1; sc <= 2; sc++) begin
+        foreach (gap_first[k]) begin
+          mh_chan_schedule(sc, "valid", gap_first[k] + 3 * sc, 0.0);
+          mh_chan_schedule(sc, "valid", gap_first[k] + 3 * sc + gap_words[k], 1.0);
+        end
+      end
+      power_up();
+      release_datapath();
+      acquire();
+      if (env.word >= gap_first[0]) env.error("acquisition outlasted the first gap");
+      foreach (gap_first[k]) begin
+        watch_to(gap_first[k] - 20);
+        for (int sc = 1; sc <= 2; sc++)
+          if (env.vif.pilot_sync[sc] != '1) env.error($sformatf("sc %0d not in pilot sync before gap %0d", sc, k));
+      end
+      watch_to(words - 100);
+      for (int sc = 1; sc <= 2; sc++)
+        if (env.vif.pilot_sync[sc] != '1) env.error($sformatf("sc %0d not in pilot sync after the last gap", sc));
+      watch_to(words);
+      check_slips(none, "across the valid gaps");
+    endtask
+  endclass
+
+  class t_fo_wander extends mh_test;
+    // The limit was set from the aim of bringing the wander of 1 to 2 MHz rms well below 1 MHz.
+    localparam real WANDER_LIMIT_HZ = 0.5e6;
+    localparam int WINDOW_FIRST = 4000;
+    localparam real SYMBOL_RATE = 1.8e9;
+    localparam int FREQ_BITS = 24;
+
+    function new(mh_env env);
+      super.new(env, "t_fo_wander");
+    endfunction
+
+    // Frequency word against the channel's offset, read through FO_FREQ every few clocks from
+    // word 4,000 to the end of the run, at the Es/N0 of the accuracy target.
+    task body();
+      real offsets[2] = '{40e6, -75e6};
+      mh_apb_item item;
+      real error_hz;
+      real sum;
+      real square_sum;
+      real mean;
+      real rms;
+      int samples;
+      int reads;
+      min_compared = longint'(words) * 2 * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
+      power_up();
+      foreach (offsets[k]) begin
+        mh_chan_init(env.num_sc, seed + k);
+        mh_chan_set("linewidth_hz", 150e3);
+        mh_chan_set("snr_db", 14.6);
+        mh_chan_set("freq_offset_hz", offsets[k]);
+        if (k > 0) datapath_reset(4);
+        else release_datapath();
+        env.clear_lock_tracking();
+        sum = 0.0;
+        square_sum = 0.0;
+        samples = 0;
+        reads = 0;
+        while (env.word < words) begin
+          item = post(0, reads % 8 == 0 ? ADDR_STATUS : ADDR_FO_FREQ);
+          finish_item(item);
+          reads++;
+          if (item.addr != ADDR_FO_FREQ || item.done_word - STATUS_DELAY < WINDOW_FIRST) continue;
+          error_hz = real'(sext(item.rdata, FREQ_BITS)) * SYMBOL_RATE / 16777216.0 - offsets[k];
+          sum += error_hz;
+          square_sum += error_hz * error_hz;
+          samples++;
+        end
+        if (env.first_lock_word < 0 || env.first_lock_word > 9000)
+          env.error($sformatf("offset %0.0f MHz: no lock within 9000 words", offsets[k] / 1e6));
+        if (samples < 1000) begin
+          env.error($sformatf("offset %0.0f MHz: only %0d frequency reads in the window", offsets[k] / 1e6, samples));
+          continue;
+        end
+        mean = sum / samples;
+        rms = $sqrt(square_sum / samples);
+        env.note($sformatf("offset %0.0f MHz: frequency wander %0.3f MHz rms, mean error %0.3f MHz, %0d reads from word %0d",
+                           offsets[k] / 1e6, rms / 1e6, mean / 1e6, samples, WINDOW_FIRST));
+        if (rms > WANDER_LIMIT_HZ)
+          env.error($sformatf("offset %0.0f MHz: frequency wander %0.3f MHz rms, limit %0.1f MHz", offsets[k] / 1e6,
+                              rms / 1e6, WANDER_LIMIT_HZ / 1e6));
+      end
+    endtask
+  endclass
+
   function automatic mh_test create_test(string name, mh_env env);
     t_smoke smoke;
     t_channel channel;
@@ -1195,6 +1387,8 @@ package mh_tb_tests_pkg;
     t_restore restore;
     t_skew_reference skew_reference;
     t_quadrant_start quadrant_start;
+    t_pilot_gap pilot_gap;
+    t_fo_wander fo_wander;
     case (name)
       "t_smoke": begin smoke = new(env); return smoke; end
       "t_channel": begin channel = new(env); return channel; end
@@ -1219,6 +1413,8 @@ package mh_tb_tests_pkg;
       "t_restore": begin restore = new(env); return restore; end
       "t_skew_reference": begin skew_reference = new(env); return skew_reference; end
       "t_quadrant_start": begin quadrant_start = new(env); return quadrant_start; end
+      "t_pilot_gap": begin pilot_gap = new(env); return pilot_gap; end
+      "t_fo_wander": begin fo_wander = new(env); return fo_wander; end
       default: return null;
     endcase
   endfunction

@@ -14,7 +14,7 @@ module tb_align_wavg
     output int lane_pilot[8], output int restart[8], output int weight[8], output int failed[8],
     output int offset[8], output int snr[8], output int reference_sc, output int phase_valid);
 
-  localparam int WORDS = 16_384;
+  localparam int WORDS = 20_480;
   localparam int RING = 128;
   localparam int DATA_CLOCK = LAT_EQ + LAT_FO;
   localparam int BLOCK_CLOCK = DATA_CLOCK + LAT_BPS;
@@ -35,6 +35,14 @@ module tb_align_wavg
   localparam int HANDOVER_WORD = 11_008;
   localparam int DISABLE_WORD = 12_800;
   localparam int ENABLE_WORD = 14_080;
+  localparam int RAMP_FIRST = 16_384;
+  localparam int REF_GAP_FIRST = 17_500;
+  localparam int REF_GAP_LAST = 18_100;
+
+  // A residual of 4 MHz turns the phase by 4e6 / 1.8e9 turn per symbol, 36.4 LSB per word.
+  localparam real RAMP_STEP = 4.0e6 / 1.8e9 * 4096.0 * 4.0;
+  localparam int PHASE_LIMIT = 64;
+  localparam int MEAN_WORDS = 16;
 
   // register fields of the configuration copies
   localparam int ADDR_SC_ENABLE = 'h00C;
@@ -102,6 +110,16 @@ module tb_align_wavg
   int block_index[RING][8];
   int block_quality[RING][8];
   int index_state[NUM_SC];
+  real ramp_base[NUM_SC];
+  real true_phase[RING][NUM_SC];
+
+  // common phase against the ramp while the reference's lanes are invalid
+  real deviation[RING];
+  bit deviation_valid[RING];
+  real ramp_baseline;
+  bit ramp_baseline_valid;
+  real ramp_largest;
+  int ramp_checks;
 
   // model results of the call in clock c, checked in clock c + 1
   int model_valid[8];
@@ -146,7 +164,9 @@ module tb_align_wavg
     for (int sc = 0; sc < NUM_SC; sc++) cfg_bus.sc[sc].enable = enable[sc];
   endtask
 
-  // block of word n: index walk per subcarrier, noise-like quality while noisy
+  // Block of word n: index walk per subcarrier, noise-like quality while noisy. From RAMP_FIRST
+  // every subcarrier's index follows one phase ramp from its own start, dithered by up to a
+  // quarter of a test-phase step, and the reference loses its lanes for a while.
   task automatic make_word(int word);
     int slot = word % RING;
     for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
@@ -167,6 +187,12 @@ module tb_align_wavg
       if (sc == NUM_SC - 1 && word >= NOISY_FIRST && word <= NOISY_LAST) begin
         block_index[slot][sc] = random_range(0, 15);
         block_quality[slot][sc] = random_range(9000, 11000);
+      end
+      if (word >= RAMP_FIRST) begin
+        if (word == RAMP_FIRST) ramp_base[sc] = real'((block_index[slot][sc] - 8) * 64);
+        true_phase[slot][sc] = ramp_base[sc] + RAMP_STEP * real'(word - RAMP_FIRST);
+        block_index[slot][sc] = (int'($floor((true_phase[slot][sc] + real'(random_range(-16, 16))) / 64.0 + 0.5)) % 16 + 24) % 16;
+        if (sc == 1 && word >= REF_GAP_FIRST && word <= REF_GAP_LAST) word_valid[slot][sc] = 0;
       end
       if (word_valid[slot][sc] == 0) block_quality[slot][sc] = 0;
     end
@@ -280,12 +306,57 @@ module tb_align_wavg
     if (int'(status_bus.phase_valid) != model_phase_valid)
       error($sformatf("phase valid %0b, model %0d", status_bus.phase_valid, model_phase_valid));
     if (status_bus.reference_sc == 1) handed_over++;
+    if (out_word >= RAMP_FIRST) check_ramp(out_word);
 
     // floor(W / 16) of each weight loses less than one LSB
     weight_checks++;
     if (weight_sum != 0 && (weight_sum > WEIGHT_ONE || weight_sum < WEIGHT_ONE - NUM_SC + 1))
       error($sformatf("weights sum to %0d", weight_sum));
   endtask
+
+  function automatic real wrap_quarter(real value);
+    return value - 1024.0 * $floor((value + 512.0) / 1024.0);
+  endfunction
+
+  // Phase to mh_slice of the subcarriers other than the reference against their ramp, mean of
+  // the lanes of a word and then of MEAN_WORDS words, held within PHASE_LIMIT of its value before
+  // the gap of the reference.
+  function void check_ramp(int out_word);
+    int symbol;
+    int count = 0;
+    real sum = 0.0;
+    real mean = 0.0;
+    real step;
+    deviation_valid[out_word%RING] = 0;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (sc == 1) continue;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!wavg_bus.lane_valid[sc][lane]) continue;
+        symbol = 4 * out_word + lane - SKEW[sc];
+        if (symbol / 4 < RAMP_FIRST) return;
+        sum += wrap_quarter(real'(wavg_bus.phase[sc][lane]) - true_phase[(symbol/4)%RING][sc]);
+        count++;
+      end
+    end
+    if (count == 0) return;
+    deviation[out_word%RING] = sum / count;
+    deviation_valid[out_word%RING] = 1;
+    for (int n = out_word - MEAN_WORDS + 1; n <= out_word; n++) begin
+      if (!deviation_valid[n%RING]) return;
+      mean += deviation[n%RING] / MEAN_WORDS;
+    end
+    if (out_word == REF_GAP_FIRST - 1) begin
+      ramp_baseline = mean;
+      ramp_baseline_valid = 1;
+    end else if (ramp_baseline_valid && out_word >= REF_GAP_FIRST && out_word <= REF_GAP_LAST + 400) begin
+      step = wrap_quarter(mean - ramp_baseline);
+      if (step < 0.0) step = -step;
+      ramp_checks++;
+      if (step > ramp_largest) ramp_largest = step;
+      if (step > PHASE_LIMIT && step == ramp_largest)
+        error($sformatf("word %0d: phase %0.1f LSB off its value before the reference's gap", out_word, step));
+    end
+  endfunction
 
   initial begin
     void'($value$plusargs("SEED=%d", seed));
@@ -355,6 +426,8 @@ module tb_align_wavg
     if (boundaries_failed[1] == 0) error("sc 1 never failed while silent");
     if (NUM_SC > 2 && boundaries_failed[2] == 0) error("sc 2 never failed while noisy");
     if (handed_over == 0) error("the reference never moved to sc 1");
+    if (ramp_checks == 0) error("the phase was never measured during the reference's gap");
+    $display("tb_align_wavg: largest move of the phase during the reference's gap %0.1f LSB", ramp_largest);
     if (compared < longint'(WORDS) * NUM_SC * NUM_LANES / 2) error($sformatf("only %0d lanes compared", compared));
     finish();
   end
