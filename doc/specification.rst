@@ -894,13 +894,34 @@ soft scale or enable to output words M onward, counted in output clocks.
 Pilot check. A lane is checked as a pilot when it leaves the block with both
 its output valid and its pilot flag set. If several such lanes are in one
 word, only the lowest-numbered one is checked. Both polarizations are checked
-on that lane. A strobe on an invalid lane is ignored, and invalid lanes leave
-every pilot state unchanged, so a gap in valid data is a pause in the pilot
-sequence. Pilots lost in a gap make the following checks fail, which counts
-slips until LOSS_COUNT failures end the sync. A disabled subcarrier has no
-valid lanes and keeps its state. The
-check of a word uses the state left by the previous word, so pilots in
-consecutive words are each checked in order.
+on that lane. A strobe on an invalid lane is ignored. The check of a word
+uses the state left by the previous word, so pilots in consecutive words are
+each checked in order.
+
+Pilot positions. Pilots are expected every 16 words (64 symbols). Each
+subcarrier counts the output words since its last pilot position in D (0 to
+15), valid or not, enabled or not. For each output word in turn:
+
+1. A word with a checked pilot sets D to 0.
+2. Otherwise, a word in which D is 15 is a missed pilot position, and D
+   becomes 0.
+3. Otherwise D increments.
+
+A pilot that falls in an invalid word, or on a disabled subcarrier, is
+therefore missed exactly 16 words after the previous position, and a gap
+longer than a pilot interval misses one position per 16 words. A gap that
+covers no pilot position has no effect on the pilot state. The datapath reset
+clears D. Its value before the first checked pilot has no effect, because a
+missed position then changes nothing (see below), and a restart leaves it
+unchanged.
+
+Gaps. Across missed positions the source may have paused its pilot sequence,
+so that the next pilot carries the bits the missed one would have carried, or
+run on, so that the bits of the missed pilots are lost. The block does not
+know which. Each polarization therefore follows two candidates, the paused
+one and the run-on one, in acquisition as two banks and in sync as two
+sequence states, and keeps the one that the pilots after the gap confirm.
+Without missed positions the two are equal and behave as one.
 
 Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
 symbol w, before any correction. The bit pair of a quadrant is its pair of
@@ -923,80 +944,137 @@ which differs from the signs of the corrected symbol when a component of w is
 zero.
 
 Prediction. A 15-bit sequence state s predicts the next pilot's bits
-``p = (s[14] xor s[13], s[13] xor s[12])``, whose quadrant is q_p. Advancing s
-by a pilot with bits (b_I, b_Q) gives ``{s[12:0], b_I, b_Q}``, which is two
-steps of the LFSR when the bits are the prediction. A state that has taken in
-8 pilots therefore holds the last 15 of their 16 bits and predicts the ninth
-pilot.
+``p = (s[14] xor s[13], s[13] xor s[12])``, whose quadrant is q(s). Advancing
+s by a pilot with bits (b_I, b_Q) gives ``{s[12:0], b_I, b_Q}``, which is two
+steps of the LFSR when the bits are the prediction. Advancing s by its own
+prediction is called a step of s. A state that has taken in 8 pilots holds the
+last 15 of their 16 bits and predicts the ninth pilot.
 
-Acquisition. A polarization that is not in sync keeps a fill count F (0 to 8)
-and, for each hypothesis h, a history H_h (15 bits) and a hit count N_h
-(0 to 15). At each checked pilot, for every h in parallel:
+Acquisition. A polarization that is not in sync keeps two banks, P (paused)
+and A (run-on). Bank b has a fill count F_b (0 to 8) and, for each hypothesis
+h, a history H_b,h (15 bits) and a hit count N_b,h (0 to 15). At each checked
+pilot, for both banks and every h in parallel:
 
 1. d_h is the decode of the pilot under h.
-2. If F is 8, d_h is compared with the prediction from H_h. A match
-   increments N_h, saturating at 15, and a mismatch clears N_h. If F is below
-   8, F increments and N_h stays zero.
-3. H_h is advanced by d_h.
+2. If F_A is 8, d_h is compared with the prediction from H_b,h. A match
+   increments N_b,h, saturating at 15, and a mismatch clears N_b,h. If F_A is
+   below 8, N_b,h is cleared.
+3. F_b increments if it is below 8, and H_b,h is advanced by d_h.
 
-Sync is declared at a pilot where F was 8 and exactly one hypothesis matched
-with ``N_h + 1 >= max(SYNC_COUNT, 1)``, N_h taken before the pilot. That h
-becomes k_c, s is set to the new H_h, and the polarization is in sync from
-this pilot on. When two or more hypotheses qualify at one pilot, none is
-taken and their counts go on, because a hypothesis a quarter turn off
-matches about one pilot in four and would otherwise often win a tie with the
-true one. A failed prediction restarts only
-that hypothesis's count. Its history keeps shifting, so it is reloaded from
-the 8 most recent pilots. The earliest sync is therefore at pilot
-``8 + max(SYNC_COUNT, 1)`` after a restart. Acquisition changes k_c only at
-the sync pilot and counts no slip. The histories and hit counts play no part
-in sync, and F restarts from zero when sync ends, so their values in sync do
-not matter.
+At a missed position, bank P is left unchanged. If F_A is 8, every H_A,h
+takes one step and the hit counts are kept. If F_A is below 8, F_A is
+cleared, because a partly filled history cannot be carried over a lost
+pilot. F_P is never below F_A, so F_A of 8 means that both banks are full.
 
-Tracking. In sync, each checked pilot is compared with the prediction from s
-after the held correction. The residual is ``r = (g - k_c - q_p) mod 4``, and
-then:
+Hypothesis h is ready in bank b at a pilot where F_A was 8, d_h matched and
+``N_b,h + 1 >= max(SYNC_COUNT, 1)``, with N_b,h taken before the pilot. Sync
+is declared at a pilot where exactly one hypothesis is ready, in either bank
+or in both. That h becomes k_c and k_u. The paused state s is the new H_P,h
+if h is ready in bank P and the new H_A,h otherwise, the run-on state u is
+the new H_A,h if h is ready in bank A and the new H_P,h otherwise, and the
+polarization is in sync from this pilot on.
 
-1. s is advanced by the predicted bits, whatever was received.
-2. k_c becomes ``(k_c + r) mod 4``, which equals ``(g - q_p) mod 4``.
-3. A residual other than zero increments the failure count E (0 to 15,
-   saturating), and a residual of zero clears E.
+When two or more hypotheses are ready at one pilot, none is taken and their
+counts go on, because a hypothesis a quarter turn off, or a history that
+spans a gap the wrong way, matches about one pilot in four and would
+otherwise often win a tie with the true one. Both banks count only while F_A
+is 8, so the true hypothesis of the bank that matches the source starts
+counting no later than any chance run in the other bank and can only tie
+with it. A failed prediction restarts only that hypothesis's count. Its
+history keeps shifting, so it is reloaded from the 8 most recent pilots. The
+earliest sync is therefore at pilot ``8 + max(SYNC_COUNT, 1)`` after a
+restart or after the last missed position that cleared F_A. Acquisition
+changes k_c only at the sync pilot and counts no slip. The banks play no part
+in sync, and F_P and F_A restart from zero when sync ends, so their values in
+sync do not matter.
+
+Tracking. In sync, a polarization holds the paused candidate (s, k_c) and the
+run-on candidate (u, k_u). k_c is the correction in force, and k_u is used
+only by the check below. At a missed position, u takes one step, and s, k_c
+and k_u are unchanged. At each checked pilot, with the residuals
+``r_s = (g - k_c - q(s)) mod 4`` and ``r_u = (g - k_u - q(u)) mod 4`` taken
+before the pilot:
+
+1. s and u each take one step, whatever was received.
+2. If r_s is zero and r_u is not, u becomes s and k_u becomes k_c. If r_u is
+   zero and r_s is not, s becomes u and k_c becomes k_u. If both are zero,
+   both candidates are kept.
+3. If neither is zero, the check fails. k_c becomes ``(g - q(s)) mod 4`` and
+   k_u becomes ``(g - q(u)) mod 4``, with q taken before step 1, so each
+   candidate absorbs its own residual, and the failure count E (0 to 15)
+   increments, saturating. Otherwise E is cleared.
 4. When E reaches ``max(LOSS_COUNT, 1)`` the polarization leaves sync at this
-   pilot: F, every N_h and E are cleared, k_c keeps the value from step 2, and
-   acquisition starts with the next pilot.
+   pilot: F_P, F_A, every N_b,h and E are cleared, k_c keeps the value from
+   steps 2 and 3, and acquisition starts with the next pilot.
 
-Because every residual is absorbed into k_c, r also equals the quadrant step
-from the previous pilot to this one minus the predicted step, which a constant
-quarter-turn rotation of the symbols cannot change. This is the
-quadrant-invariant check of loss of sync. A single slip fails it once, so it
-is corrected without loss of sync when LOSS_COUNT is at least 2, and two slips
-at consecutive pilots are both undone.
+Steps 2 and 3 give the new k_c that is in force from the pilot's own lane.
+With equal candidates the residuals are equal and the check reduces to the
+single-sequence check: every residual is absorbed into k_c, so r also equals
+the quadrant step from the previous pilot to this one minus the predicted
+step, which a constant quarter-turn rotation of the symbols cannot change.
+This is the quadrant-invariant check of loss of sync. A single slip fails it
+once, so it is corrected without loss of sync when LOSS_COUNT is at least 2,
+and two slips at consecutive pilots are both undone.
+
+The cases of a gap resolve as follows.
+
+==============================================  ==================================================
+Case                                            Outcome
+==============================================  ==================================================
+Gap that covers no pilot position               No effect, whether the source paused or ran on
+Gap in sync, source paused                      r_s is zero at the next pilot. The run-on candidate
+                                                is dropped at the first pilot where it mismatches
+                                                (three in four), and no slip is counted
+Gap in sync, source ran on                      r_u is zero, the paused candidate is dropped in the
+                                                same way and k_c takes k_u, and no slip is counted
+Gap longer than a pilot interval                u takes one step per missed position, so the
+                                                outcome is as above for any length
+Gap while acquiring with F_A of 8               Bank A steps over the gap and bank P does not. The
+                                                bank that matches the source goes on counting, and
+                                                the other gives chance matches that can only tie
+Gap while acquiring with F_A below 8            Bank A fills again, and neither bank counts until
+                                                it is full
+Slip at the first pilot after a gap             Both residuals are nonzero, one slip is counted,
+                                                each candidate absorbs its residual, and the next
+                                                pilot picks the candidate. Until then k_c is the
+                                                paused candidate's, so a source that ran on has
+                                                the slip corrected at that next pilot
+Slip while both candidates are kept             The wrong candidate matches by chance one time in
+                                                four and is kept alone. Its later checks fail, and
+                                                sync is lost after LOSS_COUNT failures
+Subcarrier disabled and enabled again           No pilot is checked while disabled, so u runs on
+                                                and the first pilot after re-enabling decides
+Pilot later than 16 words after the last        A source whose symbol count pauses over invalid
+                                                words gives a missed position 16 words after the
+                                                previous pilot, and the late pilot sets D to 0,
+                                                so it is treated as a paused source
+==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
-checked pilot at which at least one polarization is in sync and has a
-residual other than zero. A slip that hits both polarizations therefore counts
-once. SC_SLIPS counts the pulses and saturates at 65535.
+checked pilot at which at least one polarization is in sync and its check
+fails. A slip that hits both polarizations therefore counts once. SC_SLIPS
+counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
 reaches mh_slice with that word's phase. It takes both polarizations of the
-subcarrier out of sync and clears F, every N_h and E before the pilot of that
-word is checked, so that pilot is the first one collected. k_c is kept, and
-a restart counts no slip.
+subcarrier out of sync and clears F_P, F_A, every N_b,h and E before the
+pilot of that word is checked, so that pilot is the first one collected. k_c
+is kept, and a restart counts no slip.
 
 Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots checked in output
 word M onward when a commit has its marker on word M, as for the soft scale.
 
 Status and timing. SYNC_X and SYNC_Y show the sync state of the two
-polarizations. A pilot is checked in the fourth clock after its word enters
-mh_slice. With T the clock in which that word is at the output ports and B
-the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the check is made in
-clock T - B - 3, and the state after it, the sync flags and the slip pulse
-are new in clock T - B - 2. Through the status register of mh_csr, a read
-that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS as they stand
-after the pilots of output words up to t - 34 (output word o is at the
-output ports in clock o + 40). The datapath
-reset takes every polarization out of sync and clears k_c, s, every H_h, F,
-every N_h, E and the slip pulse.
+polarizations. A pilot is checked, and D is updated, in the fourth clock
+after its word enters mh_slice. With T the clock in which that word is at the
+output ports and B the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the
+check is made in clock T - B - 3, and the state after it, the sync flags and
+the slip pulse are new in clock T - B - 2. Through the status register of
+mh_csr, a read that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS
+as they stand after the pilots of output words up to t - 34 (output word o is
+at the output ports in clock o + 40). The datapath reset takes every
+polarization out of sync and clears k_c, k_u, s, u, every H_b,h, F_P, F_A,
+every N_b,h, E, D and the slip pulse.
 
 Pilot sequence
 --------------
