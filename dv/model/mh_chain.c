@@ -421,6 +421,7 @@ static void align_word(int w)
 
   memset(aw, 0, sizeof *aw);
   aw->cfg = ow->cfg;
+  aw->commit = ow->commit;
   for (int sc = 0; sc < num_sc; sc++) {
     ow->out_restart[sc] = 0;
     ow->out_lane_valid[sc] = 0;
@@ -625,6 +626,7 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
     if (!strcmp(name, "v")) return aw->v[sc][lane];
     if (!strcmp(name, "psi")) return aw->psi;
     if (!strcmp(name, "anchor")) return aw->anchor[lane];
+    if (!strcmp(name, "anchor_sc")) return aw->anchor_sc[lane];
     if (!strcmp(name, "delta")) return aw->delta[sc][lane];
     if (!strcmp(name, "keep")) return aw->keep[sc][lane];
     if (!strcmp(name, "common_phase")) return aw->phi[lane];

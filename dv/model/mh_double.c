@@ -246,8 +246,11 @@ static void slice_word(int word, int *out_valid, int *out_pilot, int *out_i, int
         double complex p = v[pol][pilot_lane];
         int g = creal(p) >= 0.0 ? (cimag(p) >= 0.0 ? 0 : 3) : (cimag(p) >= 0.0 ? 1 : 2);
         mh_pilot_check(&pilots[sc][pol], g, cfg.sync_count, cfg.loss_count);
+      } else if (pilots[sc][0].since == 15) {
+        mh_pilot_missed(&pilots[sc][pol]);
       }
     }
+    pilots[sc][0].since = pilot_lane >= 0 || pilots[sc][0].since == 15 ? 0 : pilots[sc][0].since + 1;
 
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
       if (!((out_valid[sc] >> lane) & 1))

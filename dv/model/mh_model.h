@@ -73,7 +73,7 @@ int mh_model_word(void);
  * "freq" (f used by the word), "included", "sum_re", "sum_im", "residual" (e),
  * "loop_f", "loop_r", "smooth", "locked" (after the word), and per block
  * "bps_index", "bps_quality", "u". Values of an output word w come from mh_wavg as soon
- * as it has run the clock that holds them: "v", "psi", "anchor", "delta", "keep", "common_phase"
+ * as it has run the clock that holds them: "v", "psi", "anchor", "anchor_sc" (-1 for Psi), "delta", "keep", "common_phase"
  * and the values in use in clock w + 23 ("weight", "weight_raw" with its 4 ramp bits, "common_valid", "reference",
  * "reference_live") from input word w + 23 on; "phase", "position", "boundary" and the
  * values of clock w + 28 ("failed", "offset", "snr") from input word w + 28 on; the

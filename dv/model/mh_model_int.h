@@ -30,20 +30,25 @@ typedef struct {
   int coef_im[MH_NUM_SC][MH_NUM_COEF];
 } mh_cfg_t;
 
+/* pilot state of one polarization, banks and candidates indexed 0 (paused) and 1 (run on) */
 typedef struct {
   int sync;
-  int kc;
-  uint32_t s;
-  int fill;
-  uint32_t history[4];
-  int hits[4];
+  int kc, ku;
+  uint32_t s, u;
+  int fill[2];
+  uint32_t history[2][4];
+  int hits[2][4];
   int fails;
+  int since; /* words since the last pilot position, kept in the state of polarization X only */
 } mh_pilot_t;
 
 int mh_pilot_quadrant(int re, int im);
 void mh_pilot_reset(mh_pilot_t *p);
 void mh_pilot_restart(mh_pilot_t *p);
+/* checked pilot of quadrant g, returns 1 when a polarization in sync fails its check */
 int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count);
+/* missed pilot position */
+void mh_pilot_missed(mh_pilot_t *p);
 void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im);
 
 /* one output word of one subcarrier, symbols and outputs indexed pol * 4 + lane; returns the slip pulse */
@@ -63,6 +68,7 @@ typedef struct {
 /* an mh_align output word as it passes mh_wavg */
 typedef struct {
   mh_cfg_t cfg;
+  int commit;
   int lane_valid[MH_NUM_SC];
   int pilot[MH_NUM_SC];
   int restart[MH_NUM_SC];
@@ -72,6 +78,7 @@ typedef struct {
   int v[MH_NUM_SC][MH_NUM_LANES];
   int psi;
   int anchor[MH_NUM_LANES];
+  int anchor_sc[MH_NUM_LANES]; /* subcarrier that anchors the lane, -1 for Psi */
   int usable[MH_NUM_SC][MH_NUM_LANES];
   int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];
@@ -127,7 +134,9 @@ typedef struct {
   int ramp_left;
   int reference, ref_live;
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC];
-  int restore_pending[MH_NUM_SC];
+  int live[MH_NUM_SC];
+  int restore_pending[MH_NUM_SC], restore_wait[MH_NUM_SC];
+  int quiet_restart; /* subcarrier whose restart flags set no request after a mass skew change, or -1 */
   int settle_end[MH_NUM_SC];
   int snr[MH_NUM_SC];
 
@@ -160,6 +169,7 @@ typedef struct {
   double v[MH_NUM_SC][MH_NUM_LANES];
   double psi;
   double anchor[MH_NUM_LANES];
+  int anchor_sc[MH_NUM_LANES];
   int usable[MH_NUM_SC][MH_NUM_LANES];
   int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];
@@ -187,6 +197,7 @@ typedef struct {
   int ramp_left;
   int reference, ref_live;
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC], restore_pending[MH_NUM_SC];
+  int live[MH_NUM_SC], restore_wait[MH_NUM_SC];
   int settle_end[MH_NUM_SC];
   int position, rephased;
   int count[MH_NUM_SC], quarter[MH_NUM_SC];

@@ -181,6 +181,37 @@ static void test_lfsr(void)
   CHECK(ok, "pilots not at the corner levels");
 }
 
+/*
+ * Missed pilot positions in sync and while acquiring, from a source that paused its sequence and
+ * from one that ran on. No check may fail, and every case ends in sync with the true correction.
+ */
+static void test_pilot_gaps(void)
+{
+  static const struct {
+    int before, missed;
+  } gap[] = {{20, 1}, {20, 3}, {20, 25}, {9, 2}, {4, 2}, {14, 1}};
+  int quadrant[120];
+
+  pilot_quadrants(0x2C51, 120, quadrant);
+  for (int k = 0; k < (int)(sizeof gap / sizeof gap[0]); k++)
+    for (int runs_on = 0; runs_on < 2; runs_on++) {
+      mh_pilot_t p;
+      int h = (k + runs_on) & 3, fails = 0, next;
+      mh_pilot_reset(&p);
+      for (next = 0; next < gap[k].before; next++)
+        fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
+      for (int m = 0; m < gap[k].missed; m++)
+        mh_pilot_missed(&p);
+      if (runs_on)
+        next += gap[k].missed;
+      for (int end = next + 30; next < end; next++)
+        fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
+      CHECK(fails == 0 && p.sync && p.kc == h, "gap of %d positions after %d pilots, source %s: %d failed checks, "
+            "sync %d, k_c %d for %d", gap[k].missed, gap[k].before, runs_on ? "ran on" : "paused", fails, p.sync,
+            p.kc, h);
+    }
+}
+
 /* acquisition under each hypothesis, then slips while in sync */
 static void test_pilot_tracker(void)
 {
@@ -821,6 +852,7 @@ int main(int argc, char **argv)
     test_units();
     test_lfsr();
     test_pilot_tracker();
+    test_pilot_gaps();
     test_weights();
     test_registers();
     test_equalizer();

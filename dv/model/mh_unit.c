@@ -134,6 +134,7 @@ void mh_unit_wavg_step(const int *valid, const int *index, const int *quality, c
   /* skew */
   memset(aw, 0, sizeof *aw);
   aw->cfg = b->cfg;
+  aw->commit = n == 0 || n == unit_commit_word;
   for (int sc = 0; sc < unit_num_sc; sc++) {
     if (n == 0) {
       unit_skew[sc] = b->cfg.skew[sc];

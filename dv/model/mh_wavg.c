@@ -2,7 +2,7 @@
 #include "mh_model.h"
 #include "mh_model_int.h"
 
-#define ONE_WEIGHT (1 << 20)
+#define RESTORE_WAIT 31
 
 enum { TRACKING, RESTORING, FAILED };
 
@@ -67,6 +67,7 @@ void mh_wavg_reset(mh_wavg_t *a, int num_sc)
     a->state[sc] = RESTORING;
     a->settle_end[sc] = -1;
   }
+  a->quiet_restart = -1;
   mh_wavg_snapshot(a, &a->status_now);
   for (int t = 0; t < MH_WAVG_RING; t++)
     a->status[t] = a->status_now;
@@ -81,18 +82,11 @@ static const mh_cfg_t *interval_cfg(mh_wavg_t *a, int t)
   return &word_at(a, n < 0 ? 0 : n)->cfg;
 }
 
-/* products, sum and quadrant unwrap of word n, with the weights and reference read in clock n + 23 */
+/* products, sum and quadrant unwrap of word n, with the weights read in clock n + 23 */
 static void average(mh_wavg_t *a, int n)
 {
   mh_wavg_word_t *w = word_at(a, n);
-  int all_zero = 1;
-  int64_t gain[MH_NUM_SC];
   int previous = n >= 1 ? word_at(a, n - 1)->phi[3] : 0;
-
-  for (int sc = 0; sc < a->num_sc; sc++)
-    all_zero &= a->weight[sc] == 0;
-  for (int sc = 0; sc < a->num_sc; sc++)
-    gain[sc] = all_zero ? (sc == a->reference && a->ref_live ? ONE_WEIGHT : 0) : a->weight[sc];
 
   for (int lane = 0; lane < MH_NUM_LANES; lane++) {
     int64_t sum = 0;
@@ -101,11 +95,13 @@ static void average(mh_wavg_t *a, int n)
     for (int sc = 0; sc < a->num_sc; sc++) {
       if (!w->keep[sc][lane])
         continue;
-      sum += gain[sc] * w->delta[sc][lane];
-      contributes |= gain[sc] != 0;
+      sum += a->weight[sc] * w->delta[sc][lane];
+      contributes |= a->weight[sc] != 0;
     }
     average_phase = (int)mh_mod(w->anchor[lane] + ((sum + (1 << 19)) >> 20), 4096);
-    w->phi[lane] = contributes ? (int)mh_mod(previous + wrap_quarter(average_phase - previous), 4096) : previous;
+    w->phi[lane] = contributes || w->anchor_sc[lane] >= 0
+                       ? (int)mh_mod(previous + wrap_quarter(average_phase - previous), 4096)
+                       : previous;
   }
 }
 
@@ -223,7 +219,9 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
     b->active[sc] = b->healthy[sc] && !low;
-    a->restore_pending[sc] = 0;
+    a->live[sc] = b->live[sc];
+    if (a->restore_wait[sc] == 0)
+      a->restore_pending[sc] = 0;
   }
 }
 
@@ -348,27 +346,49 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
   if (n >= 0) {
     mh_wavg_word_t *w = word_at(a, n);
     int ref = a->reference;
+    int excluded[MH_NUM_SC];
     w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0;
     for (int sc = 0; sc < a->num_sc; sc++) {
-      int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
+      excluded[sc] = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
                      t <= a->settle_end[sc];
-      requests[sc] |= w->restart[sc];
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
-        w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality && !excluded;
+        w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality && !excluded[sc];
       }
     }
 
+    /* mass skew change at the commit marker, against the skews of the previous word */
+    if (w->commit) {
+      const mh_cfg_t *before = &word_at(a, n - 1)->cfg;
+      int mass = n > 0 && a->ref_live && w->cfg.skew[ref] != before->skew[ref];
+      for (int sc = 0; sc < a->num_sc && mass; sc++)
+        if (sc != ref && a->weight[sc] != 0 && !excluded[sc] && w->cfg.skew[sc] == before->skew[sc])
+          mass = 0;
+      a->quiet_restart = mass ? ref : -1;
+    }
+    for (int sc = 0; sc < a->num_sc; sc++)
+      requests[sc] |= w->restart[sc] && sc != a->quiet_restart;
+
     /* anchor and deviations */
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
-      int by_reference = a->ref_live && w->ok[ref][lane];
-      w->anchor[lane] = by_reference ? w->v[ref][lane] : w->psi;
+      int anchor = -1;
+      int can[MH_NUM_SC] = {0};
+      for (int sc = 0; sc < a->num_sc; sc++)
+        can[sc] = w->ok[sc][lane] && w->quality[sc][lane] <= w->cfg.var_threshold && a->live[sc] &&
+                  a->fail_count[sc] == 0;
+      if (can[ref])
+        anchor = ref;
+      for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
+        if (sc != ref && can[sc] && a->weight[sc] != 0)
+          anchor = sc;
+      w->anchor_sc[lane] = anchor;
+      w->anchor[lane] = anchor >= 0 ? w->v[anchor][lane] : w->psi;
       for (int sc = 0; sc < a->num_sc; sc++) {
         int delta = wrap_quarter(w->v[sc][lane] - w->anchor[lane]);
         int magnitude = delta < 0 ? -delta : delta;
         w->delta[sc][lane] = delta;
-        w->keep[sc][lane] = w->ok[sc][lane] && (!by_reference || magnitude <= 4 * w->cfg.outlier_phase);
+        w->keep[sc][lane] = w->ok[sc][lane] && (anchor < 0 || magnitude <= 4 * w->cfg.outlier_phase);
       }
     }
   }
@@ -391,8 +411,14 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
     a->ramp_left--;
   }
 
-  for (int sc = 0; sc < a->num_sc; sc++)
-    a->restore_pending[sc] |= requests[sc] || io->restore(io->context, t, sc);
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    if (requests[sc] || io->restore(io->context, t, sc)) {
+      a->restore_pending[sc] = 1;
+      a->restore_wait[sc] = RESTORE_WAIT;
+    } else if (a->restore_wait[sc] > 0) {
+      a->restore_wait[sc]--;
+    }
+  }
 
   {
     int failed = 0, before = a->failed_at[mh_mod(t, MH_WAVG_RING)];

@@ -34,14 +34,7 @@ static const mh_cfg_t *interval_cfg(mh_dwavg_t *a, int t)
 static void average(mh_dwavg_t *a, int n)
 {
   mh_dwavg_word_t *w = word_at(a, n);
-  int all_zero = 1;
-  double gain[MH_NUM_SC];
   double previous = n >= 1 ? word_at(a, n - 1)->phi[3] : 0.0;
-
-  for (int sc = 0; sc < a->num_sc; sc++)
-    all_zero &= a->weight[sc] == 0.0;
-  for (int sc = 0; sc < a->num_sc; sc++)
-    gain[sc] = all_zero ? (sc == a->reference && a->ref_live ? 1.0 : 0.0) : a->weight[sc];
 
   for (int lane = 0; lane < MH_NUM_LANES; lane++) {
     double sum = 0.0;
@@ -49,10 +42,11 @@ static void average(mh_dwavg_t *a, int n)
     for (int sc = 0; sc < a->num_sc; sc++) {
       if (!w->keep[sc][lane])
         continue;
-      sum += gain[sc] * w->delta[sc][lane];
-      contributes |= gain[sc] != 0.0;
+      sum += a->weight[sc] * w->delta[sc][lane];
+      contributes |= a->weight[sc] != 0.0;
     }
-    w->phi[lane] = contributes ? turn(previous + wrap_quarter(w->anchor[lane] + sum - previous)) : previous;
+    w->phi[lane] = contributes || w->anchor_sc[lane] >= 0 ? turn(previous + wrap_quarter(w->anchor[lane] + sum - previous))
+                                                          : previous;
   }
 }
 
@@ -155,7 +149,9 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
     b->active[sc] = b->healthy[sc] && !low;
-    a->restore_pending[sc] = 0;
+    a->live[sc] = b->live[sc];
+    if (a->restore_wait[sc] == 0)
+      a->restore_pending[sc] = 0;
   }
 }
 
@@ -237,12 +233,22 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
         w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality && !excluded;
       }
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
-      int by_reference = a->ref_live && w->ok[ref][lane];
-      w->anchor[lane] = by_reference ? w->v[ref][lane] : w->psi;
+      int anchor = -1;
+      int can[MH_NUM_SC] = {0};
+      for (int sc = 0; sc < a->num_sc; sc++)
+        can[sc] = w->ok[sc][lane] && w->quality[sc][lane] <= w->cfg.var_threshold && a->live[sc] &&
+                  a->fail_count[sc] == 0;
+      if (can[ref])
+        anchor = ref;
+      for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
+        if (sc != ref && can[sc] && a->weight[sc] != 0.0)
+          anchor = sc;
+      w->anchor_sc[lane] = anchor;
+      w->anchor[lane] = anchor >= 0 ? w->v[anchor][lane] : w->psi;
       for (int sc = 0; sc < a->num_sc; sc++) {
         w->delta[sc][lane] = wrap_quarter(w->v[sc][lane] - w->anchor[lane]);
         w->keep[sc][lane] =
-            w->ok[sc][lane] && (!by_reference || fabs(w->delta[sc][lane]) <= 4 * w->cfg.outlier_phase);
+            w->ok[sc][lane] && (anchor < 0 || fabs(w->delta[sc][lane]) <= 4 * w->cfg.outlier_phase);
       }
     }
   }
@@ -280,8 +286,14 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
       a->weight[sc] = a->ramp_left ? a->weight[sc] + a->ramp_step[sc] : a->ramp_target[sc];
   }
 
-  for (int sc = 0; sc < a->num_sc; sc++)
-    a->restore_pending[sc] |= io->restore(io->context, t, sc);
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    if (io->restore(io->context, t, sc)) {
+      a->restore_pending[sc] = 1;
+      a->restore_wait[sc] = 31;
+    } else if (a->restore_wait[sc] > 0) {
+      a->restore_wait[sc]--;
+    }
+  }
 
   {
     int failed = 0;

@@ -1163,6 +1163,7 @@ package mh_tb_tests_pkg;
       real rotated_re;
       real rotated_im;
       int load_word;
+      int reinit_word;
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("snr_db", 18.0);
       mh_chan_schedule(victim, "valid", 4000, 0.0);
@@ -1185,7 +1186,6 @@ package mh_tb_tests_pkg;
 
       // a coefficient load that rotates the victim's taps by 20 degrees
       watch_to(12_900);
-      read(sc_addr(victim, SC_OFFSET), offset_before);
       mh_chan_taps(victim, coef_re, coef_im);
       for (int c = 0; c < NUM_COEF; c++) begin
         rotated_re = $floor(coef_re[c] * $cos(LOAD_ROTATION) - coef_im[c] * $sin(LOAD_ROTATION) + 0.5);
@@ -1196,12 +1196,26 @@ package mh_tb_tests_pkg;
       write_taps(victim, coef_re, coef_im);
       commit(8'(1 << victim));
       load_word = env.last_commit_word;
-      watch_to(load_word + 1500);
-      read(sc_addr(victim, SC_OFFSET), offset_after);
+
+      // The offset is taken at its first change after the load, which is its re-initialization,
+      // because the tracker would hide a wrong one within a few intervals. A tracker step at a
+      // decision that comes before the restore pulse moves it no later than word M + 5.
+      reinit_word = -1;
+      while (env.word < load_word + 300) begin
+        watch(1);
+        if (env.word <= load_word + 6) begin
+          offset_before = env.vif.offset[victim];
+          offset_after = offset_before;
+        end else if (reinit_word < 0 && env.vif.offset[victim] != offset_after[PHASE_W-1:0]) begin
+          reinit_word = env.word;
+          offset_after = env.vif.offset[victim];
+        end
+      end
+      if (reinit_word < 0) env.note("the offset did not change after the rotated load");
       truth = phase_word(LOAD_ROTATION);
       miss = quarter_distance(int'(offset_after[PHASE_W-1:0]) - int'(offset_before[PHASE_W-1:0]) - truth);
-      env.note($sformatf("taps loaded on word %0d turned by 20 degrees, offset %0d before and %0d after, %0d LSB off",
-                         load_word, offset_before[PHASE_W-1:0], offset_after[PHASE_W-1:0], miss));
+      env.note($sformatf("taps loaded on word %0d turned by 20 degrees, offset %0d before and %0d from word %0d, %0d LSB off",
+                         load_word, offset_before[PHASE_W-1:0], offset_after[PHASE_W-1:0], reinit_word, miss));
       if (miss > PHASE_STEP_LIMIT || miss < -PHASE_STEP_LIMIT)
         env.error($sformatf("offset after the rotated load %0d LSB off the rotation modulo a quarter turn", miss));
       watch_to(words);
