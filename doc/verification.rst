@@ -21,8 +21,9 @@ Channel              16QAM with pilots, raised-cosine pulse at 2 samples per sym
                      10-bit quantization, fixed taps from the channel, and events scheduled at
                      a symbol or word (phase steps and quarter-turn slips on one subcarrier or
                      all, loss and return of valid, noise in place of the signal, a common
-                     phase ramp or frequency step), start quadrants and pilot phases per
-                     subcarrier, and the true channel phase of every symbol
+                     phase ramp or frequency step), start quadrants, pilot phases and a pilot
+                     sequence that pauses or runs on over valid gaps per subcarrier, and the
+                     true channel phase of every symbol
 Fixed-point chain    the bit-exact form of every unit and of the chain, stepped one clock at a
                      time with the exact feedback delays of the specification, with unit entry
                      points for mh_align with mh_wavg and for mh_slice
@@ -32,8 +33,9 @@ Double precision     the same algorithms and delays without quantization, for th
 
 The fixed-point chain returns output word T - 28 when it takes input word T,
 because mh_wavg in a clock depends on the adaptation state of that clock,
-which depends on every commit up to it. The pilot sequence of the channel
-pauses over gaps in valid, as the specification describes.
+which depends on every commit up to it. The pilot sequence of a subcarrier
+pauses over its gaps in valid unless the test lets it run on, which is what a
+transmitter that does not see the gap would do.
 
 The model's own self-test (part of ``make test``) checks error-free
 decisions without impairments at the register reset values, frequency lock
@@ -41,7 +43,10 @@ from every offset of the test plan, agreement of the fixed-point and
 double-precision BER over a short run, and quarter and half-turn slips on
 single subcarriers with three subcarriers starting in other quadrants. Each
 slip must cost exactly the symbols up to the next pilot and count once, also
-for two slips in one direction and for a slip and its reverse. It checks the
+for two slips in one direction and for a slip and its reverse. Missed pilot
+positions (1, 2, 3 and 25 in sync, 2 with full and with partly filled
+histories in acquisition) from a source that paused its sequence and from
+one that ran on must fail no check and end in sync with the true correction. It checks the
 mh_align and mh_wavg entry point against the chain, and spot values of the
 phasor table, the CORDIC, the phase-search window, the pilot sequence, the
 pilot tracker under each quadrant hypothesis and on loss of sync, the
@@ -145,7 +150,8 @@ t_fo_lock              lock from -100, -50, 0, 50 and 100 MHz within 9,000 clock
 t_fo_delay             probe of the frequency loop delay on the applied NCO phase
 t_reacquire            all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
 t_resets               each reset alone in mid-traffic, an access in the first clock after each,
-                       datapath reset pulses of one and two clocks in mid-traffic
+                       datapath reset pulses of one and two clocks in mid-traffic, and one of one
+                       clock five steps into a weight ramp, after which the sum rule holds
 t_apb                  every register, reset values, strobes, error responses, held writes,
                        two ORed load requests with taps near the channel's inverse
 t_quadrant_start       start-up at 50 MHz residual offset, the quadrant of every output word
@@ -163,7 +169,10 @@ t_sc_dies              a subcarrier loses valid for 3,000 words, another turns t
                        3,000 words (minimum 2), both fail and restore, the others' symbol error
                        rate at most doubles
 t_reference_dies       the reference loses valid for 4,000 words (minimum 2), the reference is
-                       handed over and returns to the preferred subcarrier
+                       handed over and returns to the preferred subcarrier, then it carries
+                       full-power noise with its valid high for 2,500 words, the common phase
+                       held against the channel from the word before the noise to 400 words
+                       after it, no slip counted on the other subcarriers
 t_handover             PREF_REF moved to a subcarrier with another pilot phase and back
                        (minimum 2)
 t_all_fail             every subcarrier loses valid for 1,000 words, later turns to noise for
@@ -171,7 +180,16 @@ t_all_fail             every subcarrier loses valid for 1,000 words, later turns
                        frequency lock time and four intervals
 t_restore              a subcarrier fails and restores, then restores after a true phase step of
                        45 degrees plus or minus 2 (minimum 2), its new offset within pi/32 of
-                       the truth modulo a quarter turn
+                       the truth modulo a quarter turn, then a coefficient load turns its taps
+                       by 20 degrees and the first change of its offset after the load must
+                       be the turn within pi/32 modulo a quarter turn
+t_pilot_gap            gaps in valid of 10, 17, 40 and 400 words on two subcarriers, whose pilot
+                       sequences pause and run on over the gaps (minimum 3), both in pilot sync
+                       before each gap and at the end, no slip counted
+t_fo_wander            at the Es/N0 of the accuracy target (14.6 dB) and 150 kHz per laser, with
+                       offsets of 40 and -75 MHz, FO_FREQ read every few clocks from word 4,000
+                       to the end of the run, the rms error of the frequency against the
+                       channel's offset at most 0.5 MHz, and lock within 9,000 words
 t_skew_reference       four skew changes on the reference, with the channel skew changed at the
                        marker word, pilot sync restarts, no slip counted
 model_selftest         the model's own checks, run as one more result of ``make test``
@@ -196,7 +214,10 @@ Model state                    weights, reference, PHASE_VALID, common phase of 
                                offsets, quadrant corrections and pilot sync equal the model's
 Common phase step              after a weight leaves or returns to zero, a failure, a restore or a
                                handover, the mean deviation of the common phase from the channel's phase
-                               over 16 words moves by at most 64 LSB (pi/32) for 64 words
+                               over 64 words, taken once the zero-weight grace has passed, differs by at
+                               most 64 LSB (pi/32) from its mean over the 64 words before the change,
+                               and within a window that a test names, the same mean stays within 64 LSB
+                               of its value at the start of the window in every word
 Quadrant                       from 400 words after frequency lock and no earlier than word 3,000, no
                                polarization's decisions sit in another quadrant than the transmitted
                                symbols for more than 17 words, one pilot interval
