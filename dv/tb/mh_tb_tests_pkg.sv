@@ -277,12 +277,13 @@ package mh_tb_tests_pkg;
   endclass
 
   class t_random extends mh_test;
+    bit [7:0] enable;
+
     function new(mh_env env);
       super.new(env, "t_random");
     endfunction
 
     task random_config();
-      bit [7:0] enable;
       do enable = 8'(env.rng.next()) & all_sc(); while ($countones(enable) < (env.num_sc + 1) / 2);
       write(ADDR_SC_ENABLE, {24'h0, enable});
       for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, env.rng.range(0, 63), env.rng.range(8, 255));
@@ -307,6 +308,13 @@ package mh_tb_tests_pkg;
       power_up();
       program_channel_taps();
       random_config();
+
+      // The common phase is compared with the channel phase of the reference of the first
+      // configuration, the lowest enabled subcarrier, because a commit that changes every skew
+      // lets the common phase follow the reference, while another subcarrier's oscillator phase
+      // walks against it by the difference of their skews.
+      for (int sc = env.num_sc - 1; sc >= 0; sc--) if (enable[sc]) env.truth_sc = sc;
+      env.note($sformatf("common phase compared with sc %0d", env.truth_sc));
       release_datapath();
       clocks(words / 2);
       random_config();
