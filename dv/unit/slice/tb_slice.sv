@@ -27,6 +27,11 @@ module tb_slice
   localparam int CORRUPT_FIRST = 9000;
   localparam int CORRUPT_LAST = 10_000;
   localparam int RESTART_WORD = 11_000;
+
+  // valid gaps on sc 0, over which its source first runs on and then pauses
+  localparam int RUN_ON_FIRST = 12_000;
+  localparam int PAUSE_FIRST = 13_000;
+  localparam int GAP_WORDS = 40;
   localparam int SETTLE_WORD = 1000;
 
   logic clk = 0;
@@ -163,6 +168,7 @@ module tb_slice
     int im;
     int bits;
     int index;
+    bit run_on;
     int slot = word % RING;
     for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
       lane_valid[sc] = 0;
@@ -181,13 +187,16 @@ module tb_slice
     if (word == RESTART_WORD) restart[0] = 1;
 
     for (int sc = 0; sc < NUM_SC; sc++) begin
+      run_on = sc == 0 && word >= RUN_ON_FIRST && word < RUN_ON_FIRST + GAP_WORDS;
       phase[sc] = (phase[sc] + random_range(-3, 3) + 4096) % 4096;
       lane_valid[sc] = (sc == 1 && $urandom % 32 == 0) ? 0 : 'hF;
+      if (run_on || (sc == 0 && word >= PAUSE_FIRST && word < PAUSE_FIRST + GAP_WORDS)) lane_valid[sc] = 0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         phases[sc*4+lane] = phase[sc];
         for (int pol = 0; pol < NUM_POL; pol++) begin
           index = sc * 8 + pol * 4 + lane;
           if (lane_valid[sc] == 0) begin
+            if (run_on && (stream[sc] + lane) % PILOT_SPACING == pilot_offset[sc]) void'(next_pilot(sc, pol));
             sym_re[index] = random_range(-2048, 2047);
             sym_im[index] = random_range(-2048, 2047);
             continue;
@@ -205,7 +214,7 @@ module tb_slice
           make_symbol(sc, pol, re, im, sym_re[index], sym_im[index]);
         end
       end
-      if (lane_valid[sc] != 0) stream[sc] += NUM_LANES;
+      if (lane_valid[sc] != 0 || run_on) stream[sc] += NUM_LANES;
     end
 
     // ports, with the commit marker of the end of reset on word 0
