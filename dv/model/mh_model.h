@@ -29,7 +29,9 @@ double mh_chan_true_phase(int sc, int pol);
  * symbol) and "freq_offset_hz" for the common timeline. An event takes effect only
  * if it is scheduled at least 8 words ahead of the word that holds it. A gap in
  * valid pauses the pilot sequence, which an immediate "valid" of mh_chan_set_sc
- * cannot do for the few words the channel has already drawn.
+ * cannot do for the few words the channel has already drawn, unless "pilot_runs_on"
+ * of mh_chan_set_sc is 1, in which case the transmitter's sequence runs on through
+ * every gap of that subcarrier.
  */
 void mh_chan_schedule(int sc, const char *name, int at, double value);
 
@@ -71,7 +73,7 @@ int mh_model_word(void);
  * "freq" (f used by the word), "included", "sum_re", "sum_im", "residual" (e),
  * "loop_f", "loop_r", "smooth", "locked" (after the word), and per block
  * "bps_index", "bps_quality", "u". Values of an output word w come from mh_wavg as soon
- * as it has run the clock that holds them: "v", "psi", "anchor", "delta", "keep", "common_phase"
+ * as it has run the clock that holds them: "v", "psi", "anchor", "anchor_sc" (-1 for Psi), "delta", "keep", "common_phase"
  * and the values in use in clock w + 23 ("weight", "weight_raw" with its 4 ramp bits, "common_valid", "reference",
  * "reference_live") from input word w + 23 on; "phase", "position", "boundary" and the
  * values of clock w + 28 ("failed", "offset", "snr") from input word w + 28 on; the

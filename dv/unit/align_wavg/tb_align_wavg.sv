@@ -14,7 +14,7 @@ module tb_align_wavg
     output int lane_pilot[8], output int restart[8], output int weight[8], output int failed[8],
     output int offset[8], output int snr[8], output int reference_sc, output int phase_valid);
 
-  localparam int WORDS = 16_384;
+  localparam int WORDS = 20_480;
   localparam int RING = 128;
   localparam int DATA_CLOCK = LAT_EQ + LAT_FO;
   localparam int BLOCK_CLOCK = DATA_CLOCK + LAT_BPS;
@@ -22,17 +22,9 @@ module tb_align_wavg
   localparam int PHASE_CLOCK = BLOCK_CLOCK + LAT_ALIGN_PHASE + LAT_WAVG;
   localparam int PILOT_SPACING = 64;
   localparam int WEIGHT_ONE = 1 << WEIGHT_FRAC;
-  localparam int PHASE_STEP_LIMIT = 64;
-  localparam int LAG_MEAN_WORDS = 64;
-  localparam int LAG_LAST = REF_SILENT_FIRST + 64;
   localparam int SKEW[3] = '{5, 0, 13};
 
   // events, in words
-  localparam int RAMP_FIRST = 1200;
-  localparam int RAMP_LAST = 2800;
-  localparam int RAMP_WORDS_PER_STEP = 2;
-  localparam int REF_SILENT_FIRST = 2000;
-  localparam int REF_SILENT_LAST = 2300;
   localparam int SILENT_FIRST = 3000;
   localparam int SILENT_LAST = 4500;
   localparam int NOISY_FIRST = 6000;
@@ -43,6 +35,14 @@ module tb_align_wavg
   localparam int HANDOVER_WORD = 11_008;
   localparam int DISABLE_WORD = 12_800;
   localparam int ENABLE_WORD = 14_080;
+  localparam int RAMP_FIRST = 16_384;
+  localparam int REF_GAP_FIRST = 17_500;
+  localparam int REF_GAP_LAST = 18_100;
+
+  // A residual of 4 MHz turns the phase by 4e6 / 1.8e9 turn per symbol, 36.4 LSB per word.
+  localparam real RAMP_STEP = 4.0e6 / 1.8e9 * 4096.0 * 4.0;
+  localparam int PHASE_LIMIT = 64;
+  localparam int MEAN_WORDS = 16;
 
   // register fields of the configuration copies
   localparam int ADDR_SC_ENABLE = 'h00C;
@@ -110,12 +110,16 @@ module tb_align_wavg
   int block_index[RING][8];
   int block_quality[RING][8];
   int index_state[NUM_SC];
-  int ramp_phase[RING];
-  int lag_sum_before;
-  int lag_count_before;
-  int lag_largest;
-  int lag_first;
-  bit lag_first_valid;
+  real ramp_base[NUM_SC];
+  real true_phase[RING][NUM_SC];
+
+  // common phase against the ramp while the reference's lanes are invalid
+  real deviation[RING];
+  bit deviation_valid[RING];
+  real ramp_baseline;
+  bit ramp_baseline_valid;
+  real ramp_largest;
+  int ramp_checks;
 
   // model results of the call in clock c, checked in clock c + 1
   int model_valid[8];
@@ -160,10 +164,11 @@ module tb_align_wavg
     for (int sc = 0; sc < NUM_SC; sc++) cfg_bus.sc[sc].enable = enable[sc];
   endtask
 
-  // block of word n: index walk per subcarrier, noise-like quality while noisy
+  // Block of word n: index walk per subcarrier, noise-like quality while noisy. From RAMP_FIRST
+  // every subcarrier's index follows one phase ramp from its own start, dithered by up to a
+  // quarter of a test-phase step, and the reference loses its lanes for a while.
   task automatic make_word(int word);
     int slot = word % RING;
-    ramp_phase[slot] = word >= RAMP_FIRST ? 64 * ((word < RAMP_LAST ? word : RAMP_LAST) / RAMP_WORDS_PER_STEP) : 0;
     for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
       word_valid[slot][sc] = 0;
       word_pilot[slot][sc] = 0;
@@ -171,23 +176,23 @@ module tb_align_wavg
       block_quality[slot][sc] = 0;
     end
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      word_valid[slot][sc] = int'(!(sc == 1 && word >= SILENT_FIRST && word <= SILENT_LAST)
-          && !(sc == 0 && word >= REF_SILENT_FIRST && word <= REF_SILENT_LAST) && $urandom % 64 != 0);
+      word_valid[slot][sc] = int'(!(sc == 1 && word >= SILENT_FIRST && word <= SILENT_LAST) && $urandom % 64 != 0);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if ((4 * word + lane) % PILOT_SPACING == (11 + 23 * sc) % PILOT_SPACING) word_pilot[slot][sc] = 1 << lane;
         for (int pol = 0; pol < NUM_POL; pol++) word_data[slot][sc][pol][lane] = random_range(0, (1 << (2 * SYM_W)) - 1);
       end
-      // a common phase ramp of 32 LSB per word, or a random walk of each subcarrier's own
-      if (word >= RAMP_FIRST && word <= RAMP_LAST) begin
-        if (word % RAMP_WORDS_PER_STEP == 0) index_state[sc] = (index_state[sc] + 1) % 16;
-      end else if ($urandom % 8 == 0) begin
-        index_state[sc] = (index_state[sc] + random_range(-1, 1) + 16) % 16;
-      end
+      if ($urandom % 8 == 0) index_state[sc] = (index_state[sc] + random_range(-1, 1) + 16) % 16;
       block_index[slot][sc] = index_state[sc];
       block_quality[slot][sc] = random_range(1500, 2500) + 600 * sc;
       if (sc == NUM_SC - 1 && word >= NOISY_FIRST && word <= NOISY_LAST) begin
         block_index[slot][sc] = random_range(0, 15);
         block_quality[slot][sc] = random_range(9000, 11000);
+      end
+      if (word >= RAMP_FIRST) begin
+        if (word == RAMP_FIRST) ramp_base[sc] = real'((block_index[slot][sc] - 8) * 64);
+        true_phase[slot][sc] = ramp_base[sc] + RAMP_STEP * real'(word - RAMP_FIRST);
+        block_index[slot][sc] = (int'($floor((true_phase[slot][sc] + real'(random_range(-16, 16))) / 64.0 + 0.5)) % 16 + 24) % 16;
+        if (sc == 1 && word >= REF_GAP_FIRST && word <= REF_GAP_LAST) word_valid[slot][sc] = 0;
       end
       if (word_valid[slot][sc] == 0) block_quality[slot][sc] = 0;
     end
@@ -245,38 +250,6 @@ module tb_align_wavg
     model_ready = n >= 7;
   endtask
 
-  function automatic int quarter_distance(int value);
-    return ((value % 1024) + 1024 + 512) % 1024 - 512;
-  endfunction
-
-  // The common phase against the ramp while the reference's lanes are invalid, word by word,
-  // against its mean over the words just before. Lane 3 of the word that mh_wavg sends out is used.
-  function automatic void lag_check(int out_word);
-    int difference;
-    int step;
-    if (out_word < REF_SILENT_FIRST - LAG_MEAN_WORDS || out_word >= LAG_LAST) return;
-    difference = int'(u_wavg.common_phase[NUM_LANES-1]) - ramp_phase[(out_word + 1) % RING];
-    if (!lag_first_valid) begin
-      lag_first = difference;
-      lag_first_valid = 1;
-    end
-    difference = quarter_distance(difference - lag_first);
-    if (out_word < REF_SILENT_FIRST) begin
-      lag_sum_before += difference;
-      lag_count_before++;
-      return;
-    end
-    step = quarter_distance(difference - lag_sum_before / lag_count_before);
-    if (step < 0) step = -step;
-    if (step > lag_largest) lag_largest = step;
-    if (out_word == LAG_LAST - 1) begin
-      $display("tb_align_wavg: common phase up to %0d LSB off the ramp while the reference's lanes are invalid",
-               lag_largest);
-      if (lag_largest > PHASE_STEP_LIMIT)
-        error($sformatf("common phase %0d LSB off the ramp while the reference's lanes are invalid", lag_largest));
-    end
-  endfunction
-
   task automatic check(int c);
     int out_word = c - PHASE_CLOCK;
     int position;
@@ -333,14 +306,57 @@ module tb_align_wavg
     if (int'(status_bus.phase_valid) != model_phase_valid)
       error($sformatf("phase valid %0b, model %0d", status_bus.phase_valid, model_phase_valid));
     if (status_bus.reference_sc == 1) handed_over++;
-
-    lag_check(out_word);
+    if (out_word >= RAMP_FIRST) check_ramp(out_word);
 
     // floor(W / 16) of each weight loses less than one LSB
     weight_checks++;
     if (weight_sum != 0 && (weight_sum > WEIGHT_ONE || weight_sum < WEIGHT_ONE - NUM_SC + 1))
       error($sformatf("weights sum to %0d", weight_sum));
   endtask
+
+  function automatic real wrap_quarter(real value);
+    return value - 1024.0 * $floor((value + 512.0) / 1024.0);
+  endfunction
+
+  // Phase to mh_slice of the subcarriers other than the reference against their ramp, mean of
+  // the lanes of a word and then of MEAN_WORDS words, held within PHASE_LIMIT of its value before
+  // the gap of the reference.
+  function void check_ramp(int out_word);
+    int symbol;
+    int count = 0;
+    real sum = 0.0;
+    real mean = 0.0;
+    real step;
+    deviation_valid[out_word%RING] = 0;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (sc == 1) continue;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!wavg_bus.lane_valid[sc][lane]) continue;
+        symbol = 4 * out_word + lane - SKEW[sc];
+        if (symbol / 4 < RAMP_FIRST) return;
+        sum += wrap_quarter(real'(wavg_bus.phase[sc][lane]) - true_phase[(symbol/4)%RING][sc]);
+        count++;
+      end
+    end
+    if (count == 0) return;
+    deviation[out_word%RING] = sum / count;
+    deviation_valid[out_word%RING] = 1;
+    for (int n = out_word - MEAN_WORDS + 1; n <= out_word; n++) begin
+      if (!deviation_valid[n%RING]) return;
+      mean += deviation[n%RING] / MEAN_WORDS;
+    end
+    if (out_word == REF_GAP_FIRST - 1) begin
+      ramp_baseline = mean;
+      ramp_baseline_valid = 1;
+    end else if (ramp_baseline_valid && out_word >= REF_GAP_FIRST && out_word <= REF_GAP_LAST + 400) begin
+      step = wrap_quarter(mean - ramp_baseline);
+      if (step < 0.0) step = -step;
+      ramp_checks++;
+      if (step > ramp_largest) ramp_largest = step;
+      if (step > PHASE_LIMIT && step == ramp_largest)
+        error($sformatf("word %0d: phase %0.1f LSB off its value before the reference's gap", out_word, step));
+    end
+  endfunction
 
   initial begin
     void'($value$plusargs("SEED=%d", seed));
@@ -410,7 +426,8 @@ module tb_align_wavg
     if (boundaries_failed[1] == 0) error("sc 1 never failed while silent");
     if (NUM_SC > 2 && boundaries_failed[2] == 0) error("sc 2 never failed while noisy");
     if (handed_over == 0) error("the reference never moved to sc 1");
-    if (lag_count_before == 0) error("the common phase was never measured against the ramp");
+    if (ramp_checks == 0) error("the phase was never measured during the reference's gap");
+    $display("tb_align_wavg: largest move of the phase during the reference's gap %0.1f LSB", ramp_largest);
     if (compared < longint'(WORDS) * NUM_SC * NUM_LANES / 2) error($sformatf("only %0d lanes compared", compared));
     finish();
   end
