@@ -89,7 +89,7 @@ Offset   Name          Type  Reset      Fields
 0x00C    SC_ENABLE     RW    0xFF       [7:0] subcarrier enable, one bit per subcarrier below NUM_SC,
                                         reset with all those bits set
 0x010    REF_CFG       RW    0x0        [2:0] PREF_REF, preferred reference subcarrier
-0x014    FO_GAIN       RW    0xFCF7     [3:0] ACQ_KP, [7:4] ACQ_KI, [11:8] TRK_KP, [15:12] TRK_KI, shift amounts
+0x014    FO_GAIN       RW    0xFDF7     [3:0] ACQ_KP, [7:4] ACQ_KI, [11:8] TRK_KP, [15:12] TRK_KI, shift amounts
 0x018    FO_LOCK_CFG   RW    0x1000800  [15:0] LOCK_BAND in 2^-18 turn per symbol, [31:16] LOCK_COUNT in words
 0x01C    FO_FREQ       RO    0x0        [23:0] frequency word f in use, signed, 2^-24 turn per symbol
 0x020    WAVG_CFG      RW    0x20840    [7:0] OUTLIER_PHASE in units of 4 phase LSBs, [12:8] MIN_VALID,

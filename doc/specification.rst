@@ -472,9 +472,8 @@ and theta0 shrinks by ATAN[i], with
 8192, 4836, 2555, 1297, 651, 326, 163, 81. The residual per symbol is
 e[n] = theta, read in units of 2^-18 turn (the angle divided by 4).
 
-Loop filter. For every word n with c[n] true, using the gains selected by the
-lock state before the word (acquisition kp, ki while unlocked, tracking while
-locked):
+Loop filter. For every word n with c[n] true, using the shifts kp and ki in
+use for the word (see `Gear shift`_ below):
 
 .. code-block:: text
 
@@ -497,6 +496,30 @@ drops lock and readmits every enabled subcarrier with the acquisition gains.
 The lock counters saturate at ``LOCK_COUNT``, and a count of zero acts as one.
 The lock flag is reported as frequency lock and selects the gains from the next
 word on.
+
+.. _Gear shift:
+
+Gear shift. While the lock flag before word n is clear, word n uses
+``kp = ACQ_KP`` and ``ki = ACQ_KI``. While it is set, word n uses
+``kp = min(g, TRK_KP)`` and ``ki = TRK_KI``, where g is the gear (0 to 15)
+with its word count G (0 to 32767). After the lock update of every word n,
+whether or not c[n] is true:
+
+1. If the lock flag after the word is clear, g becomes ACQ_KP and G zero.
+2. Otherwise, if c[n] is true, the lock flag before the word was set and g is
+   below TRK_KP, G increments, and when it reaches ``2^g`` g increments and G
+   becomes zero.
+
+The proportional gain therefore halves after every 2^g included words at
+gear g, about one time constant of the loop at that gain, until it reaches
+the tracking gain. With the reset gains this takes 8,064 included words after
+lock. The gear shift is needed because the detector noise at the accuracy
+channel is about 90 MHz rms per word, so the smoothed residual cannot tell a
+loop that is 14 MHz off from one that is on frequency, and a direct switch to
+the tracking gain would leave the error of that moment to decay with the
+tracking time constant. ACQ_KP and TRK_KP are those of word n's
+configuration, and with ACQ_KP at or above TRK_KP the tracking gains apply
+from the first locked word. The datapath reset clears g and G.
 
 Status timing. The loop filter of word j updates F, R and the lock flag at the
 end of clock j + 17 (word j entered the block in clock j). The lock flag and

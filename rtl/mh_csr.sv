@@ -121,7 +121,7 @@ module mh_csr
   function automatic logic [WORD_W-1:0] global_reset(input int index);
     case (index)
       SC_ENABLE_WORD: return WORD_W'((64'd1 << NUM_SC) - 64'd1);
-      FO_GAIN_WORD: return 32'h0000_FCF7;
+      FO_GAIN_WORD: return 32'h0000_FDF7;
       FO_LOCK_CFG_WORD: return 32'h0100_0800;
       WAVG_CFG_WORD: return 32'h0002_0840;
       OUTLIER_QUAL_WORD: return 32'h0001_FFFF;
