@@ -27,6 +27,7 @@ typedef struct {
   int residual;
   int64_t loop_f, loop_r, smooth;
   int locked;
+  int gear;
 
   int bps_index[MH_NUM_SC];
   int bps_quality[MH_NUM_SC];
@@ -60,6 +61,7 @@ static int num_pending;
 static uint32_t nco_acc;
 static int64_t loop_f, loop_r, smooth;
 static int locked, in_band_count, out_band_count;
+static int gear, gear_count;
 static int prev_q_re[MH_NUM_SC][MH_NUM_POL], prev_q_im[MH_NUM_SC][MH_NUM_POL];
 static int unwrap_u[MH_NUM_SC];
 static int skew_cur[MH_NUM_SC], skew_first_symbol[MH_NUM_SC];
@@ -86,6 +88,7 @@ void mh_model_datapath_reset(void)
   nco_acc = 0;
   loop_f = loop_r = smooth = 0;
   locked = in_band_count = out_band_count = 0;
+  gear = gear_count = 0;
   memset(prev_q_re, 0, sizeof prev_q_re);
   memset(prev_q_im, 0, sizeof prev_q_im);
   memset(unwrap_u, 0, sizeof unwrap_u);
@@ -245,7 +248,7 @@ static void frequency_loop(int m)
   w->residual = 0;
   if (included) {
     int e = mh_model_cordic((int)sum_re, (int)sum_im);
-    int kp = locked ? cfg->trk_kp : cfg->acq_kp;
+    int kp = locked ? (gear < cfg->trk_kp ? gear : cfg->trk_kp) : cfg->acq_kp;
     int ki = locked ? cfg->trk_ki : cfg->acq_ki;
     int64_t band = (int64_t)cfg->lock_band << 6;
     w->residual = e;
@@ -265,6 +268,7 @@ static void frequency_loop(int m)
   }
   {
     int count = cfg->lock_count ? cfg->lock_count : 1;
+    int locked_before = locked;
     if (in_band_count > count)
       in_band_count = count;
     if (out_band_count > count)
@@ -276,7 +280,17 @@ static void frequency_loop(int m)
     }
     if (out_band_count >= count)
       locked = 0;
+
+    /* gear shift of the proportional gain */
+    if (!locked) {
+      gear = cfg->acq_kp;
+      gear_count = 0;
+    } else if (included && locked_before && gear < cfg->trk_kp && ++gear_count == 1 << gear) {
+      gear++;
+      gear_count = 0;
+    }
   }
+  w->gear = gear;
   w->loop_f = loop_f;
   w->loop_r = loop_r;
   w->smooth = smooth;
@@ -604,6 +618,7 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
   if (!strcmp(name, "loop_r")) return (int)w->loop_r;
   if (!strcmp(name, "smooth")) return (int)w->smooth;
   if (!strcmp(name, "locked")) return w->locked;
+  if (!strcmp(name, "gear")) return w->gear;
   if (word <= next_word - 1 - LAG) {
     if (!strcmp(name, "restart")) return w->out_restart[sc];
     if (!strcmp(name, "kc")) return w->out_kc[sc][pol];

@@ -25,7 +25,7 @@ static double complex taps[MH_NUM_SC][MH_NUM_COEF];
 static mh_cfg_t cfg;
 static int num_sc, next_word;
 static double nco, loop_f, loop_r, smooth;
-static int locked, in_band_count, out_band_count;
+static int locked, in_band_count, out_band_count, gear, gear_count;
 static double complex prev_z[MH_NUM_SC][MH_NUM_POL];
 static int unwrap_u[MH_NUM_SC];
 static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
@@ -48,6 +48,7 @@ void mh_double_init(int sc_count)
   mh_dwavg_reset(&wavg, num_sc);
   nco = loop_f = loop_r = smooth = 0.0;
   locked = in_band_count = out_band_count = 0;
+  gear = gear_count = 0;
   next_word = 0;
 }
 
@@ -106,7 +107,7 @@ static void process(int m)
   /* loop filter and lock */
   if (included) {
     double e = carg(sum) / (2.0 * M_PI) / 4.0;
-    int kp = locked ? cfg.trk_kp : cfg.acq_kp;
+    int kp = locked ? (gear < cfg.trk_kp ? gear : cfg.trk_kp) : cfg.acq_kp;
     int ki = locked ? cfg.trk_ki : cfg.acq_ki;
     double band = cfg.lock_band / 262144.0;
     loop_r += e * ldexp(1.0, -(ki + 12));
@@ -125,6 +126,7 @@ static void process(int m)
   }
   {
     int count = cfg.lock_count ? cfg.lock_count : 1;
+    int locked_before = locked;
     if (in_band_count >= count) {
       in_band_count = count;
       if (!locked && mh_model_option("fo_clear_r", -1) > 0)
@@ -134,6 +136,13 @@ static void process(int m)
     if (out_band_count >= count) {
       out_band_count = count;
       locked = 0;
+    }
+    if (!locked) {
+      gear = cfg.acq_kp;
+      gear_count = 0;
+    } else if (included && locked_before && gear < cfg.trk_kp && ++gear_count == 1 << gear) {
+      gear++;
+      gear_count = 0;
     }
   }
   w->loop_f = loop_f;

@@ -71,7 +71,7 @@ int mh_model_word(void);
  * Internal values of an input word that the chain has already processed:
  * "y_re", "y_im", "z_re", "z_im" (mh_eq and mh_fo outputs), "nco_phase",
  * "freq" (f used by the word), "included", "sum_re", "sum_im", "residual" (e),
- * "loop_f", "loop_r", "smooth", "locked" (after the word), and per block
+ * "loop_f", "loop_r", "smooth", "locked", "gear" (after the word), and per block
  * "bps_index", "bps_quality", "u". Values of an output word w come from mh_wavg as soon
  * as it has run the clock that holds them: "v", "psi", "anchor", "anchor_sc" (-1 for Psi), "delta", "keep", "common_phase"
  * and the values in use in clock w + 23 ("weight", "weight_raw" with its 4 ramp bits, "common_valid", "reference",

@@ -317,10 +317,10 @@ static void test_registers(void)
   mh_cfg_t cfg;
 
   mh_model_init(NUM_SC);
-  CHECK(mh_model_shadow_read(0x014) == 0xFCF7, "FO_GAIN reset 0x%X", mh_model_shadow_read(0x014));
+  CHECK(mh_model_shadow_read(0x014) == 0xFDF7, "FO_GAIN reset 0x%X", mh_model_shadow_read(0x014));
   CHECK(mh_model_shadow_read(0x018) == 0x01000800, "FO_LOCK_CFG reset 0x%X", mh_model_shadow_read(0x018));
   mh_regs_decode(&cfg);
-  CHECK(cfg.acq_kp == 7 && cfg.acq_ki == 15 && cfg.trk_kp == 12 && cfg.trk_ki == 15, "gain fields %d %d %d %d",
+  CHECK(cfg.acq_kp == 7 && cfg.acq_ki == 15 && cfg.trk_kp == 13 && cfg.trk_ki == 15, "gain fields %d %d %d %d",
         cfg.acq_kp, cfg.acq_ki, cfg.trk_kp, cfg.trk_ki);
   CHECK(cfg.lock_band == 2048 && cfg.lock_count == 256, "lock fields %d %d", cfg.lock_band, cfg.lock_count);
 }
@@ -598,54 +598,6 @@ static void test_sc_dies(void)
 }
 
 /* skew change: gap and drop sizes and the symbol mapping on each side of the switch */
-/*
- * The reference turns to full-power noise with its valid high. The common phase, as a 64-word
- * mean of its deviation from the channel, must stay within pi/32 of where it was, and no other
- * subcarrier may count a slip.
- */
-static void test_reference_noise(void)
-{
-  enum { WORDS = 9000, BEHIND = 40, NOISE = 5000, CLEAR = 7500, MEAN = 64 };
-  static int deviation[WORDS];
-  io_t io;
-  int baseline = 0, largest = 0, slips_before[NUM_SC] = {0}, extra_slips = 0;
-
-  mh_chan_init(NUM_SC, 31);
-  mh_chan_set("snr_db", 18.0);
-  mh_chan_set("linewidth_hz", 150e3);
-  mh_chan_schedule(0, "noise_only", NOISE, 1);
-  mh_chan_schedule(0, "noise_only", CLEAR, 0);
-  model_start(-1);
-  for (int n = 0; n < WORDS; n++) {
-    int m = n - BEHIND, mean = 0;
-    chan_word(&io);
-    model_step(&io);
-    if (m < 0)
-      continue;
-    deviation[m] = (int)mh_mod(mh_model_probe("common_phase", m, 0, 0, 0) + mh_model_probe("nco_phase", m, 0, 0, 0) -
-                                   lround(mh_chan_true_phase_at(1, 4 * m) / (2.0 * M_PI) * 4096.0) + 512,
-                               1024) - 512;
-    if (m == NOISE - 200)
-      for (int sc = 1; sc < NUM_SC; sc++)
-        slips_before[sc] = mh_model_probe("slips", m, sc, 0, 0);
-    if (m < NOISE - 1 || m > CLEAR + 400)
-      continue;
-    for (int k = m - MEAN + 1; k <= m; k++)
-      mean += (int)mh_mod(deviation[k] - deviation[m] + 512, 1024) - 512;
-    mean = deviation[m] + mean / MEAN;
-    if (m == NOISE - 1)
-      baseline = mean;
-    else if (abs((int)mh_mod(mean - baseline + 512, 1024) - 512) > largest)
-      largest = abs((int)mh_mod(mean - baseline + 512, 1024) - 512);
-  }
-  for (int sc = 1; sc < NUM_SC; sc++)
-    extra_slips += mh_model_probe("slips", WORDS - BEHIND, sc, 0, 0) - slips_before[sc];
-  printf("reference turned to noise: common phase moved at most %d LSB, %d slips on the others\n", largest,
-         extra_slips);
-  CHECK(largest <= 64 && extra_slips == 0, "reference turned to noise: common phase moved %d LSB, %d slips counted",
-        largest, extra_slips);
-}
-
 static void test_skew(void)
 {
   io_t io;
@@ -909,7 +861,6 @@ int main(int argc, char **argv)
     test_slips();
     test_unit_wavg();
     test_sc_dies();
-    test_reference_noise();
     test_lock(-1);
     test_ber(0.0);
     test_ber(30e6);

@@ -52,7 +52,7 @@ void mh_model_shadow_reset(void)
 {
   memset(shadow, 0, sizeof shadow);
   shadow[0x00C >> 2] = 0xFF;
-  shadow[0x014 >> 2] = 0xFCF7;
+  shadow[0x014 >> 2] = 0xFDF7;
   shadow[0x018 >> 2] = 0x1000800;
   shadow[0x020 >> 2] = 0x20840;
   shadow[0x024 >> 2] = 0x1FFFF;
