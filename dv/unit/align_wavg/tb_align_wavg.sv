@@ -321,7 +321,7 @@ module tb_align_wavg
   // Phase to mh_slice of the subcarriers other than the reference against their ramp, mean of
   // the lanes of a word and then of MEAN_WORDS words, held within PHASE_LIMIT of its value before
   // the gap of the reference.
-  function void check_ramp(int out_word);
+  function automatic void check_ramp(int out_word);
     int symbol;
     int count = 0;
     real sum = 0.0;
