@@ -5,6 +5,7 @@ rtl/checkers/mh_bps_checker.sv
 rtl/checkers/mh_align_checker.sv
 rtl/checkers/mh_wavg_checker.sv
 rtl/checkers/mh_slice_checker.sv
+rtl/checkers/mh_slice_pilot_checker.sv
 rtl/checkers/mh_csr_checker.sv
 rtl/checkers/mh_cpr_checker.sv
 rtl/checkers/mh_wavg_weights_formal.sv

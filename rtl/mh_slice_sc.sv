@@ -217,6 +217,22 @@ module mh_slice_sc
     end
   end
 
+  // words since the last pilot position, a missed position every pilot period
+  typedef logic [$clog2(PILOT_PERIOD_WORDS)-1:0] position_t;
+
+  position_t position;
+  logic checked;
+  logic missed;
+
+  assign checked = |check_lanes;
+  assign missed  = !checked && position == position_t'(PILOT_PERIOD_WORDS - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) position <= '0;
+    else if (checked) position <= '0;
+    else position <= position + 1'b1;
+  end
+
   // acquisition and slip tracking per polarization
   logic [NUM_POL-1:0][QUADRANT_W-1:0] correction;
   logic [NUM_POL-1:0][QUADRANT_W-1:0] next_correction;
@@ -226,7 +242,8 @@ module mh_slice_sc
     mh_slice_pilot u_pilot (
         .clk            (clk),
         .rst_n          (rst_n),
-        .check          (|check_lanes),
+        .check          (checked),
+        .missed         (missed),
         .restart        (restart_pipe[CHECK_STAGE-1]),
         .sign_i         (pilot_sign_i[pol]),
         .sign_q         (pilot_sign_q[pol]),
