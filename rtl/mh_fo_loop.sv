@@ -38,6 +38,10 @@ module mh_fo_loop
   logic signed [R_STEP_W-1:0] r_step_trk;
   logic signed [F_STEP_W-1:0] f_step_acq;
   logic signed [F_STEP_W-1:0] f_step_trk;
+  logic signed [F_STEP_W-1:0] f_step_gear;
+  logic gear_below;
+  logic gear_next_below;
+  logic [GAIN_W-1:0] word_acq_kp;
 
   logic signed [LOOP_R_W-1:0] drift;
   logic signed [LOOP_F_W-1:0] frequency;
@@ -45,6 +49,9 @@ module mh_fo_loop
   logic [LOCK_COUNT_W-1:0] in_count;
   logic [LOCK_COUNT_W-1:0] out_count;
   logic [NCO_W-1:0] accumulator;
+  logic [GAIN_W-1:0] gear;
+  logic [GEAR_COUNT_W-1:0] gear_count;
+  logic gear_stepped;
 
   // gain shifts for both lock states ahead of the update
   always_ff @(posedge clk) begin
@@ -55,12 +62,19 @@ module mh_fo_loop
     end
   end
 
+  // The gear shifted here is the one before the previous word's update, which can still step it
+  // by one. The update clock then takes the step or its half, and the comparisons for both cases
+  // are made here against the configuration of this word.
   always_ff @(posedge clk) begin
     angle <= in_angle;
     r_step_acq <= (R_STEP_W'(in_angle) <<< 10) >>> acq_ki;
     r_step_trk <= (R_STEP_W'(in_angle) <<< 10) >>> trk_ki;
     f_step_acq <= (F_STEP_W'(in_angle) <<< 14) >>> acq_kp;
     f_step_trk <= (F_STEP_W'(in_angle) <<< 14) >>> trk_kp;
+    f_step_gear <= (F_STEP_W'(in_angle) <<< 14) >>> gear;
+    gear_below <= gear < trk_kp;
+    gear_next_below <= {1'b0, gear} + 1'b1 < {1'b0, trk_kp};
+    word_acq_kp <= acq_kp;
   end
 
   // loop filter
@@ -79,13 +93,22 @@ module mh_fo_loop
     return value[LOOP_F_W-1:0];
   endfunction
 
+  // proportional step of the gear in use
+  logic below_trk;
+  logic signed [F_STEP_W-1:0] f_step_geared;
+
+  assign below_trk = gear_stepped ? gear_next_below : gear_below;
+  assign f_step_geared = gear_stepped ? f_step_gear >>> 1 : f_step_gear;
+
   // The frequency sum takes drift_sum >>> 8 as the two shifted operands plus the carry out of their
   // low bytes, so it does not wait for the drift adder. Drift saturation then picks a sum built on
   // the clamped drift.
   always_comb begin
     logic carry;
     r_step = locked ? r_step_trk : r_step_acq;
-    f_step = locked ? f_step_trk : f_step_acq;
+    if (!locked) f_step = f_step_acq;
+    else if (below_trk) f_step = f_step_geared;
+    else f_step = f_step_trk;
     drift_sum = R_SUM_W'(drift) + R_SUM_W'(r_step);
     carry = (9'(drift[7:0]) + 9'(r_step[7:0])) >= 9'd256;
     freq_sum = F_SUM_W'(frequency) + F_SUM_W'(f_step) + F_SUM_W'(drift >>> 8) +
@@ -127,6 +150,33 @@ module mh_fo_loop
     in_band = contribute && !below[MARGIN_W-1] && !above[MARGIN_W-1];
     in_reach = in_count >= count_limit - LOCK_COUNT_W'(1);
     out_reach = out_count >= count_limit - LOCK_COUNT_W'(1);
+  end
+
+  // gear shift after lock, one step per 2^gear included words
+  logic locked_next;
+  logic gear_full;
+
+  assign locked_next = in_band ? (locked || in_reach) : (locked && !out_reach);
+  assign gear_full   = GEAR_COUNT_W'(gear_count + 1'b1) == GEAR_COUNT_W'(1) << gear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gear <= '0;
+      gear_count <= '0;
+      gear_stepped <= 1'b0;
+    end else begin
+      gear_stepped <= 1'b0;
+      if (!locked_next) begin
+        gear <= word_acq_kp;
+        gear_count <= '0;
+      end else if (contribute && locked && below_trk) begin
+        gear_count <= gear_full ? '0 : gear_count + 1'b1;
+        if (gear_full) begin
+          gear <= gear + 1'b1;
+          gear_stepped <= 1'b1;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -63,6 +63,7 @@ package mh_pkg;
   localparam int GAIN_W = 4;
   localparam int LOCK_BAND_W = 16;
   localparam int LOCK_COUNT_W = 16;
+  localparam int GEAR_COUNT_W = 16;
 
   // blind phase search
   localparam int NUM_TEST_PHASES = 16;

@@ -18,7 +18,8 @@ module mh_fo_checker
     input logic status_locked,
     input logic signed [FREQ_W-1:0] status_freq,
     input logic loop_update,
-    input logic loop_in_band
+    input logic loop_in_band,
+    input logic [GAIN_W-1:0] loop_gear
 );
 
   default clocking cb @(posedge clk);
@@ -67,6 +68,21 @@ module mh_fo_checker
   a_lock_fall :
   assert property ($fell(status_locked) && $past(rst_n) |-> !$past(loop_in_band));
 
+  // in lock the gear only steps up by one, after an included word
+  logic [GAIN_W-1:0] gear_before;
+  logic locked_before;
+  logic update_before;
+
+  always_ff @(posedge clk) begin
+    gear_before   <= loop_gear;
+    locked_before <= status_locked;
+    update_before <= loop_update;
+  end
+
+  a_gear_step :
+  assert property (status_locked && locked_before && loop_gear != gear_before |->
+      loop_gear == gear_before + 1'b1 && update_before);
+
 endmodule
 
 bind mh_fo mh_fo_checker #(
@@ -87,5 +103,6 @@ bind mh_fo mh_fo_checker #(
     .status_locked(status_if.fo_locked),
     .status_freq  (status_if.fo_freq),
     .loop_update  (u_loop.contribute),
-    .loop_in_band (u_loop.in_band)
+    .loop_in_band (u_loop.in_band),
+    .loop_gear    (u_loop.gear)
 );
