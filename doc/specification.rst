@@ -502,24 +502,25 @@ word on.
 Gear shift. While the lock flag before word n is clear, word n uses
 ``kp = ACQ_KP`` and ``ki = ACQ_KI``. While it is set, word n uses
 ``kp = min(g, TRK_KP)`` and ``ki = TRK_KI``, where g is the gear (0 to 15)
-with its word count G (0 to 32767). After the lock update of every word n,
+with its word count G (0 to 32767). After the update of every word n,
 whether or not c[n] is true:
 
-1. If the lock flag after the word is clear, g becomes ACQ_KP and G zero.
-2. Otherwise, if c[n] is true, the lock flag before the word was set and g is
-   below TRK_KP, G increments, and when it reaches ``2^g`` g increments and G
-   becomes zero.
+1. If the lock flag before the word is clear, g becomes ACQ_KP and G zero.
+2. Otherwise, if c[n] is true and g is below TRK_KP, G increments, and when
+   it reaches ``2^g`` g increments and G becomes zero.
 
-The proportional gain therefore halves after every 2^g included words at
-gear g, about one time constant of the loop at that gain, until it reaches
-the tracking gain. With the reset gains this takes 8,064 included words after
+The first word after the one that sets the lock flag uses g = ACQ_KP, even
+when lock sets on word 0. The proportional gain then halves after every 2^g
+included words at gear g, about one time constant of the loop at that gain,
+until it reaches the tracking gain. With the reset gains this takes 8,064 included words after
 lock. The gear shift is needed because the detector noise at the accuracy
 channel is about 90 MHz rms per word, so the smoothed residual cannot tell a
 loop that is 14 MHz off from one that is on frequency, and a direct switch to
 the tracking gain would leave the error of that moment to decay with the
 tracking time constant. ACQ_KP and TRK_KP are those of word n's
 configuration, and with ACQ_KP at or above TRK_KP the tracking gains apply
-from the first locked word. The datapath reset clears g and G.
+from the first locked word. The datapath reset clears g and G, and their
+values before the first locked word have no effect.
 
 Status timing. The loop filter of word j updates F, R and the lock flag at the
 end of clock j + 17 (word j entered the block in clock j). The lock flag and
