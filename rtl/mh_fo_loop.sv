@@ -153,11 +153,9 @@ module mh_fo_loop
   end
 
   // gear shift after lock, one step per 2^gear included words
-  logic locked_next;
   logic gear_full;
 
-  assign locked_next = in_band ? (locked || in_reach) : (locked && !out_reach);
-  assign gear_full   = GEAR_COUNT_W'(gear_count + 1'b1) == GEAR_COUNT_W'(1) << gear;
+  assign gear_full = GEAR_COUNT_W'(gear_count + 1'b1) == GEAR_COUNT_W'(1) << gear;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -166,10 +164,10 @@ module mh_fo_loop
       gear_stepped <= 1'b0;
     end else begin
       gear_stepped <= 1'b0;
-      if (!locked_next) begin
+      if (!locked) begin
         gear <= word_acq_kp;
         gear_count <= '0;
-      end else if (contribute && locked && below_trk) begin
+      end else if (contribute && below_trk) begin
         gear_count <= gear_full ? '0 : gear_count + 1'b1;
         if (gear_full) begin
           gear <= gear + 1'b1;
