@@ -282,10 +282,10 @@ static void frequency_loop(int m)
       locked = 0;
 
     /* gear shift of the proportional gain */
-    if (!locked) {
+    if (!locked_before) {
       gear = cfg->acq_kp;
       gear_count = 0;
-    } else if (included && locked_before && gear < cfg->trk_kp && ++gear_count == 1 << gear) {
+    } else if (included && gear < cfg->trk_kp && ++gear_count == 1 << gear) {
       gear++;
       gear_count = 0;
     }

@@ -137,10 +137,10 @@ static void process(int m)
       out_band_count = count;
       locked = 0;
     }
-    if (!locked) {
+    if (!locked_before) {
       gear = cfg.acq_kp;
       gear_count = 0;
-    } else if (included && locked_before && gear < cfg.trk_kp && ++gear_count == 1 << gear) {
+    } else if (included && gear < cfg.trk_kp && ++gear_count == 1 << gear) {
       gear++;
       gear_count = 0;
     }
