@@ -612,23 +612,32 @@ its new offset reaches the mh_wavg input only in clock B + 7. An excluded
 subcarrier therefore neither anchors nor enters the average, although its
 interval statistics go on.
 
-A subcarrier can anchor lane L of word n when its lane is ok, the block
-quality of that lane is at most VAR_THRESHOLD, the subcarrier is live and its
+A subcarrier is noisy from the end of a clock n + 22 in which one of its
+usable lanes of word n has a block quality above VAR_THRESHOLD, until the end
+of the next decision clock in which its interval is not high. A noisy block
+in that decision clock sets the flag again, and the flag resets to zero. A
+subcarrier can anchor lane L of word n when its lane is ok, the block quality
+of that lane is at most VAR_THRESHOLD, it is not noisy, it is live and its
 failure count is zero. The anchor is the first of:
 
 #. v_r, the reference's own phase in that lane, if the reference can anchor
-   the lane,
+   the lane and its weight in use W_r is not zero,
 #. v_b, where b is the lowest-numbered subcarrier other than the reference
    that can anchor the lane and whose weight in use W_b is not zero,
+#. v_r, if the reference can anchor the lane,
 #. Psi, the common phase of lane 3 of word n - 6.
 
-The reference number, the live flags, the failure counts and the weights in
-use are read in clock n + 22, and OUTLIER_QUALITY and VAR_THRESHOLD are the
-fields that word n uses at the input stage. A subcarrier anchor follows a
-residual frequency without the lag of Psi. A reference whose blocks turn to
-noise stops anchoring with its first block above VAR_THRESHOLD, and one whose
-last interval was bad anchors again only after a good interval. The phase
-outlier test is made against either subcarrier anchor:
+The reference number, the noisy and live flags, the failure counts and the
+weights in use are read in clock n + 22, and OUTLIER_QUALITY and
+VAR_THRESHOLD are the fields that word n uses at the input stage (the noisy
+flag is cleared with the VAR_THRESHOLD of the per-interval steps). A
+subcarrier anchor follows a residual frequency without the lag of Psi. A
+reference whose blocks turn to noise stops anchoring with its first block
+above VAR_THRESHOLD and stays out until an interval that is not high, and
+one whose last interval was bad anchors again only after a good interval. A
+reference that has just restored has no weight yet and yields to the
+weighted subcarriers until its weight is applied. The phase outlier test is
+made against every subcarrier anchor:
 
 .. code-block:: text
 
