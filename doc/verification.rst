@@ -229,7 +229,11 @@ first symbol of each word, less the NCO phase applied to that word, modulo a
 quarter turn. t_skew_reference and t_commit_skew (from NUM_SC = 3) compare it
 with subcarrier 1 instead, because they change the skew of subcarrier 0, and
 the oscillator phase carried by a subcarrier jumps with its own skew while the
-common phase should not.
+common phase should not. t_random compares it with the lowest subcarrier that
+its first configuration enables, which is the reference of that configuration.
+Subcarrier 0 can be disabled there, and the phase of a subcarrier outside the
+average walks against the average by the oscillator walk over the difference
+of the skews and by the frequency error times that difference.
 
 Skew and slip results
 ---------------------

@@ -150,6 +150,7 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
     b->active[sc] = b->healthy[sc] && !low;
     a->live[sc] = b->live[sc];
+    a->noisy_clear[sc] = !high;
     if (a->restore_wait[sc] == 0)
       a->restore_pending[sc] = 0;
   }
@@ -230,19 +231,22 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
                      t <= a->settle_end[sc];
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
+        a->noisy_set[sc] |= usable && w->quality[sc][lane] > w->cfg.var_threshold;
         w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality && !excluded;
       }
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
       int anchor = -1;
       int can[MH_NUM_SC] = {0};
       for (int sc = 0; sc < a->num_sc; sc++)
-        can[sc] = w->ok[sc][lane] && w->quality[sc][lane] <= w->cfg.var_threshold && a->live[sc] &&
-                  a->fail_count[sc] == 0;
-      if (can[ref])
+        can[sc] = w->ok[sc][lane] && w->quality[sc][lane] <= w->cfg.var_threshold && !a->noisy[sc] &&
+                  a->live[sc] && a->fail_count[sc] == 0;
+      if (can[ref] && a->weight[ref] != 0.0)
         anchor = ref;
       for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
         if (sc != ref && can[sc] && a->weight[sc] != 0.0)
           anchor = sc;
+      if (anchor < 0 && can[ref])
+        anchor = ref;
       w->anchor_sc[lane] = anchor;
       w->anchor[lane] = anchor >= 0 ? w->v[anchor][lane] : w->psi;
       for (int sc = 0; sc < a->num_sc; sc++) {
@@ -287,6 +291,8 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
   }
 
   for (int sc = 0; sc < a->num_sc; sc++) {
+    a->noisy[sc] = a->noisy_set[sc] || (a->noisy[sc] && !a->noisy_clear[sc]);
+    a->noisy_set[sc] = a->noisy_clear[sc] = 0;
     if (io->restore(io->context, t, sc)) {
       a->restore_pending[sc] = 1;
       a->restore_wait[sc] = 31;
