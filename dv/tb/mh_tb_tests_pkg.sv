@@ -1376,8 +1376,9 @@ package mh_tb_tests_pkg;
         end
         mean = sum / samples;
         rms = $sqrt(square_sum / samples);
-        env.note($sformatf("offset %0.0f MHz: frequency wander %0.3f MHz rms, mean error %0.3f MHz, %0d reads from word %0d",
-                           offsets[k] / 1e6, rms / 1e6, mean / 1e6, samples, WINDOW_FIRST));
+        env.note($sformatf("offset %0.0f MHz: frequency wander %0.3f MHz rms, mean error %0.3f MHz, spread %0.3f MHz rms, %0d reads from word %0d",
+                           offsets[k] / 1e6, rms / 1e6, mean / 1e6, $sqrt(rms * rms - mean * mean) / 1e6, samples,
+                           WINDOW_FIRST));
         if (rms > WANDER_LIMIT_HZ)
           env.error($sformatf("offset %0.0f MHz: frequency wander %0.3f MHz rms, limit %0.1f MHz", offsets[k] / 1e6,
                               rms / 1e6, WANDER_LIMIT_HZ / 1e6));
