@@ -438,10 +438,12 @@ and ``z = y conj(P(phi))`` as in `Phasor table`_, saturated to 12 bits. The
 accumulator advances by ``A[n+1] = (A[n] + 4 f[n]) mod 2^24``. The phase
 ``phi[n][l]`` is carried to mh_eq_adapt with the word.
 
-Detector. For each enabled subcarrier, polarization and lane, with the symbol
-quantized to ``q = sat8(round(z, 1))`` (clamped to -127..127) and q' the
-previous symbol of the same subcarrier and polarization (lane l - 1, or lane 3
-of the previous word for lane 0):
+Detector. For each enabled subcarrier, polarization and lane, the symbol is
+quantized to ``q = sat8(round(z, 1))`` (clamped to -127..127) and q' is an
+earlier symbol of the same subcarrier and polarization, L[n] symbols back.
+L[n] is 1 while the lock flag after word n - 11 is clear, and q' is then the
+previous symbol (lane l - 1, or lane 3 of the previous word for lane 0).
+L[n] is 4 while that flag is set, and q' is then lane l of the previous word.
 
 .. code-block:: text
 
@@ -455,8 +457,8 @@ Every shift of the detector rounds, because a floor at these levels biases the
 fourth power enough to leave a residual offset of several MHz.
 
 A term is included when the subcarrier is enabled, its word is valid, the
-previous symbol's word is valid, and the subcarrier is not failed while the
-loop is locked. Because the sum is formed before the loop filter has seen the
+word of q' is valid, and the subcarrier is not failed while the loop is
+locked. Because the sum is formed before the loop filter has seen the
 words just ahead of it, the lock flag used here is the one after word n - 6,
 and the failed flags are those that mh_wavg presents in clock n + 12. c[n] is
 true when at least one term is included.
@@ -469,8 +471,17 @@ i = 0 to 7: when Y >= 0, ``(X, Y) <- (X + (Y >>> i), Y - (X >>> i))`` and
 theta0 grows by ATAN[i], otherwise ``(X, Y) <- (X - (Y >>> i), Y + (X >>> i))``
 and theta0 shrinks by ATAN[i], with
 ``ATAN[i] = floor(65536 atan(2^-i) / (2 pi) + 0.5)`` =
-8192, 4836, 2555, 1297, 651, 326, 163, 81. The residual per symbol is
-e[n] = theta, read in units of 2^-18 turn (the angle divided by 4).
+8192, 4836, 2555, 1297, 651, 326, 163, 81. The residual per symbol in units
+of 2^-18 turn is ``e[n] = theta`` when L[n] is 1 (the angle divided by 4) and
+``e[n] = theta >>> 2`` when L[n] is 4 (the angle divided by 16).
+
+The four-symbol difference in lock lowers the detector noise in frequency
+terms by a factor of four. Its range of plus or minus 1/32 turn per symbol
+(about 56 MHz) lies well outside the lock band, and acquisition keeps the
+range of plus or minus 1/8 turn of the one-symbol difference. L follows the
+lock flag 11 words late, because the difference is formed in the first
+detector clock. A frequency step of more than about 56 MHz while locked is
+not tracked until the lock flag clears.
 
 Loop filter. For every word n with c[n] true, using the shifts kp and ki in
 use for the word (see `Gear shift`_ below):
@@ -498,6 +509,11 @@ The lock flag is reported as frequency lock and selects the gains from the next
 word on.
 
 .. _Gear shift:
+
+Integral reset. In the word whose update sets the lock flag, R is cleared
+after the loop filter update (F keeps its update). R then holds the integral
+of the pull-in error of acquisition rather than a drift, and would pull F
+away from the offset for thousands of words at the tracking gains.
 
 Gear shift. While the lock flag before word n is clear, word n uses
 ``kp = ACQ_KP`` and ``ki = ACQ_KI``. While it is set, word n uses
