@@ -16,6 +16,7 @@ module mh_fo
 
   localparam int PART_W = FD_TERM_W + 3;
   localparam int PHASE_DELAY = LAT_FO + 1;
+  localparam int LAG_DELAY = 9;
 
   // Pipeline clocks counted from the clock in which a word is at the input of mh_fo. The
   // configuration is latched when the marker reaches the stage that uses it.
@@ -132,6 +133,7 @@ module mh_fo
         .rst_n    (rst_n),
         .in_valid (valid_pipe[LAT_FO-1][sc]),
         .in_data  (out_if.data[sc]),
+        .long_lag (locked),
         .out_valid(part_valid[sc]),
         .out_re   (part_re[sc]),
         .out_im   (part_im[sc])
@@ -174,6 +176,13 @@ module mh_fo
   // angle, loop filter, lock and NCO
   logic angle_valid;
   logic signed [ANGLE_W-1:0] angle;
+  logic [LAG_DELAY-1:0] lag_pipe;
+
+  // the lag of a word, from the clock ahead of its difference to the clock of its angle
+  always_ff @(posedge clk) begin
+    if (!rst_n) lag_pipe <= '0;
+    else lag_pipe <= {lag_pipe[LAG_DELAY-2:0], locked};
+  end
 
   mh_fo_angle u_angle (
       .clk      (clk),
@@ -190,6 +199,7 @@ module mh_fo
       .rst_n     (rst_n),
       .in_valid  (angle_valid),
       .in_angle  (angle),
+      .in_lag    (lag_pipe[LAG_DELAY-1]),
       .acq_kp    (acq_kp),
       .acq_ki    (acq_ki),
       .trk_kp    (trk_kp),

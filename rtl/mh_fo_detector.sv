@@ -6,6 +6,7 @@ module mh_fo_detector
 
     input logic      [NUM_LANES-1:0] in_valid,
     input sym_pair_t                 in_data,
+    input logic                      long_lag,
 
     output logic                        out_valid,
     output logic signed [FD_TERM_W+2:0] out_re,
@@ -37,8 +38,9 @@ module mh_fo_detector
   endfunction
 
   qsym_t [NUM_POL-1:0][NUM_LANES-1:0] quant;
-  qsym_t [NUM_POL-1:0] prev_quant;
+  qsym_t [NUM_POL-1:0][NUM_LANES-1:0] prev_quant;
   logic prev_valid;
+  logic lag_word;
 
   logic signed [DIFF1_W-1:0] diff_re[NUM_POL][NUM_LANES];
   logic signed [DIFF1_W-1:0] diff_im[NUM_POL][NUM_LANES];
@@ -58,7 +60,8 @@ module mh_fo_detector
         quant[pol][lane].im = quantize(in_data[pol][lane].im);
       end
     end
-    pair_valid = in_valid & {in_valid[NUM_LANES-2:0], prev_valid};
+    if (lag_word) pair_valid = in_valid & {NUM_LANES{prev_valid}};
+    else pair_valid = in_valid & {in_valid[NUM_LANES-2:0], prev_valid};
   end
 
   // Term valids follow the data through every stage. prev_quant is not cleared, because lane 0 of
@@ -66,12 +69,14 @@ module mh_fo_detector
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prev_valid <= 1'b0;
+      lag_word <= 1'b0;
       diff_valid <= '0;
       square_valid <= '0;
       term_valid <= '0;
       out_valid <= 1'b0;
     end else begin
       prev_valid <= in_valid[NUM_LANES-1];
+      lag_word <= long_lag;
       diff_valid <= pair_valid;
       square_valid <= diff_valid;
       term_valid <= square_valid;
@@ -79,17 +84,19 @@ module mh_fo_detector
     end
   end
 
-  // differential product with the previous symbol
+  // differential product with the previous symbol, or with the same lane of the previous word
   always_ff @(posedge clk) begin
+    prev_quant <= quant;
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      prev_quant[pol] <= quant[pol][NUM_LANES-1];
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         qsym_t cur;
         qsym_t prev;
         logic signed [DIFF_W-1:0] prod_re;
         logic signed [DIFF_W-1:0] prod_im;
         cur = quant[pol][lane];
-        prev = (lane == 0) ? prev_quant[pol] : quant[pol][lane-1];
+        if (lag_word) prev = prev_quant[pol][lane];
+        else if (lane == 0) prev = prev_quant[pol][NUM_LANES-1];
+        else prev = quant[pol][lane-1];
         prod_re = DIFF_W'(cur.re * prev.re + cur.im * prev.im + (1 << (FD_DIFF_SHIFT - 1)));
         prod_im = DIFF_W'(cur.im * prev.re - cur.re * prev.im + (1 << (FD_DIFF_SHIFT - 1)));
         diff_re[pol][lane] <= DIFF1_W'(prod_re >>> FD_DIFF_SHIFT);

@@ -6,6 +6,7 @@ module mh_fo_loop
 
     input logic                      in_valid,
     input logic signed [ANGLE_W-1:0] in_angle,
+    input logic                      in_lag,
 
     input logic [GAIN_W-1:0] acq_kp,
     input logic [GAIN_W-1:0] acq_ki,
@@ -62,16 +63,21 @@ module mh_fo_loop
     end
   end
 
+  // an angle over four symbols is a quarter of the residual per symbol
+  logic signed [ANGLE_W-1:0] residual;
+
+  assign residual = in_lag ? in_angle >>> 2 : in_angle;
+
   // The gear shifted here is the one before the previous word's update, which can still step it
   // by one. The update clock then takes the step or its half, and the comparisons for both cases
   // are made here against the configuration of this word.
   always_ff @(posedge clk) begin
-    angle <= in_angle;
-    r_step_acq <= (R_STEP_W'(in_angle) <<< 10) >>> acq_ki;
-    r_step_trk <= (R_STEP_W'(in_angle) <<< 10) >>> trk_ki;
-    f_step_acq <= (F_STEP_W'(in_angle) <<< 14) >>> acq_kp;
-    f_step_trk <= (F_STEP_W'(in_angle) <<< 14) >>> trk_kp;
-    f_step_gear <= (F_STEP_W'(in_angle) <<< 14) >>> gear;
+    angle <= residual;
+    r_step_acq <= (R_STEP_W'(residual) <<< 10) >>> acq_ki;
+    r_step_trk <= (R_STEP_W'(residual) <<< 10) >>> trk_ki;
+    f_step_acq <= (F_STEP_W'(residual) <<< 14) >>> acq_kp;
+    f_step_trk <= (F_STEP_W'(residual) <<< 14) >>> trk_kp;
+    f_step_gear <= (F_STEP_W'(residual) <<< 14) >>> gear;
     gear_below <= gear < trk_kp;
     gear_next_below <= {1'b0, gear} + 1'b1 < {1'b0, trk_kp};
     word_acq_kp <= acq_kp;
@@ -195,6 +201,7 @@ module mh_fo_loop
         in_count  <= in_reach ? count_limit : in_count + LOCK_COUNT_W'(1);
         out_count <= '0;
         if (in_reach) locked <= 1'b1;
+        if (in_reach && !locked) drift <= '0;
       end else begin
         out_count <= out_reach ? count_limit : out_count + LOCK_COUNT_W'(1);
         in_count  <= '0;
