@@ -171,7 +171,7 @@ module mh_wavg
     );
   end
 
-  // anchor of each lane: the reference, else the lowest weighted subcarrier that can anchor, else psi
+  // anchor of each lane: the weighted reference, else the lowest weighted subcarrier, else the reference, else psi
   logic [NUM_SC_MAX-1:0][NUM_LANES-1:0] anchor_capable;
   lane_phase_t [NUM_SC_MAX-1:0] anchor_phase;
   logic [NUM_SC_MAX-1:0] weighted;
@@ -200,7 +200,8 @@ module mh_wavg
           backup = anchor_phase[sc][lane];
         end
       end
-      if (anchor_capable[reference][lane]) begin
+      // a reference without weight yields to a weighted subcarrier, because its offset may be new
+      if (anchor_capable[reference][lane] && (weighted[reference] || !found)) begin
         anchor_is_subcarrier[lane] = 1'b1;
         anchor[lane] = anchor_phase[reference][lane];
       end else begin

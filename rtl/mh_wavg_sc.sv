@@ -377,10 +377,22 @@ module mh_wavg_sc
   assign excluded = pending || state == RESTORING || acquiring || settling;
 
   // lanes that may anchor the average
+  logic [NUM_LANES-1:0] quiet;
+  logic noisy;
+
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      can_anchor[lane] = lane_ok_now[lane] && in_quality[lane] <= QUAL_W'(anchor_quality) && live
-          && fail_run == '0;
+      quiet[lane] = in_quality[lane] <= QUAL_W'(anchor_quality);
+      can_anchor[lane] = lane_ok_now[lane] && quiet[lane] && !noisy && live && fail_run == '0;
+    end
+  end
+
+  // one block above the threshold keeps the subcarrier from anchoring until an interval that is not high
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      noisy <= 1'b0;
+    end else begin
+      noisy <= (noisy && !(decide && !high)) || (|(in_valid & ~quiet) && enable);
     end
   end
 

@@ -10,6 +10,7 @@ module mh_wavg_sc_checker
     input logic                             failed,
     input logic                             restoring,
     input logic                             excluded,
+    input logic                             noisy,
     input logic [NUM_LANES-1:0]             can_anchor,
     input logic [NUM_LANES-1:0][QUAL_W-1:0] in_quality,
     input logic [         15:0]             anchor_quality
@@ -27,12 +28,15 @@ module mh_wavg_sc_checker
   a_request_restores :
   assert property (decide && pending && !failed |=> restoring);
 
-  // an excluded subcarrier or a block above the variance threshold never anchors
+  // an excluded or noisy subcarrier, or a block above the variance threshold, never anchors
   a_excluded_no_anchor :
   assert property (excluded |-> can_anchor == '0);
 
+  a_noisy_no_anchor :
+  assert property (noisy |-> can_anchor == '0);
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    a_noisy_no_anchor :
+    a_block_no_anchor :
     assert property (in_quality[lane] > QUAL_W'(anchor_quality) |-> !can_anchor[lane]);
   end
 
@@ -47,6 +51,7 @@ bind mh_wavg_sc mh_wavg_sc_checker u_mh_wavg_sc_checker (
     .failed        (state == FAILED),
     .restoring     (state == RESTORING),
     .excluded      (excluded),
+    .noisy         (noisy),
     .can_anchor    (can_anchor),
     .in_quality    (in_quality),
     .anchor_quality(anchor_quality)
