@@ -191,11 +191,13 @@ Review of the changes
        is then an outlier against it in about half the words, so the common
        phase follows the noise and often settles a quarter turn off.
      - High
-     - Proposed: hold the common phase in a lane where the outlier test
-       rejects every other weighted subcarrier, and anchor on the reference
-       only while its failure count is zero. Not made in this release.
-     - Not covered. Proposed test: ``t_reference_dies`` with the reference
-       turned to noise, no slip counted on the others.
+     - A subcarrier anchors a lane only while its block quality is at most
+       VAR_THRESHOLD, no block of it has exceeded VAR_THRESHOLD since its
+       last interval that was not high, and its failure count is zero. A
+       noisy reference therefore stops anchoring with its first noisy block
+       and the next weighted subcarrier anchors instead.
+     - ``t_reference_dies`` with the reference turned to noise, no slip
+       counted on the others.
    * - 18
      - A restored subcarrier's offset is re-initialized from an interval
        whose words were mostly equalized before the load, re-seed, alignment
@@ -203,10 +205,11 @@ Review of the changes
        by 20 degrees leaves the offset near zero and moves the common phase
        by about 114 LSB.
      - High
-     - Proposed: take a restore request only at a decision whose interval
-       holds changed words only, and raise a restore again when an
-       alignment's rotation takes effect. Not made in this release.
-     - Not covered. Proposed test: ``t_restore`` with a rotated load.
+     - A restore request is taken only by a decision at least 32 clocks
+       after it was set, and a change while RESTORING keeps the subcarrier
+       RESTORING, so the offset is re-initialized from an interval of words
+       after the change only.
+     - ``t_restore`` with a load that rotates the taps by 20 degrees.
    * - 19
      - When the reference's lane cannot be used, the deviations fall back to
        the common phase of six words before without renormalizing the
@@ -214,10 +217,11 @@ Review of the changes
        by about 110 LSB and jumps back when the reference's weight reaches
        zero.
      - Medium
-     - Proposed: a backup anchor, the active subcarrier of largest weight
-       other than the reference. Not made in this release.
-     - Not covered. Proposed test: ``unit_align_wavg`` with a phase ramp and
-       the reference's lanes invalid.
+     - When the reference cannot anchor a lane, or has no weight yet, the
+       lowest-numbered other subcarrier that can and has weight in use
+       anchors it, and Psi only when no subcarrier can.
+     - ``unit_align_wavg`` (phase ramp of a 4 MHz residual with the
+       reference's lanes invalid, phase against the ramp).
    * - 20
      - The row alignment after a re-seed is measured on an interval of which
        10 of 16 words came from the degenerate rows, so the rotation angle is
@@ -241,7 +245,8 @@ Review of the changes
        weights in use, the ramp step and the weight slots, so a reset inside
        a ramp can leave weights that no longer sum exactly.
      - Low
-     - Proposed: list them among the state the datapath reset clears. Not
-       made in this release.
-     - Not covered. Proposed test: ``t_resets`` with the reset inside a
-       ramp.
+     - The datapath reset zeroes the weights in use, ends the ramp and drops
+       the boundary slots, so the weights are all zero until the first
+       vector after the reset is applied whole.
+     - ``t_resets`` with the reset inside a ramp, and the weight-sum
+       assertion of mh_wavg's checker.
