@@ -63,6 +63,7 @@ static int64_t loop_f, loop_r, smooth;
 static int locked, in_band_count, out_band_count;
 static int gear, gear_count;
 static int prev_q_re[MH_NUM_SC][MH_NUM_POL], prev_q_im[MH_NUM_SC][MH_NUM_POL];
+static int word_q_re[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES], word_q_im[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES];
 static int unwrap_u[MH_NUM_SC];
 static int skew_cur[MH_NUM_SC], skew_first_symbol[MH_NUM_SC];
 static skew_restart_t skew_switch[MH_NUM_SC];
@@ -91,6 +92,8 @@ void mh_model_datapath_reset(void)
   gear = gear_count = 0;
   memset(prev_q_re, 0, sizeof prev_q_re);
   memset(prev_q_im, 0, sizeof prev_q_im);
+  memset(word_q_re, 0, sizeof word_q_re);
+  memset(word_q_im, 0, sizeof word_q_im);
   memset(unwrap_u, 0, sizeof unwrap_u);
   memset(skew_cur, 0, sizeof skew_cur);
   memset(skew_first_symbol, 0, sizeof skew_first_symbol);
@@ -211,6 +214,7 @@ static void frequency_loop(int m)
   int64_t sum_re = 0, sum_im = 0;
   int included = 0;
   int excluded = m >= 6 && at(m - 6)->locked ? mh_wavg_failed(&wavg, m + 12) : 0;
+  int four = m >= 11 && at(m - 11)->locked;
 
   for (int lane = 0; lane < MH_NUM_LANES; lane++)
     w->nco_phase[lane] = (int)(((nco_acc + (uint32_t)(lane * f) + 2048u) & 0xFFFFFFu) >> 12);
@@ -225,21 +229,26 @@ static void frequency_loop(int m)
         w->z_im[sc][pol][lane] = (int)mh_sat(im, 12);
       }
 
+  /* one-symbol difference while unlocked, four symbols (lane l of the previous word) in lock */
   for (int sc = 0; sc < num_sc; sc++)
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int q_re = mh_model_fd_quantize(w->z_re[sc][pol][lane]);
         int q_im = mh_model_fd_quantize(w->z_im[sc][pol][lane]);
-        int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
+        int prev_valid = lane == 0 || four ? (m > 0 && prev->valid[sc]) : w->valid[sc];
+        int earlier_re = four ? word_q_re[sc][pol][lane] : prev_q_re[sc][pol];
+        int earlier_im = four ? word_q_im[sc][pol][lane] : prev_q_im[sc][pol];
         if (cfg->enable[sc] && w->valid[sc] && prev_valid && !((excluded >> sc) & 1)) {
           int t_re, t_im;
-          mh_model_fd_term(q_re, q_im, prev_q_re[sc][pol], prev_q_im[sc][pol], &t_re, &t_im);
+          mh_model_fd_term(q_re, q_im, earlier_re, earlier_im, &t_re, &t_im);
           sum_re += t_re;
           sum_im += t_im;
           included = 1;
         }
         prev_q_re[sc][pol] = q_re;
         prev_q_im[sc][pol] = q_im;
+        word_q_re[sc][pol][lane] = q_re;
+        word_q_im[sc][pol][lane] = q_im;
       }
 
   w->included = included;
@@ -247,7 +256,8 @@ static void frequency_loop(int m)
   w->sum_im = (int)sum_im;
   w->residual = 0;
   if (included) {
-    int e = mh_model_cordic((int)sum_re, (int)sum_im);
+    int angle = mh_model_cordic((int)sum_re, (int)sum_im);
+    int e = four ? (int)mh_asr(angle, 2) : angle;
     int kp = locked ? (gear < cfg->trk_kp ? gear : cfg->trk_kp) : cfg->acq_kp;
     int ki = locked ? cfg->trk_ki : cfg->acq_ki;
     int64_t band = (int64_t)cfg->lock_band << 6;

@@ -26,7 +26,7 @@ static mh_cfg_t cfg;
 static int num_sc, next_word;
 static double nco, loop_f, loop_r, smooth;
 static int locked, in_band_count, out_band_count, gear, gear_count;
-static double complex prev_z[MH_NUM_SC][MH_NUM_POL];
+static double complex prev_z[MH_NUM_SC][MH_NUM_POL], word_z[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES];
 static int unwrap_u[MH_NUM_SC];
 static mh_pilot_t pilots[MH_NUM_SC][MH_NUM_POL];
 static mh_dwavg_t wavg;
@@ -43,6 +43,7 @@ void mh_double_init(int sc_count)
   memset(ring, 0, sizeof ring);
   memset(half_sums, 0, sizeof half_sums);
   memset(prev_z, 0, sizeof prev_z);
+  memset(word_z, 0, sizeof word_z);
   memset(unwrap_u, 0, sizeof unwrap_u);
   memset(pilots, 0, sizeof pilots);
   mh_dwavg_reset(&wavg, num_sc);
@@ -72,6 +73,7 @@ static void process(int m)
   double complex sum = 0.0;
   int included = 0;
   int excluded = m >= 6 && at(m - 6)->locked ? mh_dwavg_failed(&wavg, m + 12) : 0;
+  int four = m >= 11 && at(m - 11)->locked;
 
   /* equalizer and derotation */
   for (int sc = 0; sc < num_sc; sc++)
@@ -94,19 +96,20 @@ static void process(int m)
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         double complex z = w->z[sc][pol][lane];
-        int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
+        int prev_valid = lane == 0 || four ? (m > 0 && prev->valid[sc]) : w->valid[sc];
         if (cfg.enable[sc] && w->valid[sc] && prev_valid && !((excluded >> sc) & 1)) {
-          double complex d = z * conj(prev_z[sc][pol]);
+          double complex d = z * conj(four ? word_z[sc][pol][lane] : prev_z[sc][pol]);
           d = d * d;
           sum += d * d;
           included = 1;
         }
         prev_z[sc][pol] = z;
+        word_z[sc][pol][lane] = z;
       }
 
   /* loop filter and lock */
   if (included) {
-    double e = carg(sum) / (2.0 * M_PI) / 4.0;
+    double e = carg(sum) / (2.0 * M_PI) / (four ? 16.0 : 4.0);
     int kp = locked ? (gear < cfg.trk_kp ? gear : cfg.trk_kp) : cfg.acq_kp;
     int ki = locked ? cfg.trk_ki : cfg.acq_ki;
     double band = cfg.lock_band / 262144.0;

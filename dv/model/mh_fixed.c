@@ -7,7 +7,7 @@ static const int cordic_atan[8] = {8192, 4836, 2555, 1297, 651, 326, 163, 81};
 static int phasor_table[1024];
 static int fd_sym_shift = 1, fd_diff_shift = 6, fd_sq_shift = 9, fd_quad_shift = 5, fd_round = 1;
 static int phasor_ready;
-static int fo_clear_r;
+static int fo_clear_r = 1;
 
 static void phasor_build(void)
 {

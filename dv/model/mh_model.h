@@ -89,7 +89,7 @@ void mh_model_output_state(int word, int *phase, int *kc);
 /*
  * Experimental overrides for accuracy studies: the detector shifts ("fd_sym_shift",
  * "fd_diff_shift", "fd_sq_shift", "fd_quad_shift"), "fd_round" (0 floors in place of
- * rounding) and "fo_clear_r" (1 clears R in the word in which lock sets, in both chains).
+ * rounding) and "fo_clear_r" (0 keeps R in the word in which lock sets, in both chains).
  * Returns the old value, or -1 for an unknown name. A negative value only reads. The
  * defaults are the specified behaviour.
  */
