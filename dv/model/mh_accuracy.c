@@ -1,9 +1,11 @@
+#include <complex.h>
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 #include "mh_model.h"
 #include "mh_model_int.h"
+#include "mh_adapt.h"
 
 #define NUM_SC 8
 #define WARMUP_WORDS 9000
@@ -15,6 +17,9 @@
 #define SLIP_LIMIT_COUNT 1
 #define HYSTERESIS (3.0 * M_PI / 8.0)
 #define SKEW_STEP 3
+#define POL_THETA 0.6
+#define POL_PHI 0.9
+#define SC_CFG_AUTOMATIC (3 << 16)
 
 typedef struct {
   int estimate;
@@ -28,8 +33,12 @@ typedef struct {
   double symbols;
   int slip_counter[NUM_SC];
   slip_track_t track[NUM_SC][MH_NUM_POL];
+  double crosstalk[2][NUM_SC];
+  int mode[NUM_SC];
+  int reseeds[2][NUM_SC];
 } run_t;
 
+static int adaptive;
 static int skew_reg[NUM_SC];
 static int num_overrides, override_addr[64], override_data[64];
 
@@ -38,9 +47,10 @@ static double wrap(double p) { return p - 2.0 * M_PI * floor((p + M_PI) / (2.0 *
 static int nearest_quadrant(double e) { return (int)mh_mod(lround(e / (M_PI / 2.0)), 4); }
 
 /*
- * Every impairment of the channel model with fixed taps. The channel delays the
- * transmit-laser phase of subcarrier k by 3k symbols, and the skew registers
- * delay it back by 21 - 3k so that every subcarrier sees the same laser phase.
+ * Every impairment of the channel model, with the channel's fixed taps or, when
+ * adaptive, identity taps in automatic mode. The channel delays the transmit-laser
+ * phase of subcarrier k by 3k symbols, and the skew registers delay it back by
+ * 21 - 3k so that every subcarrier sees the same laser phase.
  */
 static void setup(double snr_db, int seed)
 {
@@ -48,8 +58,8 @@ static void setup(double snr_db, int seed)
   mh_chan_set("linewidth_hz", 150e3);
   mh_chan_set("freq_offset_hz", 40e6);
   mh_chan_set("drift_hz_per_symbol", 2.0);
-  mh_chan_set("pol_theta", 0.6);
-  mh_chan_set("pol_phi", 0.9);
+  mh_chan_set("pol_theta", POL_THETA);
+  mh_chan_set("pol_phi", POL_PHI);
   mh_chan_set("tilt_db", 3.0);
   mh_chan_set("snr_db", snr_db);
 
@@ -58,7 +68,9 @@ static void setup(double snr_db, int seed)
     int re[MH_NUM_COEF], im[MH_NUM_COEF];
     mh_chan_set_sc(sc, "skew_symbols", SKEW_STEP * sc);
     skew_reg[sc] = SKEW_STEP * (NUM_SC - 1 - sc);
-    mh_model_shadow_write(0x100 + 0x20 * sc, 0x2000 | skew_reg[sc], 0xF);
+    mh_model_shadow_write(0x100 + 0x20 * sc, 0x2000 | skew_reg[sc] | (adaptive ? SC_CFG_AUTOMATIC : 0), 0xF);
+    if (adaptive)
+      continue;
     mh_chan_taps(sc, re, im);
     for (int c = 0; c < MH_NUM_COEF; c++)
       mh_model_shadow_write(0x400 + 0x80 * sc + 0x20 * (c / 7) + 4 * (c % 7), (re[c] & 0xFFF) | ((im[c] & 0xFFF) << 16),
@@ -114,6 +126,46 @@ static void track_symbol(slip_track_t *t, int symbol, double e_estimate, double 
   }
 }
 
+/*
+ * Gain of the equalizer's row sums times the channel's Jones matrix
+ * [[cos(t) e^(j p), -sin(t)], [sin(t), cos(t) e^(-j p)]], output row by input column.
+ */
+static void channel_gain(const double complex *row_sum, double complex *g)
+{
+  double complex j[4] = {cos(POL_THETA) * cexp(I * POL_PHI), -sin(POL_THETA), sin(POL_THETA),
+                         cos(POL_THETA) * cexp(-I * POL_PHI)};
+
+  for (int out = 0; out < 2; out++)
+    for (int in = 0; in < 2; in++)
+      g[out * 2 + in] = row_sum[out * 2] * j[in] + row_sum[out * 2 + 1] * j[2 + in];
+}
+
+static double crosstalk(const double complex *row_sum)
+{
+  double complex g[4];
+  double power[4], ratio;
+
+  channel_gain(row_sum, g);
+  for (int k = 0; k < 4; k++)
+    power[k] = creal(g[k] * conj(g[k]));
+  ratio = (power[1] + power[2]) / (power[0] + power[3] + 1e-12);
+  return ratio > 1.0 ? (power[0] + power[3]) / (power[1] + power[2] + 1e-12) : ratio;
+}
+
+/* phase that the fixed-point equalizer of word adds to each output polarization */
+static void row_phase(int word, int sc, double *phase)
+{
+  int sum_re[MH_NUM_ROWS], sum_im[MH_NUM_ROWS];
+  double complex row_sum[MH_NUM_ROWS], g[4];
+
+  mh_adapt_row_sums(word, sc, sum_re, sum_im);
+  for (int row = 0; row < MH_NUM_ROWS; row++)
+    row_sum[row] = (sum_re[row] + I * sum_im[row]) / 1024.0;
+  channel_gain(row_sum, g);
+  phase[0] = carg(g[0]);
+  phase[1] = carg(g[3]);
+}
+
 static int inject_slips;
 
 static void run(double snr_db, int words, int with_fixed, int seed, run_t *result)
@@ -123,7 +175,7 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
   int d_valid[NUM_SC], d_pilot[NUM_SC], d_i[64], d_q[64], d_hard[64], d_locked;
   int phase[32], kc[16], kc_before[16];
   int nco[64][MH_NUM_LANES];
-  double d_freq;
+  double d_freq, gain_phase[MH_NUM_POL];
 
   memset(result, 0, sizeof *result);
   memset(kc_before, 0, sizeof kc_before);
@@ -175,9 +227,12 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
             continue;
           theta = mh_chan_true_phase_at(sc, symbol) - 2.0 * M_PI * nco[(symbol >> 2) % 64][symbol & 3] / 4096.0;
           theta -= 2.0 * M_PI * phase[sc * 4 + lane] / 4096.0;
+          if (adaptive)
+            row_phase(symbol >> 2, sc, gain_phase);
           for (int pol = 0; pol < MH_NUM_POL; pol++) {
             int k = pilot_lane >= 0 && lane >= pilot_lane ? kc[sc * 2 + pol] : kc_before[sc * 2 + pol];
-            track_symbol(&result->track[sc][pol], symbol, theta, theta - k * M_PI / 2.0);
+            double e = theta + (adaptive ? gain_phase[pol] : 0.0);
+            track_symbol(&result->track[sc][pol], symbol, e, e - k * M_PI / 2.0);
           }
         }
       }
@@ -185,6 +240,24 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
     memcpy(kc_before, kc, sizeof kc);
   }
 
+  for (int sc = 0; sc < NUM_SC && with_fixed; sc++) {
+    int last = WARMUP_WORDS + words - 1, sum_re[MH_NUM_ROWS], sum_im[MH_NUM_ROWS];
+    double complex row_sum[MH_NUM_ROWS], h[MH_NUM_COEF];
+    mh_adapt_row_sums(last, sc, sum_re, sum_im);
+    for (int row = 0; row < MH_NUM_ROWS; row++)
+      row_sum[row] = (sum_re[row] + I * sum_im[row]) / 1024.0;
+    result->crosstalk[0][sc] = crosstalk(row_sum);
+    mh_dadapt_taps(sc, h);
+    for (int row = 0; row < MH_NUM_ROWS; row++) {
+      row_sum[row] = 0.0;
+      for (int tap = 0; tap < MH_NUM_TAPS; tap++)
+        row_sum[row] += h[row * MH_NUM_TAPS + tap];
+    }
+    result->crosstalk[1][sc] = crosstalk(row_sum);
+    result->mode[sc] = mh_adapt_probe("adapt_mode", last, sc, 0, 0);
+    result->reseeds[0][sc] = mh_adapt_probe("adapt_reseeds", last, sc, 0, 0);
+    result->reseeds[1][sc] = mh_dadapt_reseeds(sc);
+  }
   for (int sc = 0; sc < NUM_SC; sc++) {
     double s, e, b;
     for (int pol = 0; pol < MH_NUM_POL; pol++)
@@ -220,31 +293,15 @@ static double find_snr(int seed)
   return 0.5 * (low + high);
 }
 
-/*
- * mh_accuracy [WORDS [ES_N0_DB [SEED [INJECT [ADDR=VALUE ...]]]]]: an Es/N0 of 0 searches
- * for it, INJECT 1 adds three channel slips, and ADDR=VALUE writes a register.
- */
-int main(int argc, char **argv)
+/* one run of both chains at an Es/N0, searched for when snr is 0; returns the failures */
+static int part(int words, double snr, int seed)
 {
-  int words = argc > 1 ? atoi(argv[1]) : RUN_WORDS;
-  double snr = argc > 2 ? atof(argv[2]) : 0.0;
-  int seed = argc > 3 ? atoi(argv[3]) : 21;
   int failures = 0, uncorrected = 0, longest = 0, events = 0, corrected = 0, late = 0;
   double ratio;
   run_t r;
 
-  inject_slips = argc > 4 && atoi(argv[4]);
-  for (int k = 5; k < argc && num_overrides < 64; k++) {
-    if (sscanf(argv[k], "%i=%i", &override_addr[num_overrides], &override_data[num_overrides]) != 2) {
-      fprintf(stderr, "bad register override %s\n", argv[k]);
-      return 2;
-    }
-    printf("register 0x%03X = 0x%X\n", override_addr[num_overrides], override_data[num_overrides]);
-    num_overrides++;
-  }
-  printf("channel: 150 kHz per laser, 40 MHz offset, drift 2 Hz per symbol, polarization rotation, 3 dB tilt,\n"
-         "skews 0 to 21 symbols, fixed taps, %d warm-up words, seed %d\n",
-         WARMUP_WORDS, seed);
+  printf("\n%s\n", adaptive ? "adaptation from identity taps, automatic mode on every subcarrier"
+                             : "fixed taps from the channel");
   if (snr <= 0.0) {
     printf("search for the Es/N0 of double-precision BER %.0e over %d words\n", TARGET_BER, SEARCH_WORDS);
     snr = find_snr(seed);
@@ -255,6 +312,12 @@ int main(int argc, char **argv)
 
   ratio = r.ber[0] / r.ber[1];
   printf("BER fixed %.4e double %.4e ratio %.4f (limit 1 +- %.2f)\n", r.ber[0], r.ber[1], ratio, BER_TOLERANCE);
+  if (adaptive) {
+    printf("  sc  mode  crosstalk fixed  crosstalk double  re-seeds fixed  re-seeds double\n");
+    for (int sc = 0; sc < NUM_SC; sc++)
+      printf("  %2d  %4d  %15.4f  %16.4f  %14d  %15d\n", sc, r.mode[sc], r.crosstalk[0][sc], r.crosstalk[1][sc],
+             r.reseeds[0][sc], r.reseeds[1][sc]);
+  }
   printf("  sc  pol  slips against true phase  corrected  late  uncorrected  longest run  slip counter\n");
   for (int sc = 0; sc < NUM_SC; sc++)
     for (int pol = 0; pol < MH_NUM_POL; pol++) {
@@ -283,6 +346,42 @@ int main(int argc, char **argv)
     printf("FAIL fixed-point BER not within %.0f%% of double precision\n", 100.0 * BER_TOLERANCE);
     failures++;
   }
+  return failures;
+}
+
+/*
+ * mh_accuracy [WORDS [ES_N0_DB [SEED [INJECT [PARTS [ADDR=VALUE ...]]]]]]: an Es/N0 of 0
+ * searches for it in each part, INJECT 1 adds three channel slips, PARTS is 1 for
+ * fixed taps, 2 for adaptation and 3 (the default) for both, and ADDR=VALUE writes a
+ * register after the setup of every run.
+ */
+int main(int argc, char **argv)
+{
+  int words = argc > 1 ? atoi(argv[1]) : RUN_WORDS;
+  double snr = argc > 2 ? atof(argv[2]) : 0.0;
+  int seed = argc > 3 ? atoi(argv[3]) : 21;
+  int parts = argc > 5 ? atoi(argv[5]) : 3;
+  int failures = 0;
+
+  inject_slips = argc > 4 && atoi(argv[4]);
+  for (int k = 6; k < argc && num_overrides < 64; k++) {
+    if (sscanf(argv[k], "%i=%i", &override_addr[num_overrides], &override_data[num_overrides]) != 2) {
+      fprintf(stderr, "bad register override %s\n", argv[k]);
+      return 2;
+    }
+    printf("register 0x%03X = 0x%X\n", override_addr[num_overrides], override_data[num_overrides]);
+    num_overrides++;
+  }
+  if (parts < 1 || parts > 3) {
+    fprintf(stderr, "PARTS must be 1, 2 or 3\n");
+    return 2;
+  }
+  printf("channel: 150 kHz per laser, 40 MHz offset, drift 2 Hz per symbol, polarization rotation, 3 dB tilt,\n"
+         "skews 0 to 21 symbols, %d warm-up words, seed %d\n",
+         WARMUP_WORDS, seed);
+  for (adaptive = 0; adaptive < 2; adaptive++)
+    if ((parts >> adaptive) & 1)
+      failures += part(words, snr, seed);
   printf("%s: %d failure%s\n", failures ? "FAILED" : "PASSED", failures, failures == 1 ? "" : "s");
   return failures ? 1 : 0;
 }

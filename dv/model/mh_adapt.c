@@ -541,3 +541,24 @@ int mh_adapt_probe(const char *name, int word, int sc, int row, int tap)
 }
 
 int mh_adapt_loop_delay(void) { return UPDATE_CLOCK + 1; }
+
+void mh_adapt_row_sums(int word, int sc, int *sum_re, int *sum_im)
+{
+  sc_state_t *s;
+  clock_t_ *c;
+  int t = word + 1;
+
+  for (int row = 0; row < MH_NUM_ROWS; row++)
+    sum_re[row] = sum_im[row] = 0;
+  if (sc < 0 || sc >= MH_NUM_SC)
+    return;
+  s = &scs[sc];
+  if (t < 0 || t > s->clock || t <= s->clock - CLOCK_RING)
+    return;
+  c = clock_at(s, t);
+  for (int row = 0; row < MH_NUM_ROWS; row++)
+    for (int tap = 0; tap < MH_NUM_TAPS; tap++) {
+      sum_re[row] += c->coef_re[row * MH_NUM_TAPS + tap];
+      sum_im[row] += c->coef_im[row * MH_NUM_TAPS + tap];
+    }
+}

@@ -38,6 +38,29 @@ int mh_adapt_probe(const char *name, int word, int sc, int row, int tap);
 
 int mh_adapt_loop_delay(void);
 
+/* sum of the 12-bit coefficients of each row that mh_eq uses for word, rows XX, XY, YX, YY */
+void mh_adapt_row_sums(int word, int sc, int *sum_re, int *sum_im);
+
+/* double precision: y of lane 0 in input units, z of every lane in 16QAM level units, NCO phase of lane 0 in turns */
+#ifndef __cplusplus
+typedef struct {
+  int valid;
+  double _Complex x[MH_NUM_POL][MH_SAMPLES];
+  double _Complex y[MH_NUM_POL];
+  double _Complex z[MH_NUM_POL][MH_NUM_LANES];
+  double nco_phase;
+} mh_dadapt_in_t;
+
+void mh_dadapt_reset(const mh_cfg_t *cfg);
+void mh_dadapt_word(int word, int sc, const mh_dadapt_in_t *in);
+void mh_dadapt_block(int block, int sc, double theta);
+void mh_dadapt_clock(int t, int sc, int locked_word, int failed);
+void mh_dadapt_taps(int sc, double _Complex *h);
+int mh_dadapt_acquiring(int clock, int sc);
+int mh_dadapt_restore(int clock, int sc);
+int mh_dadapt_reseeds(int sc);
+#endif
+
 #ifdef __cplusplus
 }
 #endif

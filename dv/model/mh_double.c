@@ -3,6 +3,7 @@
 #include <string.h>
 #include "mh_model.h"
 #include "mh_model_int.h"
+#include "mh_adapt.h"
 
 #define RING 64
 #define HALF_RING 32
@@ -12,6 +13,8 @@ typedef struct {
   int pilot[MH_NUM_SC];
   double complex x[MH_NUM_SC][MH_NUM_POL][MH_SAMPLES];
   double complex z[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES];
+  double complex y[MH_NUM_SC][MH_NUM_POL];
+  double nco;
   double loop_f;
   int locked;
   int u[MH_NUM_SC];
@@ -21,7 +24,6 @@ typedef struct {
 
 static dword_t ring[RING];
 static double half_sums[HALF_RING][MH_NUM_SC][MH_NUM_PHASES];
-static double complex taps[MH_NUM_SC][MH_NUM_COEF];
 static mh_cfg_t cfg;
 static int num_sc, next_word;
 static double nco, loop_f, loop_r, smooth;
@@ -37,9 +39,7 @@ void mh_double_init(int sc_count)
 {
   num_sc = sc_count < 1 ? 1 : (sc_count > MH_NUM_SC ? MH_NUM_SC : sc_count);
   mh_regs_decode(&cfg);
-  for (int sc = 0; sc < MH_NUM_SC; sc++)
-    for (int c = 0; c < MH_NUM_COEF; c++)
-      taps[sc][c] = (cfg.coef_re[sc][c] + I * cfg.coef_im[sc][c]) / 1024.0;
+  mh_dadapt_reset(&cfg);
   memset(ring, 0, sizeof ring);
   memset(half_sums, 0, sizeof half_sums);
   memset(prev_z, 0, sizeof prev_z);
@@ -51,93 +51,46 @@ void mh_double_init(int sc_count)
   next_word = 0;
 }
 
-void mh_double_taps(int sc, const double *coef_re, const double *coef_im)
-{
-  if (sc < 0 || sc >= MH_NUM_SC)
-    return;
-  for (int c = 0; c < MH_NUM_COEF; c++)
-    taps[sc][c] = coef_re[c] + I * coef_im[c];
-}
-
 static double slice_level(double v) { return v < -2.0 ? -3.0 : (v < 0.0 ? -1.0 : (v < 2.0 ? 1.0 : 3.0)); }
 
 /* distance to the nearest level, clamped like the fixed chain's 127 at a level spacing of 128 */
 static double bps_error(double v) { return fmin(fabs(v - slice_level(v)), 127.0 / 64.0); }
 
-static void process(int m)
+/* equalizer, derotation and phase search of word m, with the taps after clock m + 1 */
+static void equalize(int m)
 {
   dword_t *w = at(m), *prev = at(m - 1), *next = at(m + 1);
   double f = m >= 14 ? at(m - 14)->loop_f : 0.0;
-  double complex sum = 0.0;
-  int included = 0;
-  int excluded = m >= 6 && at(m - 6)->locked ? mh_dwavg_failed(&wavg, m + 12) : 0;
 
-  /* equalizer and derotation */
-  for (int sc = 0; sc < num_sc; sc++)
+  for (int sc = 0; sc < num_sc; sc++) {
+    double complex taps[MH_NUM_COEF];
+    mh_dadapt_in_t in;
+
+    mh_dadapt_taps(sc, taps);
     for (int out = 0; out < MH_NUM_POL; out++)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         double complex acc = 0.0;
-        for (int in = 0; in < MH_NUM_POL; in++)
+        for (int in_pol = 0; in_pol < MH_NUM_POL; in_pol++)
           for (int t = 0; t < MH_NUM_TAPS; t++) {
             int j = 2 * lane + 3 - t;
-            double complex x = j < 0 ? (m > 0 ? prev->x[sc][in][j + 8] : 0.0)
-                                     : (j >= 8 ? next->x[sc][in][j - 8] : w->x[sc][in][j]);
-            acc += taps[sc][(out * 2 + in) * MH_NUM_TAPS + t] * x;
+            double complex x = j < 0 ? (m > 0 ? prev->x[sc][in_pol][j + 8] : 0.0)
+                                     : (j >= 8 ? next->x[sc][in_pol][j - 8] : w->x[sc][in_pol][j]);
+            acc += taps[(out * 2 + in_pol) * MH_NUM_TAPS + t] * x;
           }
+        if (lane == 0)
+          w->y[sc][out] = acc;
         w->z[sc][out][lane] = acc / 64.0 * cexp(-2.0 * M_PI * I * (nco + lane * f));
       }
+
+    in.valid = w->valid[sc];
+    memcpy(in.x, w->x[sc], sizeof in.x);
+    memcpy(in.y, w->y[sc], sizeof in.y);
+    memcpy(in.z, w->z[sc], sizeof in.z);
+    in.nco_phase = nco;
+    mh_dadapt_word(m, sc, &in);
+  }
+  w->nco = nco;
   nco = fmod(nco + 4.0 * f, 1.0);
-
-  /* fourth-power differential detector */
-  for (int sc = 0; sc < num_sc; sc++)
-    for (int pol = 0; pol < MH_NUM_POL; pol++)
-      for (int lane = 0; lane < MH_NUM_LANES; lane++) {
-        double complex z = w->z[sc][pol][lane];
-        int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
-        if (cfg.enable[sc] && w->valid[sc] && prev_valid && !((excluded >> sc) & 1)) {
-          double complex d = z * conj(prev_z[sc][pol]);
-          d = d * d;
-          sum += d * d;
-          included = 1;
-        }
-        prev_z[sc][pol] = z;
-      }
-
-  /* loop filter and lock */
-  if (included) {
-    double e = carg(sum) / (2.0 * M_PI) / 4.0;
-    int kp = locked ? cfg.trk_kp : cfg.acq_kp;
-    int ki = locked ? cfg.trk_ki : cfg.acq_ki;
-    double band = cfg.lock_band / 262144.0;
-    loop_r += e * ldexp(1.0, -(ki + 12));
-    loop_f += e * ldexp(1.0, -kp) + loop_r;
-    smooth += (e - smooth) / 64.0;
-    if (fabs(smooth) <= band) {
-      in_band_count++;
-      out_band_count = 0;
-    } else {
-      out_band_count++;
-      in_band_count = 0;
-    }
-  } else {
-    out_band_count++;
-    in_band_count = 0;
-  }
-  {
-    int count = cfg.lock_count ? cfg.lock_count : 1;
-    if (in_band_count >= count) {
-      in_band_count = count;
-      if (!locked && mh_model_option("fo_clear_r", -1) > 0)
-        loop_r = 0.0;
-      locked = 1;
-    }
-    if (out_band_count >= count) {
-      out_band_count = count;
-      locked = 0;
-    }
-  }
-  w->loop_f = loop_f;
-  w->locked = locked;
 
   /* phase search distances */
   for (int sc = 0; sc < num_sc; sc++)
@@ -176,7 +129,66 @@ static void process(int m)
         unwrap_u[sc] = mh_model_unwrap(unwrap_u[sc], best);
       at(block)->u[sc] = unwrap_u[sc];
       at(block)->quality[sc] = 256.0 * best_sum;
+      mh_dadapt_block(block, sc, (best - 8) / 64.0);
     }
+}
+
+/* fourth-power differential detector, loop filter and lock of word m, which reads the failed flags of clock m + 12 */
+static void detect(int m)
+{
+  dword_t *w = at(m), *prev = at(m - 1);
+  double complex sum = 0.0;
+  int included = 0;
+  int excluded = m >= 6 && at(m - 6)->locked ? mh_dwavg_failed(&wavg, m + 12) : 0;
+
+  for (int sc = 0; sc < num_sc; sc++)
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+        double complex z = w->z[sc][pol][lane];
+        int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
+        if (cfg.enable[sc] && w->valid[sc] && prev_valid && !((excluded >> sc) & 1)) {
+          double complex d = z * conj(prev_z[sc][pol]);
+          d = d * d;
+          sum += d * d;
+          included = 1;
+        }
+        prev_z[sc][pol] = z;
+      }
+
+  if (included) {
+    double e = carg(sum) / (2.0 * M_PI) / 4.0;
+    int kp = locked ? cfg.trk_kp : cfg.acq_kp;
+    int ki = locked ? cfg.trk_ki : cfg.acq_ki;
+    double band = cfg.lock_band / 262144.0;
+    loop_r += e * ldexp(1.0, -(ki + 12));
+    loop_f += e * ldexp(1.0, -kp) + loop_r;
+    smooth += (e - smooth) / 64.0;
+    if (fabs(smooth) <= band) {
+      in_band_count++;
+      out_band_count = 0;
+    } else {
+      out_band_count++;
+      in_band_count = 0;
+    }
+  } else {
+    out_band_count++;
+    in_band_count = 0;
+  }
+  {
+    int count = cfg.lock_count ? cfg.lock_count : 1;
+    if (in_band_count >= count) {
+      in_band_count = count;
+      if (!locked && mh_model_option("fo_clear_r", -1) > 0)
+        loop_r = 0.0;
+      locked = 1;
+    }
+    if (out_band_count >= count) {
+      out_band_count = count;
+      locked = 0;
+    }
+  }
+  w->loop_f = loop_f;
+  w->locked = locked;
 }
 
 static int io_locked(void *context, int clock)
@@ -185,15 +197,19 @@ static int io_locked(void *context, int clock)
   return clock >= 18 ? at(clock - 18)->locked : 0;
 }
 
-static int io_none(void *context, int clock, int sc)
+static int io_acquiring(void *context, int clock, int sc)
 {
   (void)context;
-  (void)clock;
-  (void)sc;
-  return 0;
+  return mh_dadapt_acquiring(clock, sc);
 }
 
-static const mh_wavg_io_t double_io = {0, io_locked, io_none, io_none, 0};
+static int io_restore(void *context, int clock, int sc)
+{
+  (void)context;
+  return mh_dadapt_restore(clock, sc);
+}
+
+static const mh_wavg_io_t double_io = {0, io_locked, io_acquiring, io_restore, 0};
 
 /* skew of output word a, which is fixed at its value when the model was started */
 static void align_word(int a)
@@ -271,11 +287,18 @@ static void slice_word(int word, int *out_valid, int *out_pilot, int *out_i, int
   }
 }
 
+/*
+ * Input word n is taken in clock n, in the order of the fixed-point chain: the
+ * adaptation of clock n, which gives the taps of word n - 1, then mh_wavg of
+ * clock n with that clock's acquiring and restore levels, then the detector of
+ * word n - 11, which reads the failed flags of clock n + 1.
+ */
 void mh_double_step(const int *valid, const int *pilot, const int *in_i, const int *in_q, int *out_valid,
                     int *out_pilot, int *out_i, int *out_q, int *out_hard, int *fo_locked, double *fo_freq)
 {
   int n = next_word++;
-  int aligned = n - 5;
+  int aligned = n - 21;
+  int detected = n - 11;
   int word = n - MH_MODEL_LAG;
   dword_t *w = at(n);
 
@@ -288,12 +311,16 @@ void mh_double_step(const int *valid, const int *pilot, const int *in_i, const i
         if (w->valid[sc])
           w->x[sc][pol][k] = in_i[sc * 16 + pol * 8 + k] + I * in_q[sc * 16 + pol * 8 + k];
   }
-  if (n >= 1)
-    process(n - 1);
-  if (aligned >= 0) {
-    align_word(aligned);
-    mh_dwavg_run(&wavg, aligned + 21, &double_io);
+  if (n >= 1) {
+    for (int sc = 0; sc < num_sc; sc++)
+      mh_dadapt_clock(n, sc, n >= 18 && at(n - 18)->locked, (mh_dwavg_failed(&wavg, n) >> sc) & 1);
+    equalize(n - 1);
   }
+  if (aligned >= 0)
+    align_word(aligned);
+  mh_dwavg_run(&wavg, n, &double_io);
+  if (detected >= 0)
+    detect(detected);
 
   mh_clear_outputs(out_valid, out_pilot, out_i, out_q, out_hard);
   *fo_locked = 0;

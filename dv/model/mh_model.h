@@ -141,7 +141,6 @@ void mh_model_wavg_weights(int num_sc, const int *variance, const int *active, i
 
 /* double-precision chain, same input and output shape as mh_model_step and the same lag */
 void mh_double_init(int num_sc);
-void mh_double_taps(int sc, const double *coef_re, const double *coef_im);
 void mh_double_step(const int *valid, const int *pilot, const int *in_i, const int *in_q,
                     int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard,
                     int *fo_locked, double *fo_freq);

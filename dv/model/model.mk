@@ -2,7 +2,8 @@ MODEL_DIR := dv/model
 MODEL_SRCS := $(MODEL_DIR)/mh_regs.c $(MODEL_DIR)/mh_fixed.c $(MODEL_DIR)/mh_chain.c \
               $(MODEL_DIR)/mh_chan.c $(MODEL_DIR)/mh_double.c \
               $(MODEL_DIR)/mh_pilot.c $(MODEL_DIR)/mh_unit.c \
-              $(MODEL_DIR)/mh_wavg.c $(MODEL_DIR)/mh_wavg_double.c $(MODEL_DIR)/mh_adapt.c
+              $(MODEL_DIR)/mh_wavg.c $(MODEL_DIR)/mh_wavg_double.c $(MODEL_DIR)/mh_adapt.c \
+              $(MODEL_DIR)/mh_adapt_double.c
 MODEL_HDRS := $(MODEL_DIR)/mh_model.h $(MODEL_DIR)/mh_model_int.h $(MODEL_DIR)/mh_adapt.h
 MODEL_CFLAGS := -O2 -std=gnu11 -Wall -Wextra
 

@@ -24,6 +24,13 @@ module tb_eq_adapt
   localparam int COMMIT_SPACING = 1_500;
   localparam int ERRORS_SHOWN = 10;
 
+  // zero samples, then two loads of taps at +100 and -100 under a weak and a strong leak
+  localparam int ZERO_START = WORDS - 60;
+  localparam int LEAK_WEAK = WORDS;
+  localparam int LEAK_STRONG = WORDS + 1_300;
+  localparam int TOTAL_WORDS = WORDS + 2_800;
+  localparam int LEAK_TAP = 100;
+
   // clocks from the end of reset at which each input carries word t - delay
   localparam int IN_DELAY = 0;
   localparam int CFG_DELAY = 1;
@@ -89,6 +96,7 @@ module tb_eq_adapt
   int errors;
   int compared;
   int loads;
+  int leak_checked;
 
   function automatic int uniform(int low, int high);
     return low + int'($urandom_range(high - low));
@@ -133,16 +141,29 @@ module tb_eq_adapt
     end
   endfunction
 
+  // CMA as configured, so neither alignment nor re-seed touches the rows, and every tap a mirrored pair
+  function void draw_leak_configuration(int word);
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      current_settings[sc] = '{1, 6, 9, word == LEAK_WEAK ? 15 : 6, 850, 'hFFFF, 1, 0};
+      for (int c = 0; c < NUM_COEF; c++) begin
+        current_re[sc][c] = c % 2 == 0 ? LEAK_TAP : -LEAK_TAP;
+        current_im[sc][c] = -current_re[sc][c];
+      end
+    end
+  endfunction
+
   function automatic void draw_word(int word);
     int s = slot(word);
     int model_y_re[2];
     int model_y_im[2];
     int model_z_re[8];
     int model_z_im[8];
-    bit commit = word == 0 || word % COMMIT_SPACING == 700;
-    if (commit) draw_configuration(word);
+    bit leak_commit = word == LEAK_WEAK || word == LEAK_STRONG;
+    bit commit = word == 0 || (word < ZERO_START && word % COMMIT_SPACING == 700) || leak_commit;
+    if (leak_commit) draw_leak_configuration(word);
+    else if (commit) draw_configuration(word);
     marker[s] = commit;
-    load[s] = word == 0 ? (1 << NUM_SC) - 1 : (commit ? uniform(0, (1 << NUM_SC) - 1) : 0);
+    load[s] = word == 0 || leak_commit ? (1 << NUM_SC) - 1 : (commit ? uniform(0, (1 << NUM_SC) - 1) : 0);
     locked[s] = word >= 300 && !(word >= 4000 && word < 4100);
     for (int lane = 0; lane < NUM_LANES; lane++) phase[s][lane] = uniform(0, 4095);
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -150,9 +171,10 @@ module tb_eq_adapt
       coef_re[s][sc] = current_re[sc];
       coef_im[s][sc] = current_im[sc];
       valid[s][sc] = (word >= 6000 && word < 6400) ? uniform(0, 3) != 0 : uniform(0, 199) != 0;
+      if (word >= ZERO_START) valid[s][sc] = 1;
       for (int k = 0; k < 16; k++) begin
-        x_re[s][sc][k] = valid[s][sc] ? uniform(-400, 400) : 0;
-        x_im[s][sc][k] = valid[s][sc] ? uniform(-400, 400) : 0;
+        x_re[s][sc][k] = valid[s][sc] && word < ZERO_START ? uniform(-400, 400) : 0;
+        x_im[s][sc][k] = valid[s][sc] && word < ZERO_START ? uniform(-400, 400) : 0;
       end
       for (int k = 0; k < 8; k++) begin
         y_re[s][sc][k] = uniform(-260, 260);
@@ -317,8 +339,35 @@ module tb_eq_adapt
     end
   endfunction
 
+  // With zero samples only the leak moves the taps, so a tap loaded at +h and its mirror at -h must stay mirrored.
+  // The coefficient is the floor of the state, so a mirrored pair of coefficients sums to 0 or -1.
+  function void check_leak(int t);
+    int re;
+    int im;
+    int magnitude;
+    if (t < LEAK_WEAK + 3 || t == LEAK_STRONG + 1 || t == LEAK_STRONG + 2) return;
+    for (int sc = 0; sc < NUM_SC; sc++)
+      for (int c = 0; c < NUM_COEF; c++) begin
+        re = int'(coef_bus.coef[sc][c/NUM_TAPS][c%NUM_TAPS].re);
+        im = int'(coef_bus.coef[sc][c/NUM_TAPS][c%NUM_TAPS].im);
+        leak_checked++;
+        if (re + im != 0 && re + im != -1)
+          error($sformatf("clock %0d sc %0d row %0d tap %0d: taps loaded at %0d and %0d leaked to %0d and %0d", t,
+                          sc, c / NUM_TAPS, c % NUM_TAPS, c % 2 == 0 ? LEAK_TAP : -LEAK_TAP,
+                          c % 2 == 0 ? -LEAK_TAP : LEAK_TAP, re, im));
+        // h >>> 10 over about 1,500 updates leaves 100 (1 - 2^-10)^1500, about 23
+        if (t == TOTAL_WORDS - 1) begin
+          magnitude = re < 0 ? -re : re;
+          if (magnitude < 15 || magnitude > 35)
+            error($sformatf("sc %0d row %0d tap %0d: %0d after %0d clocks of leak h >>> 10, expected about 23", sc,
+                            c / NUM_TAPS, c % NUM_TAPS, re, t - LEAK_STRONG - 1));
+        end
+      end
+  endfunction
+
   initial begin
     errors = 0;
+    leak_checked = 0;
     compared = 0;
     loads = 0;
     failed = '{default: 0};
@@ -329,7 +378,7 @@ module tb_eq_adapt
     repeat (4) @(negedge clk);
     rst_n = 1;
     drive(0);
-    for (int t = 1; t < WORDS; t++) begin
+    for (int t = 1; t < TOTAL_WORDS; t++) begin
       @(negedge clk);
       draw_word(t + AHEAD - 1);
       for (int sc = 0; sc < NUM_SC; sc++)
@@ -340,8 +389,10 @@ module tb_eq_adapt
       // acquiring is decoded from cfg_if without a register, so the outputs are sampled after this clock's inputs
       #0.1;
       if (t >= 2) compare(t);
+      if (t >= LEAK_WEAK) check_leak(t);
     end
-    $display("unit_eq_adapt: %0d taps compared over %0d clocks, %0d restore pulses", compared, WORDS, loads);
+    $display("unit_eq_adapt: %0d taps compared over %0d clocks, %0d restore pulses, %0d mirrored leak pairs",
+             compared, TOTAL_WORDS, loads, leak_checked);
     if (errors == 0) $display("unit_eq_adapt PASSED");
     else $display("unit_eq_adapt FAILED with %0d errors", errors);
     $finish;
