@@ -177,8 +177,8 @@ Mode in use     SC_STATE     ``acquiring``  Adaptation
 Frozen          MODE 0       0              none, the coefficients hold
 CMA             MODE 1,      1              CMA error, step MU_CMA
                 ACQUIRING
-DD-LMS          MODE 2,      0              decision-directed error, step MU_DD
-                TRACKING
+DD-LMS          MODE 2,      0              decision-directed error, step MU_DD,
+                TRACKING                    only while the frequency loop is locked
 ==============  ===========  =============  ==========================================
 
 The parameters come from the active configuration, which a commit on word M
@@ -206,25 +206,45 @@ Update
 ~~~~~~
 
 Word n of subcarrier k updates the coefficients at clock n + 23 when its
-input word was valid and the mode in use in clock n + 21 is CMA or DD-LMS.
-That clock also selects the error and the step shift mu (MU_CMA or MU_DD)
-and reads LEAK_SHIFT. Every tap of every row is then updated:
+input word was valid and the mode in use in clock n + 21 is CMA, or is
+DD-LMS while the lock flag of mh_fo in clock n + 21 is set. As for the good
+intervals below, the lock flag in clock t is the one after the loop filter
+update of word t - 18, here word n + 3. Clock n + 21 also selects the error and the step shift mu (MU_CMA or
+MU_DD) and reads LEAK_SHIFT. Every tap of every row is then updated:
 
 .. code-block:: text
 
     x  = x_Q[8n + 3 - i]                  input sample of tap i of row PQ (zero before word 0)
-    h.re <- sat_20(h.re + ((e_P.re x.re) >>> mu) + ((e_P.im x.im) >>> mu) - L.re)
-    h.im <- sat_20(h.im + ((e_P.im x.re) >>> mu) - ((e_P.re x.im) >>> mu) - L.im)
-    L    = h >>> (LEAK_SHIFT + 4)  per component, and L = 0 when LEAK_SHIFT is 0
+    g.re = round(e_P.re x.re + e_P.im x.im, mu)       24 bits, round(v, 0) = v
+    g.im = round(e_P.im x.re - e_P.re x.im, mu)
+    h.re <- sat_20(h.re + g.re - L.re)
+    h.im <- sat_20(h.im + g.im - L.im)
 
-Each product is shifted before the sum. The leak shift is offset by 4 so that
-the field covers both a leak that outweighs the DD-LMS step (h >>> 14 at
-MU_DD 9 brings the gain of converged taps down to about 0.7) and one that
-barely acts. x_Q is the input sample stream of
-polarization Q as in `mh_eq`_, with invalid words replaced by zero, so the
-gradient uses samples 5 to 7 of word n - 1 and samples 0 to 3 of word n.
-These 14 samples per polarization are held in a 32-word delay behind the RAM
-wrapper until the error is ready.
+with the leak L, per component and with s = LEAK_SHIFT + 4,
+
+.. code-block:: text
+
+    L = h >>> s                           h < 0
+    L = -((-h) >>> s)                     h >= 0
+    L = 0                                 LEAK_SHIFT = 0
+
+The two products of a component are summed before the one rounding shift, so
+the gradient carries no bias from the shift. The leak rounds its magnitude
+up, so it is symmetric in sign, it moves every tap that is not zero by at
+least one LSB towards zero and it never takes a tap across zero. An idle tap
+therefore decays to exactly zero. The leak shift is offset by 4 so that the
+field covers both a leak that outweighs the DD-LMS step (h >>> 14 brings the
+gain of converged taps down to about 0.7) and one that barely acts.
+
+DD-LMS does not adapt while the frequency loop is unlocked, because the phase
+search cannot follow a residual of tens of MHz and the decisions it derotates
+are then random. The taps keep their values until lock, so DD-LMS from a load
+starts from the loaded taps once the loop has locked.
+
+x_Q is the input sample stream of polarization Q as in `mh_eq`_, with invalid
+words replaced by zero, so the gradient uses samples 5 to 7 of word n - 1 and
+samples 0 to 3 of word n. These 14 samples per polarization are held in a
+32-word delay behind the RAM wrapper until the error is ready.
 
 Rows YX and YY skip the update while they are held for row alignment, and a
 re-seed or a load replaces the update as described below.
@@ -287,21 +307,26 @@ mh_eq_adapt keeps its own interval counter, t mod 16. Interval j holds clocks
 16j to 16j + 15, and its boundary is clock 16j + 15. Word n belongs to the
 interval that holds clock n + 12. For every valid word the subcarrier
 accumulates the dispersion D over both polarizations of its lane-0 y, the
-count N of valid words, and per polarization P the fourth-power sum S_P over
-the symbols z of all four lanes:
+count N of valid words, and the cross sum X of the fourth powers of the
+symbols z of all four lanes:
 
 .. code-block:: text
 
     D   = sum of | y.re^2 + y.im^2 - R2 |      lane 0, both polarizations
-    S_P = sum of v, with                       18 bits
+    X   = sum of W_Y conj(W_X)                 32 bits per component
+    W_P = sum over the four lanes of v         14 bits, per polarization P
        q = clamp(round(z, 2), -127, 127)       per component
        u = round(q^2, 3)                       complex square (re^2 - im^2, 2 re im), 13 bits
        v = sat_12(round(u^2, 10))              per component
 
-The fourth powers are summed per polarization before the two are multiplied,
-because the product of one symbol pair varies too much over 16 words to give
-a usable angle. They are taken on z rather than y, so that a frequency offset
-does not smear the sums.
+with ``W_Y conj(W_X) = (W_Y.re W_X.re + W_Y.im W_X.im, W_Y.im W_X.re - W_Y.re W_X.im)``.
+The product is formed word by word and then summed. The common phase of the
+two polarizations (laser phase noise and the frequency residual that the NCO
+leaves) barely moves within one word and cancels in the product. Sums over a
+whole interval, multiplied only at its end, lose most of their magnitude to a
+residual of a few MHz, which the loop keeps for thousands of words after
+lock, and their angle is then mostly noise. The fourth powers are taken on z
+rather than y, so that a frequency offset does not smear W_P.
 
 The interval is good when, in its boundary clock, the frequency loop is
 locked, N is 16 and ``D >>> 11`` (the mean over 32 terms in units of 64) is
@@ -318,7 +343,7 @@ phase, and it counts good intervals. At every boundary:
 * In the CMA phase, a good interval increments the count and any other
   interval clears it. When the count reaches CMA_INTERVALS (a value of 0
   acts as 1), the subcarrier changes to the DD-LMS phase, clears the count and
-  starts a row alignment with the sums of this interval.
+  starts a row alignment at this boundary.
 * In the DD-LMS phase, the subcarrier returns to the CMA phase when mh_wavg
   reports it failed in the boundary clock.
 
@@ -330,16 +355,23 @@ Row alignment
 ~~~~~~~~~~~~~
 
 An alignment starts at a boundary, either at the automatic change to DD-LMS
-or at the first boundary after a re-seed. A start that falls while an
-alignment runs is dropped, and the running one completes. The angle comes
-from the fourth-power sums of the interval that ends at the boundary:
+or at the end of the wait that follows a re-seed (see `Degenerate
+solution`_). A start that falls while an alignment runs is dropped, and the
+running one completes. With j the interval that ends at the boundary, the
+angle comes from the cross sums of interval j and of interval j - 1:
 
 .. code-block:: text
 
-    X     = S_Y conj(S_X)                      36 bits per component
-    X'    = X >>> s                            s the smallest shift >= 0 that brings both
+    X2    = X[j] + X[j - 1]                    33 bits per component
+    X'    = X2 >>> s                           s the smallest shift >= 0 that brings both
                                                components into the 20-bit signed range
     alpha = round(angle(X'), 6) mod 4096
+
+The cross sum of the interval before the first one after a datapath reset is
+zero. Loads and re-seeds do not clear the cross sums. Two intervals are used
+because the angle of one interval at 18 dB is off by more than 20 degrees
+often enough to leave one subcarrier in eight at a rotation that DD-LMS does
+not undo.
 
 angle(X') is the CORDIC angle in units of 2^-16 turn exactly as in `mh_fo`_,
 so alpha is a quarter of it in phase units. With B the boundary clock, the
@@ -353,7 +385,8 @@ of rows YX and YY is derotated from the value held, with
     h.re <- sat_20(round(h.re C + h.im S, 10))
     h.im <- sat_20(round(h.im C - h.re S, 10))
 
-Rows XX and XY adapt throughout.
+Rows XX and XY adapt throughout. The derotation changes the phase of the
+second output, so it raises ``restore`` (see `Adaptation state`_).
 
 Degenerate solution
 ~~~~~~~~~~~~~~~~~~~
@@ -375,10 +408,15 @@ load from the checked clock to the boundary. The re-seed writes rows YX and YY
 from the state of rows XY and XX in that clock,
 ``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
 ``h_YY[i] = sat_20(conj(h_XX[6 - i]))``, while rows XX and XY take their
-ordinary update. An alignment then waits for
-the next boundary and uses the sums of the interval in between. A re-seed
-raises the subcarrier's re-seed pulse for one clock after the boundary, and
-mh_csr counts it.
+ordinary update. A re-seed raises the subcarrier's re-seed pulse for one
+clock after the boundary, and mh_csr counts it.
+
+After a re-seed at boundary B an alignment waits and starts at boundary
+B + 48, the third after the re-seed. The re-seeded rows are used from word
+B - 1 on, so the interval that ends at B + 16 still holds 10 words of the
+degenerate rows, and the two intervals that end at B + 32 and B + 48 hold
+only words of the re-seeded rows. The alignment then measures exactly these
+two intervals.
 
 Loads and meeting points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -398,6 +436,8 @@ Load and re-seed                         The load wins, the re-seed is not made 
 Load and a waiting or running alignment  The alignment is cancelled
 Load in automatic mode                   The subcarrier returns to the CMA phase with a
                                          count of zero
+Automatic change to DD-LMS while an      The alignment starts at that boundary and the
+alignment waits                          wait ends
 Re-seed and update                       Rows YX and YY take the re-seed, rows XX and XY
                                          the update
 Re-seed and failure at one boundary      The re-seed is made, then the subcarrier returns
@@ -410,9 +450,20 @@ Adaptation state
 
 mh_eq_adapt tells mh_wavg through two signals per subcarrier. ``acquiring``
 is high in every clock in which the mode in use is CMA. ``restore`` is high
-in clock t + 1 when the automatic change from CMA to DD-LMS, a load or a
-re-seed took effect at the end of clock t. The load at the end of a datapath
-reset raises no ``restore``. mh_wavg treats a restored subcarrier as its own
+in clock t + 1 when one of these took effect at the end of clock t:
+
+* the automatic change from CMA to DD-LMS,
+* a load, except the load at the end of a datapath reset,
+* a re-seed,
+* the derotation that ends a row alignment (t = B + 32 for an alignment that
+  started at boundary B).
+
+mh_eq equalizes word t - 1 and every later word with the changed
+coefficients (see `mh_eq`_), and word t - 1 reaches the mh_wavg input in
+clock t + 21, 20 clocks after the ``restore`` pulse. The automatic change to
+DD-LMS is followed 32 clocks later by the restore of its alignment, and a
+re-seed 80 clocks later by the restore of its alignment, unless a load
+cancels the alignment first. mh_wavg treats a restored subcarrier as its own
 section describes (weight zero, offset re-initialized, not eligible as
 reference until that is done).
 
