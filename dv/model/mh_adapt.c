@@ -16,6 +16,7 @@
 #define DISPERSION_CLOCK 10
 #define STATS_CLOCK 12
 #define LOCK_WORD 18
+#define RESEED_WAIT 48
 #define LEAK_OFFSET 4
 
 enum { MODE_FROZEN, MODE_CMA, MODE_DD, MODE_AUTO };
@@ -45,8 +46,10 @@ typedef struct {
   int good_count;
   int64_t dispersion;
   int count;
-  int64_t sum_re[MH_NUM_POL], sum_im[MH_NUM_POL];
+  int64_t cross_re, cross_im;
+  int64_t last_cross_re, last_cross_im;
   int align;
+  int align_start;
   int align_end;
   int alpha;
   int degenerate;
@@ -187,6 +190,7 @@ static void fourth_power(int z_re, int z_im, int64_t *v_re, int64_t *v_im)
 static void accumulate(sc_state_t *s, const word_t *w, int radius)
 {
   int64_t r2 = 64 * (int64_t)radius;
+  int64_t w_re[MH_NUM_POL] = {0, 0}, w_im[MH_NUM_POL] = {0, 0};
 
   if (!w->in.valid)
     return;
@@ -196,18 +200,20 @@ static void accumulate(sc_state_t *s, const word_t *w, int radius)
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
       int64_t v_re, v_im;
       fourth_power(w->in.z_re[pol][lane], w->in.z_im[pol][lane], &v_re, &v_im);
-      s->sum_re[pol] += v_re;
-      s->sum_im[pol] += v_im;
+      w_re[pol] += v_re;
+      w_im[pol] += v_im;
     }
   }
+  s->cross_re += w_re[1] * w_re[0] + w_im[1] * w_im[0];
+  s->cross_im += w_im[1] * w_re[0] - w_re[1] * w_im[0];
   s->count++;
 }
 
-/* angle of the fourth-power cross term in phase units, a quarter of its CORDIC angle */
+/* angle of the cross sums of this interval and the one before, in phase units, a quarter of its CORDIC angle */
 static int align_angle(const sc_state_t *s)
 {
-  int64_t x_re = s->sum_re[1] * s->sum_re[0] + s->sum_im[1] * s->sum_im[0];
-  int64_t x_im = s->sum_im[1] * s->sum_re[0] - s->sum_re[1] * s->sum_im[0];
+  int64_t x_re = s->cross_re + s->last_cross_re;
+  int64_t x_im = s->cross_im + s->last_cross_im;
   int shift = 0;
   int64_t hi = ((int64_t)1 << 19) - 1, lo = -((int64_t)1 << 19);
 
@@ -248,6 +254,9 @@ static void round_taps(const int64_t *h_re, const int64_t *h_im, int *c_re, int 
     c_im[c] = (int)mh_asr(h_im[c], STATE_FRAC);
   }
 }
+
+/* the leak rounds its magnitude up, so it is symmetric in sign and takes no tap across zero */
+static int64_t leak_of(int64_t h, int shift) { return h < 0 ? mh_asr(h, shift) : -mh_asr(-h, shift); }
 
 static int mode_in_use(const sc_state_t *s, int configured)
 {
@@ -313,7 +322,8 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     int n = t - UPDATE_CLOCK;
     clock_t_ *sel = clock_at(s, t - 2);
     const word_t *w = word_at(s, n);
-    if (n >= 0 && w->in.valid && (sel->mode_in_use == MODE_CMA || sel->mode_in_use == MODE_DD)) {
+    int dd_locked = sel->mode_in_use == MODE_DD && word_at(s, t - UPDATE_CLOCK + MODE_CLOCK - LOCK_WORD)->locked;
+    if (n >= 0 && w->in.valid && (sel->mode_in_use == MODE_CMA || dd_locked)) {
       int mu = sel->mode_in_use == MODE_CMA ? sel->mu_cma : sel->mu_dd;
       int leak = sel->leak_shift;
       const word_t *prev = word_at(s, n - 1);
@@ -340,11 +350,11 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
             x_im = n >= 1 ? prev->in.x_im[in][k + 8] : 0;
           }
           if (leak) {
-            l_re = mh_asr(s->h_re[c], leak + LEAK_OFFSET);
-            l_im = mh_asr(s->h_im[c], leak + LEAK_OFFSET);
+            l_re = leak_of(s->h_re[c], leak + LEAK_OFFSET);
+            l_im = leak_of(s->h_im[c], leak + LEAK_OFFSET);
           }
-          new_re[c] = mh_sat(s->h_re[c] + mh_asr(e_re[out] * x_re, mu) + mh_asr(e_im[out] * x_im, mu) - l_re, STATE_W);
-          new_im[c] = mh_sat(s->h_im[c] + mh_asr(e_im[out] * x_re, mu) - mh_asr(e_re[out] * x_im, mu) - l_im, STATE_W);
+          new_re[c] = mh_sat(s->h_re[c] + mh_round(e_re[out] * x_re + e_im[out] * x_im, mu) - l_re, STATE_W);
+          new_im[c] = mh_sat(s->h_im[c] + mh_round(e_im[out] * x_re - e_re[out] * x_im, mu) - l_im, STATE_W);
         }
       }
     }
@@ -360,6 +370,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
       new_im[k] = mh_sat(mh_round(im * c - re * sn, 10), STATE_W);
     }
     s->align = ALIGN_IDLE;
+    s->restore_next = 1;
   }
 
   /* interval boundary */
@@ -380,7 +391,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
       }
     }
 
-    if (s->align == ALIGN_WAITING)
+    if (s->align == ALIGN_WAITING && t >= s->align_start)
       start_align = 1;
     if (now->mode == MODE_AUTO && !s->dd_phase) {
       int needed = now->cma_intervals ? now->cma_intervals : 1;
@@ -403,13 +414,15 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     }
     if (reseed) {
       s->align = ALIGN_WAITING;
+      s->align_start = t + RESEED_WAIT;
       s->reseed_pulse = 1;
       s->restore_next = 1;
     }
     s->dispersion = 0;
     s->count = 0;
-    memset(s->sum_re, 0, sizeof s->sum_re);
-    memset(s->sum_im, 0, sizeof s->sum_im);
+    s->last_cross_re = s->cross_re;
+    s->last_cross_im = s->cross_im;
+    s->cross_re = s->cross_im = 0;
     s->degenerate = 0;
   }
 

@@ -54,7 +54,8 @@ typedef struct {
 void mh_dadapt_reset(const mh_cfg_t *cfg);
 void mh_dadapt_word(int word, int sc, const mh_dadapt_in_t *in);
 void mh_dadapt_block(int block, int sc, double theta);
-void mh_dadapt_clock(int t, int sc, int locked_word, int failed);
+void mh_dadapt_locked(int word, int locked);
+void mh_dadapt_clock(int t, int sc, int failed);
 void mh_dadapt_taps(int sc, double _Complex *h);
 int mh_dadapt_acquiring(int clock, int sc);
 int mh_dadapt_restore(int clock, int sc);

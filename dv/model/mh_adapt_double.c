@@ -12,6 +12,7 @@
 #define MODE_CLOCK 21
 #define STATS_CLOCK 12
 #define LOCK_WORD 18
+#define RESEED_WAIT 48
 #define LEAK_OFFSET 4
 #define STATE_FRAC 18
 #define STATE_LIMIT 2.0
@@ -36,8 +37,9 @@ typedef struct {
   int good_count;
   double dispersion;
   int count;
-  double complex sum[MH_NUM_POL];
+  double complex cross, last_cross;
   int align;
+  int align_start;
   int align_end;
   double alpha;
   int degenerate;
@@ -50,6 +52,7 @@ typedef struct {
 
 static dsc_t dscs[MH_NUM_SC];
 static mh_cfg_t dcfg;
+static int locked_ring[WORD_RING];
 
 static dword_t *dword_at(dsc_t *s, int n) { return &s->words[mh_mod(n, WORD_RING)]; }
 static dclock_t *dclock_at(dsc_t *s, int t) { return &s->clocks[mh_mod(t, CLOCK_RING)]; }
@@ -64,6 +67,7 @@ static double complex clamp_complex(double complex v, double limit)
 void mh_dadapt_reset(const mh_cfg_t *cfg)
 {
   memset(dscs, 0, sizeof dscs);
+  memset(locked_ring, 0, sizeof locked_ring);
   dcfg = *cfg;
   for (int sc = 0; sc < MH_NUM_SC; sc++) {
     dsc_t *s = &dscs[sc];
@@ -81,6 +85,8 @@ void mh_dadapt_word(int word, int sc, const mh_dadapt_in_t *in)
   dword_at(&dscs[sc], word)->in = *in;
   dword_at(&dscs[sc], word)->theta = 0.0;
 }
+
+void mh_dadapt_locked(int word, int locked) { locked_ring[mh_mod(word, WORD_RING)] = locked; }
 
 void mh_dadapt_block(int block, int sc, double theta)
 {
@@ -111,6 +117,7 @@ static double complex dd_error(const dword_t *w, int pol)
 static void accumulate(dsc_t *s, const dword_t *w)
 {
   double r2 = 64.0 * dcfg.cma_radius;
+  double complex fourth[MH_NUM_POL] = {0.0, 0.0};
 
   if (!w->in.valid)
     return;
@@ -119,9 +126,10 @@ static void accumulate(dsc_t *s, const dword_t *w)
     s->dispersion += fabs(creal(y) * creal(y) + cimag(y) * cimag(y) - r2);
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
       double complex z2 = w->in.z[pol][lane] * w->in.z[pol][lane];
-      s->sum[pol] += z2 * z2;
+      fourth[pol] += z2 * z2;
     }
   }
+  s->cross += fourth[1] * conj(fourth[0]);
   s->count++;
 }
 
@@ -143,7 +151,7 @@ static int degenerate(const double complex *h)
 
 static int configured_mode(int sc) { return dcfg.adapt_mode[sc]; }
 
-void mh_dadapt_clock(int t, int sc, int locked_word, int failed)
+void mh_dadapt_clock(int t, int sc, int failed)
 {
   dsc_t *s = &dscs[sc];
   dclock_t *now = dclock_at(s, t);
@@ -178,7 +186,9 @@ void mh_dadapt_clock(int t, int sc, int locked_word, int failed)
     int n = t - UPDATE_CLOCK;
     const dclock_t *sel = dclock_at(s, n + MODE_CLOCK);
     const dword_t *w = dword_at(s, n);
-    if (n >= 0 && w->in.valid && (sel->mode_in_use == MODE_CMA || sel->mode_in_use == MODE_DD)) {
+    int dd_locked = sel->mode_in_use == MODE_DD && n + MODE_CLOCK - LOCK_WORD >= 0 &&
+                    locked_ring[mh_mod(n + MODE_CLOCK - LOCK_WORD, WORD_RING)];
+    if (n >= 0 && w->in.valid && (sel->mode_in_use == MODE_CMA || dd_locked)) {
       int cma = sel->mode_in_use == MODE_CMA;
       double step = ldexp(1.0, -((cma ? dcfg.mu_cma : dcfg.mu_dd) + STATE_FRAC));
       double leak = dcfg.leak_shift ? ldexp(1.0, -(dcfg.leak_shift + LEAK_OFFSET)) : 0.0;
@@ -204,11 +214,12 @@ void mh_dadapt_clock(int t, int sc, int locked_word, int failed)
     for (int c = 2 * MH_NUM_TAPS; c < MH_NUM_COEF; c++)
       next[c] = clamp_complex(s->h[c] * cexp(-2.0 * M_PI * I * s->alpha), STATE_LIMIT);
     s->align = ALIGN_IDLE;
+    s->restore_next = 1;
   }
 
   if (boundary) {
     int start_align = 0, reseed = 0;
-    int good = locked_word && s->count == INTERVAL && s->dispersion / 2048.0 < dcfg.cma_threshold;
+    int good = t >= LOCK_WORD && locked_ring[mh_mod(t - LOCK_WORD, WORD_RING)] && s->count == INTERVAL && s->dispersion / 2048.0 < dcfg.cma_threshold;
 
     if (s->degenerate && now->mode_in_use == MODE_DD && !align_busy && s->checked_clock > t - INTERVAL) {
       reseed = 1;
@@ -218,7 +229,7 @@ void mh_dadapt_clock(int t, int sc, int locked_word, int failed)
       }
     }
 
-    if (s->align == ALIGN_WAITING)
+    if (s->align == ALIGN_WAITING && t >= s->align_start)
       start_align = 1;
     if (mode == MODE_AUTO && !s->dd_phase) {
       int needed = dcfg.cma_intervals ? dcfg.cma_intervals : 1;
@@ -237,16 +248,18 @@ void mh_dadapt_clock(int t, int sc, int locked_word, int failed)
     if (start_align) {
       s->align = ALIGN_RUNNING;
       s->align_end = t + ALIGN_CLOCKS;
-      s->alpha = carg(s->sum[1] * conj(s->sum[0])) / (2.0 * M_PI) / 4.0;
+      s->alpha = carg(s->cross + s->last_cross) / (2.0 * M_PI) / 4.0;
     }
     if (reseed) {
       s->align = ALIGN_WAITING;
+      s->align_start = t + RESEED_WAIT;
       s->reseeds++;
       s->restore_next = 1;
     }
     s->dispersion = 0.0;
     s->count = 0;
-    s->sum[0] = s->sum[1] = 0.0;
+    s->last_cross = s->cross;
+    s->cross = 0.0;
     s->degenerate = 0;
   }
 

@@ -189,6 +189,7 @@ static void detect(int m)
   }
   w->loop_f = loop_f;
   w->locked = locked;
+  mh_dadapt_locked(m, locked);
 }
 
 static int io_locked(void *context, int clock)
@@ -313,7 +314,7 @@ void mh_double_step(const int *valid, const int *pilot, const int *in_i, const i
   }
   if (n >= 1) {
     for (int sc = 0; sc < num_sc; sc++)
-      mh_dadapt_clock(n, sc, n >= 18 && at(n - 18)->locked, (mh_dwavg_failed(&wavg, n) >> sc) & 1);
+      mh_dadapt_clock(n, sc, (mh_dwavg_failed(&wavg, n) >> sc) & 1);
     equalize(n - 1);
   }
   if (aligned >= 0)

@@ -281,6 +281,70 @@ package mh_tb_adapt_pkg;
       tracking = data[3];
     endtask
 
+    // both outputs on the X input: row YX copies row XX and row YY copies row XY
+    task write_degenerate_taps(int sc);
+      for (int row = 0; row < NUM_ROWS; row++)
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          if (tap != CENTER_TAP) write_coef(sc, row, tap, 0, 0);
+          else if (row == ROW_XX || row == ROW_YX) write_coef(sc, row, tap, 900, 120);
+          else write_coef(sc, row, tap, 0, 0);
+        end
+    endtask
+
+    // The degenerate rule of the specification on the coefficients that mh_eq uses for a word, taken from the
+    // model, which the bound probe holds equal to the design in every clock.
+    function bit degenerate_taps(int sc, int word, int threshold);
+      longint m_re[NUM_ROWS];
+      longint m_im[NUM_ROWS];
+      longint det_re;
+      longint det_im;
+      longint n_x;
+      longint n_y;
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        m_re[row] = 0;
+        m_im[row] = 0;
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          m_re[row] += longint'(mh_adapt_probe("adapt_coef_re", word, sc, row, tap));
+          m_im[row] += longint'(mh_adapt_probe("adapt_coef_im", word, sc, row, tap));
+        end
+        m_re[row] = m_re[row] >>> 6;
+        m_im[row] = m_im[row] >>> 6;
+      end
+      det_re = m_re[ROW_XX] * m_re[ROW_YY] - m_im[ROW_XX] * m_im[ROW_YY] - m_re[ROW_XY] * m_re[ROW_YX] +
+          m_im[ROW_XY] * m_im[ROW_YX];
+      det_im = m_re[ROW_XX] * m_im[ROW_YY] + m_im[ROW_XX] * m_re[ROW_YY] - m_re[ROW_XY] * m_im[ROW_YX] -
+          m_im[ROW_XY] * m_re[ROW_YX];
+      n_x = m_re[ROW_XX] ** 2 + m_im[ROW_XX] ** 2 + m_re[ROW_XY] ** 2 + m_im[ROW_XY] ** 2;
+      n_y = m_re[ROW_YX] ** 2 + m_im[ROW_YX] ** 2 + m_re[ROW_YY] ** 2 + m_im[ROW_YY] ** 2;
+      return ((det_re * det_re + det_im * det_im) << 24) < longint'(threshold) * threshold * n_x * n_y;
+    endfunction
+
+    // Clocks in which every subcarrier that sits on a degenerate solution in DD-LMS must be re-seeded. A re-seed
+    // is followed by up to 80 clocks of wait and alignment without a check, so 8 intervals are allowed.
+    int degenerate_run[NUM_SC_MAX];
+    bit degenerate_seen[NUM_SC_MAX];
+
+    task watch_degenerate(int count, int threshold);
+      degenerate_run = '{default: 0};
+      degenerate_seen = '{default: 0};
+      for (int done = 0; done < count; done++) begin
+        env.clock();
+        if (env.word < 2 || env.word % ADAPT_INTERVAL_WORDS != 0) continue;
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          if (mh_adapt_probe("adapt_mode", env.word - 2, sc, 0, 0) == int'(MODE_DD) &&
+              degenerate_taps(sc, env.word - 2, threshold)) begin
+            degenerate_seen[sc] = 1;
+            degenerate_run[sc]++;
+            if (degenerate_run[sc] == 9)
+              env.error($sformatf("sc %0d: degenerate in DD-LMS for %0d intervals without a re-seed, word %0d", sc,
+                                  degenerate_run[sc], env.word));
+          end else begin
+            degenerate_run[sc] = 0;
+          end
+        end
+      end
+    endtask
+
     task read_reseeds(int sc, output int count);
       bit [31:0] data;
       read_value(mh_hdr_sc_reseeds_addr(sc), data);
@@ -717,16 +781,6 @@ package mh_tb_adapt_pkg;
       super.new(env, "t_degenerate");
     endfunction
 
-    // both outputs on the X input: row YX copies row XX and row YY copies row XY
-    task write_degenerate_taps(int sc);
-      for (int row = 0; row < NUM_ROWS; row++)
-        for (int tap = 0; tap < NUM_TAPS; tap++) begin
-          if (tap != CENTER_TAP) write_coef(sc, row, tap, 0, 0);
-          else if (row == ROW_XX || row == ROW_YX) write_coef(sc, row, tap, 900, 120);
-          else write_coef(sc, row, tap, 0, 0);
-        end
-    endtask
-
     task body();
       real theta = 0.6;
       real phi = 0.3;
@@ -922,6 +976,10 @@ package mh_tb_adapt_pkg;
       int release_word;
       real theta = 0.8;
       real phi = 0.2;
+      int forced = env.num_sc > 1 ? 1 : 0;
+      int threshold = int'(reset_of("DEGEN_CFG") & 32'hFFF);
+      int reseeds_before[NUM_SC_MAX];
+      int count;
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("freq_offset_hz", 15e6);
       mh_chan_set("pol_theta", theta);
@@ -947,6 +1005,14 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       clocks(4000);
 
+      // degenerate taps loaded on one subcarrier just before presetn, which leaves it degenerate after presetn
+      for (int sc = 0; sc < env.num_sc; sc++) read_reseeds(sc, reseeds_before[sc]);
+      write_degenerate_taps(forced);
+      commit(8'(1 << forced));
+      clocks(4);
+      if (!degenerate_taps(forced, env.word - 2, threshold))
+        env.error($sformatf("sc %0d: loaded taps not degenerate", forced));
+
       // register port reset alone, adaptation keeps running on the active configuration
       commits = env.commits_taken;
       env.presetn_ctl = 0;
@@ -963,8 +1029,15 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       if (item.rdata != reset_of("ADAPT_STEP"))
         env.error($sformatf("ADAPT_STEP 0x%08x after presetn, reset value 0x%08x", item.rdata, reset_of("ADAPT_STEP")));
-      clocks(3000);
+      watch_degenerate(3000, threshold);
       if (env.commits_taken != commits) env.error("a commit was taken around presetn");
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_reseeds(sc, count);
+        env.note($sformatf("after presetn: sc %0d %0d re-seeds, degenerate in DD-LMS %0s", sc,
+                           count - reseeds_before[sc], degenerate_seen[sc] ? "seen" : "never seen"));
+        if ((sc == forced || degenerate_seen[sc]) && count == reseeds_before[sc])
+          env.error($sformatf("sc %0d: degenerate after presetn and never re-seeded", sc));
+      end
       check_separation("after presetn", theta, phi, 0.05);
       check_mode("after presetn", int'(MODE_DD));
 
