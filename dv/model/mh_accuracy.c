@@ -11,6 +11,7 @@
 #define WARMUP_WORDS 9000
 #define RUN_WORDS (1 << 20)
 #define SEARCH_WORDS 16384
+#define ADAPT_SEARCH_WORDS 65536
 #define TARGET_BER 1e-2
 #define BER_TOLERANCE 0.10
 #define SLIP_LIMIT_SYMBOLS 64
@@ -36,6 +37,7 @@ typedef struct {
   double crosstalk[2][NUM_SC];
   int mode[NUM_SC];
   int reseeds[2][NUM_SC];
+  int swapped[2][NUM_SC];
 } run_t;
 
 static int adaptive;
@@ -162,8 +164,27 @@ static void row_phase(int word, int sc, double *phase)
   for (int row = 0; row < MH_NUM_ROWS; row++)
     row_sum[row] = (sum_re[row] + I * sum_im[row]) / 1024.0;
   channel_gain(row_sum, g);
-  phase[0] = carg(g[0]);
-  phase[1] = carg(g[3]);
+  if (creal(g[1] * conj(g[1]) + g[2] * conj(g[2])) > creal(g[0] * conj(g[0]) + g[3] * conj(g[3]))) {
+    phase[0] = carg(g[1]);
+    phase[1] = carg(g[2]);
+  } else {
+    phase[0] = carg(g[0]);
+    phase[1] = carg(g[3]);
+  }
+}
+
+/* Blind equalization can exchange the polarizations, so words are also scored with X and Y swapped. */
+static void score_both(int id, int word, const int *valid, const int *hard)
+{
+  int swapped[64];
+
+  mh_score_word(id, word, skew_reg, valid, hard);
+  for (int sc = 0; sc < NUM_SC; sc++)
+    for (int lane = 0; lane < MH_NUM_LANES; lane++) {
+      swapped[sc * 8 + lane] = hard[sc * 8 + 4 + lane];
+      swapped[sc * 8 + 4 + lane] = hard[sc * 8 + lane];
+    }
+  mh_score_word(id + 2, word, skew_reg, valid, swapped);
 }
 
 static int inject_slips;
@@ -190,10 +211,10 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
     mh_chan_schedule(5, "slip", 4 * (WARMUP_WORDS + 2000) + 2, 2);
     mh_chan_schedule(5, "slip", 4 * (WARMUP_WORDS + 2500) + 3, -2);
   }
-  mh_score_reset(0);
-  mh_score_absolute(0, 1);
-  mh_score_reset(1);
-  mh_score_absolute(1, 1);
+  for (int id = 0; id < 4; id++) {
+    mh_score_reset(id);
+    mh_score_absolute(id, 1);
+  }
 
   for (int n = 0; n < WARMUP_WORDS + words + MH_MODEL_LAG; n++) {
     int w = n - MH_MODEL_LAG;
@@ -202,7 +223,7 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
       mh_chan_word(sc, &valid[sc], &pilot[sc], in_i + 16 * sc, in_q + 16 * sc);
     mh_double_step(valid, pilot, in_i, in_q, d_valid, d_pilot, d_i, d_q, d_hard, &d_locked, &d_freq);
     if (w >= WARMUP_WORDS)
-      mh_score_word(1, w, skew_reg, d_valid, d_hard);
+      score_both(1, w, d_valid, d_hard);
     if (!with_fixed)
       continue;
 
@@ -214,7 +235,7 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
       continue;
     mh_model_output_state(w, phase, kc);
     if (w >= WARMUP_WORDS) {
-      mh_score_word(0, w, skew_reg, out_valid, out_hard);
+      score_both(0, w, out_valid, out_hard);
       for (int sc = 0; sc < NUM_SC; sc++) {
         int pilot_lane = -1;
         for (int lane = 0; lane < MH_NUM_LANES && pilot_lane < 0; lane++)
@@ -264,17 +285,24 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
       if (with_fixed && result->track[sc][pol].run_start >= 0)
         result->track[sc][pol].uncorrected++;
     result->slip_counter[sc] = with_fixed ? mh_model_probe("slips", WARMUP_WORDS + words - 1, sc, 0, 0) : 0;
-    mh_score_result(0, sc, &s, &e, &b);
-    result->ber[0] += b;
-    mh_score_result(1, sc, &s, &e, &b);
-    result->ber[1] += b;
+    for (int chain = 0; chain < 2; chain++) {
+      double s2, e2, b2;
+      mh_score_result(chain, sc, &s, &e, &b);
+      mh_score_result(chain + 2, sc, &s2, &e2, &b2);
+      result->swapped[chain][sc] = b2 < b;
+      result->ber[chain] += b2 < b ? b2 : b;
+    }
     result->symbols += s;
   }
   for (int k = 0; k < 2; k++)
     result->ber[k] = result->symbols > 0 ? result->ber[k] / (4.0 * result->symbols) : 1.0;
 }
 
-/* bisection on Es/N0 for the double-precision BER, which falls with the SNR */
+/*
+ * Bisection on Es/N0 for the double-precision BER, which falls with the SNR. Adapted
+ * taps keep improving for tens of thousands of words after the switch to DD-LMS, so
+ * the adaptive search counts over four times as many words.
+ */
 static double find_snr(int seed)
 {
   double low = 10.0, high = 20.0;
@@ -282,7 +310,7 @@ static double find_snr(int seed)
 
   while (high - low > 0.01) {
     double mid = 0.5 * (low + high);
-    run(mid, SEARCH_WORDS, 0, seed, &r);
+    run(mid, adaptive ? ADAPT_SEARCH_WORDS : SEARCH_WORDS, 0, seed, &r);
     printf("  Es/N0 %.3f dB: double-precision BER %.4e\n", mid, r.ber[1]);
     fflush(stdout);
     if (r.ber[1] > TARGET_BER)
@@ -303,7 +331,8 @@ static int part(int words, double snr, int seed)
   printf("\n%s\n", adaptive ? "adaptation from identity taps, automatic mode on every subcarrier"
                              : "fixed taps from the channel");
   if (snr <= 0.0) {
-    printf("search for the Es/N0 of double-precision BER %.0e over %d words\n", TARGET_BER, SEARCH_WORDS);
+    printf("search for the Es/N0 of double-precision BER %.0e over %d words\n", TARGET_BER,
+           adaptive ? ADAPT_SEARCH_WORDS : SEARCH_WORDS);
     snr = find_snr(seed);
   }
   printf("Es/N0 %.2f dB, %d words (%d symbols per subcarrier and polarization)\n", snr, words, 4 * words);
@@ -313,10 +342,11 @@ static int part(int words, double snr, int seed)
   ratio = r.ber[0] / r.ber[1];
   printf("BER fixed %.4e double %.4e ratio %.4f (limit 1 +- %.2f)\n", r.ber[0], r.ber[1], ratio, BER_TOLERANCE);
   if (adaptive) {
-    printf("  sc  mode  crosstalk fixed  crosstalk double  re-seeds fixed  re-seeds double\n");
+    printf("  sc  mode  crosstalk fixed  crosstalk double  re-seeds fixed  re-seeds double  X and Y exchanged\n");
     for (int sc = 0; sc < NUM_SC; sc++)
-      printf("  %2d  %4d  %15.4f  %16.4f  %14d  %15d\n", sc, r.mode[sc], r.crosstalk[0][sc], r.crosstalk[1][sc],
-             r.reseeds[0][sc], r.reseeds[1][sc]);
+      printf("  %2d  %4d  %15.4f  %16.4f  %14d  %15d  %9s %-7s\n", sc, r.mode[sc], r.crosstalk[0][sc],
+             r.crosstalk[1][sc], r.reseeds[0][sc], r.reseeds[1][sc], r.swapped[0][sc] ? "fixed" : "",
+             r.swapped[1][sc] ? "double" : "");
   }
   printf("  sc  pol  slips against true phase  corrected  late  uncorrected  longest run  slip counter\n");
   for (int sc = 0; sc < NUM_SC; sc++)
