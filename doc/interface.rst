@@ -97,18 +97,25 @@ Offset   Name          Type  Reset      Fields
 0x024    OUTLIER_QUAL  RW    0x1FFFF    [16:0] OUTLIER_QUALITY
 0x028    FAIL_CFG      RW    0x332F00   [15:0] VAR_THRESHOLD, [19:16] FAIL_COUNT, [23:20] RESTORE_COUNT
 0x02C    PILOT_CFG     RW    0x43       [3:0] SYNC_COUNT, [7:4] LOSS_COUNT
-0x030    ADAPT_STEP    RW    0xE97      [3:0] MU_CMA, [7:4] MU_DD, [11:8] LEAK_SHIFT (leak h >>> (LEAK_SHIFT + 4),
+0x030    ADAPT_STEP    RW    0xE87      [3:0] MU_CMA, [7:4] MU_DD, [11:8] LEAK_SHIFT (leak h >>> (LEAK_SHIFT + 4),
                                         0 is no leakage)
 0x034    CMA_RADIUS    RW    0x34D      [15:0] CMA_RADIUS, the 16QAM ratio E|z|^4 / E|z|^2 divided by 64
 0x038    CMA_SWITCH    RW    0x801A0    [15:0] CMA_THRESHOLD, mean CMA dispersion of an interval in
                                         units of 64, [23:16] CMA_INTERVALS
-0x03C    DEGEN_CFG     RW    0x100      [11:0] DEGEN_THRESHOLD in 2^-12 of the row-norm product
+0x03C    DEGEN_CFG     RW    0x400      [11:0] DEGEN_THRESHOLD in 2^-12 of the row-norm product
 0x040    COUNT_CLEAR   WO    0x0        [7:0] clear slip counters, [15:8] clear re-seed counters, reads zero
 =======  ============  ====  =========  ============================================================================
 
 LEAK_SHIFT resets to a weak leak (h >>> 18), because a stronger leak lowers
 the gain of converged DD-LMS taps and with it the margin of the outer 16QAM
-decisions.
+decisions. MU_DD resets to 8, which reconverges DD-LMS within the few
+thousand words that the frequency loop needs to settle after a lock from
+90 MHz and still meets the accuracy target with adaptation. MU_CMA resets
+to 7.
+
+DEGEN_THRESHOLD resets to 0x400 (a quarter). The check works on row sums cut
+to 1/16 of unity, so two parallel rows can show a ratio of up to about 0.13,
+while separated rows show a ratio near 1.
 
 Subcarrier registers
 ~~~~~~~~~~~~~~~~~~~~

@@ -224,17 +224,19 @@ with the leak L, per component and with s = LEAK_SHIFT + 4,
 
 .. code-block:: text
 
-    L = h >>> s                           h < 0
-    L = -((-h) >>> s)                     h >= 0
+    L = h >>> s                           h >= 0
+    L = -((-h) >>> s)                     h < 0
     L = 0                                 LEAK_SHIFT = 0
 
 The two products of a component are summed before the one rounding shift, so
-the gradient carries no bias from the shift. The leak rounds its magnitude
-up, so it is symmetric in sign, it moves every tap that is not zero by at
-least one LSB towards zero and it never takes a tap across zero. An idle tap
-therefore decays to exactly zero. The leak shift is offset by 4 so that the
-field covers both a leak that outweighs the DD-LMS step (h >>> 14 brings the
-gain of converged taps down to about 0.7) and one that barely acts.
+the gradient carries no bias from the shift. The leak shifts the magnitude
+and keeps the sign, so taps of either sign leak alike. A tap moves towards
+zero and never across it, and a tap whose magnitude is below 2^s does not
+leak, whatever its sign. Rounding the magnitude up instead would pull every
+small tap by one LSB per update, which biases the converged taps more than
+the gradient noise does. The leak shift is offset by 4 so that the field
+covers both a leak that outweighs the DD-LMS step (h >>> 14 brings the gain
+of converged taps down to about 0.7) and one that barely acts.
 
 DD-LMS does not adapt while the frequency loop is unlocked, because the phase
 search cannot follow a residual of tens of MHz and the decisions it derotates
@@ -313,7 +315,7 @@ symbols z of all four lanes:
 .. code-block:: text
 
     D   = sum of | y.re^2 + y.im^2 - R2 |      lane 0, both polarizations
-    X   = sum of W_Y conj(W_X)                 32 bits per component
+    X   = sum of W_Y conj(W_X)                 33 bits per component
     W_P = sum over the four lanes of v         14 bits, per polarization P
        q = clamp(round(z, 2), -127, 127)       per component
        u = round(q^2, 3)                       complex square (re^2 - im^2, 2 re im), 13 bits
@@ -362,7 +364,7 @@ angle comes from the cross sums of interval j and of interval j - 1:
 
 .. code-block:: text
 
-    X2    = X[j] + X[j - 1]                    33 bits per component
+    X2    = X[j] + X[j - 1]                    34 bits per component
     X'    = X2 >>> s                           s the smallest shift >= 0 that brings both
                                                components into the 20-bit signed range
     alpha = round(angle(X'), 6) mod 4096

@@ -127,10 +127,10 @@ module mh_csr
       OUTLIER_QUAL_WORD: return 32'h0001_FFFF;
       FAIL_CFG_WORD: return 32'h0033_2F00;
       PILOT_CFG_WORD: return 32'h0000_0043;
-      ADAPT_STEP_WORD: return 32'h0000_0E97;
+      ADAPT_STEP_WORD: return 32'h0000_0E87;
       CMA_RADIUS_WORD: return 32'h0000_034D;
       CMA_SWITCH_WORD: return 32'h0008_01A0;
-      DEGEN_CFG_WORD: return 32'h0000_0100;
+      DEGEN_CFG_WORD: return 32'h0000_0400;
       default: return '0;
     endcase
   endfunction
