@@ -4,17 +4,17 @@ module mh_eq_adapt_align
     input logic clk,
     input logic rst_n,
 
-    input logic                          start,
-    input fourth_sum_t     [NUM_POL-1:0] fourth_sum,
-    input tap_state_pair_t               held,
+    input logic            start,
+    input cross_sum_t      cross_sum,
+    input cross_sum_t      cross_sum_prev,
+    input tap_state_pair_t held,
 
     output tap_state_pair_t rotated
 );
 
   localparam int NUM_STEPS = NUM_POL * NUM_TAPS;
   localparam int FIRST_STEP = 8;
-  localparam int CROSS_PROD_W = 2 * ADAPT_FOURTH_W;
-  localparam int CROSS_W = CROSS_PROD_W + 1;
+  localparam int CROSS_W = ADAPT_CROSS_SUM_W + 1;
   localparam int MAX_SHIFT = CROSS_W - ADAPT_CROSS_W;
   localparam int LAST_STEP = FIRST_STEP + NUM_STEPS + 1;
   localparam int STEP_W = $clog2(LAST_STEP + 1);
@@ -53,11 +53,7 @@ module mh_eq_adapt_align
     end
   end
 
-  // cross term of the fourth-power sums
-  logic signed [CROSS_PROD_W-1:0] cross_rr;
-  logic signed [CROSS_PROD_W-1:0] cross_ii;
-  logic signed [CROSS_PROD_W-1:0] cross_ir;
-  logic signed [CROSS_PROD_W-1:0] cross_ri;
+  // cross sums of the last two intervals
   logic signed [CROSS_W-1:0] cross_re;
   logic signed [CROSS_W-1:0] cross_im;
   logic signed [ADAPT_CROSS_W-1:0] scaled_re;
@@ -65,12 +61,8 @@ module mh_eq_adapt_align
   logic [2:0] cross_valid;
 
   always_ff @(posedge clk) begin
-    cross_rr <= CROSS_PROD_W'(fourth_sum[POL_Y].re * fourth_sum[POL_X].re);
-    cross_ii <= CROSS_PROD_W'(fourth_sum[POL_Y].im * fourth_sum[POL_X].im);
-    cross_ir <= CROSS_PROD_W'(fourth_sum[POL_Y].im * fourth_sum[POL_X].re);
-    cross_ri <= CROSS_PROD_W'(fourth_sum[POL_Y].re * fourth_sum[POL_X].im);
-    cross_re <= CROSS_W'(cross_rr) + CROSS_W'(cross_ii);
-    cross_im <= CROSS_W'(cross_ir) - CROSS_W'(cross_ri);
+    cross_re <= CROSS_W'(cross_sum.re) + CROSS_W'(cross_sum_prev.re);
+    cross_im <= CROSS_W'(cross_sum.im) + CROSS_W'(cross_sum_prev.im);
   end
 
   always_ff @(posedge clk) begin

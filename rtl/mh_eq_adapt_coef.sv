@@ -24,6 +24,7 @@ module mh_eq_adapt_coef
 
   localparam int RE = 0;
   localparam int IM = 1;
+  localparam int GRADIENT_W = ADAPT_PROD_W + 1;
   localparam int SUM_W = ADAPT_PROD_W + 2;
   localparam int PAIR_W = COEF_W + 1;
   // the leak shift starts at 4 so that the 4-bit field also reaches leaks far below the DD step
@@ -39,12 +40,18 @@ module mh_eq_adapt_coef
     return value[ADAPT_STATE_W-1:0];
   endfunction
 
-  function automatic logic signed [ADAPT_PROD_W-1:0] shifted(
-      input logic signed [ADAPT_ERR_W-1:0] error_part,
-      input logic signed [SAMPLE_W-1:0] sample_part, input logic [GAIN_W-1:0] shift);
-    logic signed [ADAPT_PROD_W-1:0] product;
-    product = ADAPT_PROD_W'(error_part * sample_part);
-    return product >>> shift;
+  // both products of a component summed, then one rounding shift
+  function automatic logic signed [GRADIENT_W-1:0] gradient(
+      input logic signed [ADAPT_ERR_W-1:0] error_a, input logic signed [SAMPLE_W-1:0] sample_a,
+      input logic signed [ADAPT_ERR_W-1:0] error_b, input logic signed [SAMPLE_W-1:0] sample_b,
+      input logic negate_b, input logic [GAIN_W-1:0] shift);
+    logic signed [GRADIENT_W-1:0] product_a;
+    logic signed [GRADIENT_W-1:0] product_b;
+    logic signed [GRADIENT_W-1:0] half;
+    product_a = GRADIENT_W'(error_a * sample_a);
+    product_b = GRADIENT_W'(error_b * sample_b);
+    half = shift == '0 ? '0 : GRADIENT_W'(1) <<< (shift - 1'b1);
+    return (negate_b ? product_a - product_b + half : product_a + product_b + half) >>> shift;
   endfunction
 
   function automatic tap_state_set_t identity_state();
@@ -61,12 +68,10 @@ module mh_eq_adapt_coef
     return value;
   endfunction
 
-  // Gradient products, one complex product per output polarization, input polarization and
-  // sample. The step shift is applied before the register to keep the update clock to one add.
-  logic signed [ADAPT_PROD_W-1:0] product_rr[NUM_POL][NUM_POL][ADAPT_WINDOW];
-  logic signed [ADAPT_PROD_W-1:0] product_ii[NUM_POL][NUM_POL][ADAPT_WINDOW];
-  logic signed [ADAPT_PROD_W-1:0] product_ir[NUM_POL][NUM_POL][ADAPT_WINDOW];
-  logic signed [ADAPT_PROD_W-1:0] product_ri[NUM_POL][NUM_POL][ADAPT_WINDOW];
+  // Gradient of every tap, e conj(x) per output polarization, input polarization and sample,
+  // registered already shifted so that the update clock has only one three-operand add.
+  logic signed [GRADIENT_W-1:0] gradient_re[NUM_POL][NUM_POL][ADAPT_WINDOW];
+  logic signed [GRADIENT_W-1:0] gradient_im[NUM_POL][NUM_POL][ADAPT_WINDOW];
   logic update_q;
   logic [GAIN_W-1:0] leak_q;
 
@@ -78,10 +83,12 @@ module mh_eq_adapt_coef
       error_im = signed'(error[out_pol][IM]);
       for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
         for (int index = 0; index < ADAPT_WINDOW; index++) begin
-          product_rr[out_pol][in_pol][index] <= shifted(error_re, window[in_pol][index].re, mu);
-          product_ii[out_pol][in_pol][index] <= shifted(error_im, window[in_pol][index].im, mu);
-          product_ir[out_pol][in_pol][index] <= shifted(error_im, window[in_pol][index].re, mu);
-          product_ri[out_pol][in_pol][index] <= shifted(error_re, window[in_pol][index].im, mu);
+          gradient_re[out_pol][in_pol][index] <= gradient(
+              error_re, window[in_pol][index].re, error_im, window[in_pol][index].im, 1'b0, mu
+          );
+          gradient_im[out_pol][in_pol][index] <= gradient(
+              error_im, window[in_pol][index].re, error_re, window[in_pol][index].im, 1'b1, mu
+          );
         end
       end
     end
@@ -102,26 +109,38 @@ module mh_eq_adapt_coef
   coef_set_t coef_next;
   coef_pair_set_t pair_next;
 
+  // The leak shifts the magnitude, so for a negative tap it is one more than the floored shift
+  // when a bit below the shift is set. It is added as the complement of the floored shift with a
+  // carry-in, so the update stays one three-operand add.
+  function automatic logic signed [SUM_W-1:0] leaked(input logic signed [ADAPT_STATE_W-1:0] value,
+                                                     input logic signed [GRADIENT_W-1:0] step,
+                                                     input logic [GAIN_W-1:0] leak_shift);
+    logic [LEAK_SHIFT_W-1:0] shift;
+    logic [ADAPT_STATE_W-1:0] low_mask;
+    logic signed [ADAPT_STATE_W-1:0] leak_term;
+    logic carry;
+    shift = LEAK_SHIFT_W'(leak_shift) + LEAK_SHIFT_W'(LEAK_BASE);
+    low_mask = ~({ADAPT_STATE_W{1'b1}} << shift);
+    if (leak_shift == '0) begin
+      leak_term = '0;
+      carry = 1'b0;
+    end else begin
+      leak_term = ~(value >>> shift);
+      carry = !(value[ADAPT_STATE_W-1] && |(value & low_mask));
+    end
+    return SUM_W'(value) + SUM_W'(step) + SUM_W'(leak_term) + SUM_W'(signed'({1'b0, carry}));
+  endfunction
+
   always_comb begin
     for (int out_pol = 0; out_pol < NUM_POL; out_pol++) begin
       for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
         for (int tap = 0; tap < NUM_TAPS; tap++) begin
           tap_state_t current;
-          logic signed [SUM_W-1:0] leak_re;
-          logic signed [SUM_W-1:0] leak_im;
-          logic signed [SUM_W-1:0] gradient_re;
-          logic signed [SUM_W-1:0] gradient_im;
           current = state[NUM_POL*out_pol+in_pol][tap];
-          leak_re = leak_q == '0 ? '0 : SUM_W'(current.re >>> (LEAK_SHIFT_W'(leak_q) + LEAK_SHIFT_W'(LEAK_BASE)));
-          leak_im = leak_q == '0 ? '0 : SUM_W'(current.im >>> (LEAK_SHIFT_W'(leak_q) + LEAK_SHIFT_W'(LEAK_BASE)));
-          gradient_re = SUM_W'(product_rr[out_pol][in_pol][NUM_TAPS-1-tap] ) +
-              SUM_W'(product_ii[out_pol][in_pol][NUM_TAPS-1-tap] );
-          gradient_im = SUM_W'(product_ir[out_pol][in_pol][NUM_TAPS-1-tap] ) -
-              SUM_W'(product_ri[out_pol][in_pol][NUM_TAPS-1-tap] );
           adapted[NUM_POL*out_pol+in_pol][tap].re =
-              sat_state(SUM_W'(current.re) + gradient_re - leak_re);
+              sat_state(leaked(current.re, gradient_re[out_pol][in_pol][NUM_TAPS-1-tap], leak_q));
           adapted[NUM_POL*out_pol+in_pol][tap].im =
-              sat_state(SUM_W'(current.im) + gradient_im - leak_im);
+              sat_state(leaked(current.im, gradient_im[out_pol][in_pol][NUM_TAPS-1-tap], leak_q));
         end
       end
     end

@@ -26,6 +26,7 @@ module mh_eq_adapt_control
 );
 
   localparam int TIMER_W = $clog2(ADAPT_ALIGN_CLOCKS);
+  localparam int WAIT_W = $clog2(ADAPT_RESEED_WAIT + 1);
 
   typedef enum logic [1:0] {
     ALIGN_IDLE,
@@ -35,6 +36,7 @@ module mh_eq_adapt_control
 
   align_state_t align_state;
   logic [TIMER_W-1:0] align_timer;
+  logic [WAIT_W-1:0] align_wait;
   logic dd_phase;
   logic [ADAPT_COUNT_W-1:0] good_count;
   logic check_armed;
@@ -68,7 +70,8 @@ module mh_eq_adapt_control
   // alignment and re-seed requests
   assign hold = align_state == ALIGN_RUN;
   assign align_write = hold && align_timer == TIMER_W'(ADAPT_ALIGN_CLOCKS - 1);
-  assign align_start = boundary && !load && !hold && (switch_to_dd || align_state == ALIGN_WAIT);
+  assign align_start = boundary && !load && !hold &&
+      (switch_to_dd || (align_state == ALIGN_WAIT && align_wait == '0));
   assign reseed = boundary && !load && reseed_pending && mode == MODE_DD && align_state == ALIGN_IDLE;
 
   always_ff @(posedge clk) begin
@@ -86,23 +89,31 @@ module mh_eq_adapt_control
     end
   end
 
+  // The alignment after a re-seed skips the next intervals, because they still hold words of the
+  // degenerate rows.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       align_state <= ALIGN_IDLE;
       align_timer <= '0;
+      align_wait  <= '0;
     end else if (load) begin
       align_state <= ALIGN_IDLE;
       align_timer <= '0;
+      align_wait  <= '0;
     end else if (align_start) begin
       align_state <= ALIGN_RUN;
       align_timer <= '0;
+      align_wait  <= '0;
     end else if (reseed) begin
       align_state <= ALIGN_WAIT;
+      align_wait  <= WAIT_W'(ADAPT_RESEED_WAIT);
     end else if (align_write) begin
       align_state <= ALIGN_IDLE;
       align_timer <= '0;
     end else if (hold) begin
       align_timer <= align_timer + 1'b1;
+    end else if (boundary && align_state == ALIGN_WAIT) begin
+      align_wait <= align_wait - 1'b1;
     end
   end
 
@@ -127,7 +138,7 @@ module mh_eq_adapt_control
       restore <= 1'b0;
       reseed_pulse <= 1'b0;
     end else begin
-      restore <= (load && load_restore) || (!load && (switch_to_dd || reseed));
+      restore <= (load && load_restore) || (!load && (switch_to_dd || reseed || align_write));
       reseed_pulse <= reseed;
     end
   end

@@ -11,6 +11,7 @@ module mh_eq_adapt_error
     input logic   [INDEX_W-1:0] index,
 
     input logic [MODE_W-1:0] mode,
+    input logic              locked,
     input logic [      15:0] cma_radius,
     input logic [GAIN_W-1:0] mu_cma,
     input logic [GAIN_W-1:0] mu_dd,
@@ -175,12 +176,12 @@ module mh_eq_adapt_error
     end
   end
 
-  // error, step and leakage chosen by the mode in use
+  // error, step and leakage chosen by the mode in use, and no decisions without frequency lock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       update <= 1'b0;
     end else begin
-      update <= valid_pipe[Y_ERROR] && (mode == MODE_CMA || mode == MODE_DD);
+      update <= valid_pipe[Y_ERROR] && (mode == MODE_CMA || (mode == MODE_DD && locked));
     end
   end
 

@@ -40,7 +40,8 @@ module mh_eq_adapt_sc
   logic [GAIN_W-1:0] mu;
   logic [GAIN_W-1:0] leak;
   logic settled;
-  fourth_sum_t [NUM_POL-1:0] fourth_sum;
+  cross_sum_t cross_sum;
+  cross_sum_t cross_sum_prev;
   sym_t [NUM_POL-1:0] y_lane0;
   sym_t [NUM_POL-1:0] z_lane0;
   logic hold;
@@ -75,6 +76,7 @@ module mh_eq_adapt_sc
       .z_phase   (z_phase),
       .index     (index),
       .mode      (mode),
+      .locked    (locked),
       .cma_radius(cfg.cma_radius),
       .mu_cma    (cfg.mu_cma),
       .mu_dd     (cfg.mu_dd),
@@ -87,16 +89,17 @@ module mh_eq_adapt_sc
 
   // interval statistics
   mh_eq_adapt_stats u_stats (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .y_valid      (y_valid),
-      .y            (y),
-      .z            (z),
-      .cma_radius   (cfg.cma_radius),
-      .cma_threshold(cfg.cma_threshold),
-      .boundary     (boundary),
-      .settled      (settled),
-      .fourth_sum   (fourth_sum)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .y_valid       (y_valid),
+      .y             (y),
+      .z             (z),
+      .cma_radius    (cfg.cma_radius),
+      .cma_threshold (cfg.cma_threshold),
+      .boundary      (boundary),
+      .settled       (settled),
+      .cross_sum     (cross_sum),
+      .cross_sum_prev(cross_sum_prev)
   );
 
   // mode, alignment and re-seed control
@@ -128,12 +131,13 @@ module mh_eq_adapt_sc
   assign held[1] = state[ROW_YY];
 
   mh_eq_adapt_align u_align (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (align_start),
-      .fourth_sum(fourth_sum),
-      .held      (held),
-      .rotated   (rotated)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (align_start),
+      .cross_sum     (cross_sum),
+      .cross_sum_prev(cross_sum_prev),
+      .held          (held),
+      .rotated       (rotated)
   );
 
   // coefficient state

@@ -11,8 +11,9 @@ module mh_eq_adapt_stats
     input logic      [15:0] cma_threshold,
     input logic             boundary,
 
-    output logic settled,
-    output fourth_sum_t [NUM_POL-1:0] fourth_sum
+    output logic       settled,
+    output cross_sum_t cross_sum,
+    output cross_sum_t cross_sum_prev
 );
 
   localparam int DEPTH = 6;
@@ -23,7 +24,8 @@ module mh_eq_adapt_stats
   localparam int U_SHIFT = 3;
   localparam int V_W = 12;
   localparam int V_SHIFT = 10;
-  localparam int LANE_SUM_W = V_W + 2;
+  localparam int LANE_SUM_W = ADAPT_WORD_SUM_W;
+  localparam int CROSS_PROD_W = 2 * LANE_SUM_W;
   localparam int WIDE_SYM_W = SYM_W + 1;
   localparam int SQUARE_SUM_W = 2 * Q_W + 2;
   localparam int FOURTH_SUM_W = 2 * U_W + 2;
@@ -96,11 +98,9 @@ module mh_eq_adapt_stats
     end
   end
 
-  // sum over the lanes, then one clock to meet the dispersion
+  // sum over the lanes
   logic signed [LANE_SUM_W-1:0] lane_sum_re[NUM_POL];
   logic signed [LANE_SUM_W-1:0] lane_sum_im[NUM_POL];
-  logic signed [LANE_SUM_W-1:0] word_sum_re[NUM_POL];
-  logic signed [LANE_SUM_W-1:0] word_sum_im[NUM_POL];
 
   always_ff @(posedge clk) begin
     logic signed [LANE_SUM_W-1:0] total_re;
@@ -115,8 +115,19 @@ module mh_eq_adapt_stats
       lane_sum_re[pol] <= total_re;
       lane_sum_im[pol] <= total_im;
     end
-    word_sum_re <= lane_sum_re;
-    word_sum_im <= lane_sum_im;
+  end
+
+  // Y times conj(X) of one word, so the common phase of the word cancels
+  logic signed [CROSS_PROD_W-1:0] cross_rr;
+  logic signed [CROSS_PROD_W-1:0] cross_ii;
+  logic signed [CROSS_PROD_W-1:0] cross_ir;
+  logic signed [CROSS_PROD_W-1:0] cross_ri;
+
+  always_ff @(posedge clk) begin
+    cross_rr <= CROSS_PROD_W'(lane_sum_re[POL_Y] * lane_sum_re[POL_X]);
+    cross_ii <= CROSS_PROD_W'(lane_sum_im[POL_Y] * lane_sum_im[POL_X]);
+    cross_ir <= CROSS_PROD_W'(lane_sum_im[POL_Y] * lane_sum_re[POL_X]);
+    cross_ri <= CROSS_PROD_W'(lane_sum_re[POL_Y] * lane_sum_im[POL_X]);
   end
 
   // dispersion of both polarizations
@@ -138,10 +149,10 @@ module mh_eq_adapt_stats
   // interval sums, closed at the boundary with the contribution of that clock
   logic [ADAPT_DISP_W-1:0] dispersion;
   logic [TALLY_W-1:0] count;
-  fourth_sum_t [NUM_POL-1:0] running_sum;
+  cross_sum_t running_cross;
   logic [ADAPT_DISP_W-1:0] dispersion_total;
   logic [TALLY_W-1:0] count_total;
-  fourth_sum_t [NUM_POL-1:0] running_total;
+  cross_sum_t cross_total;
   logic contribution;
 
   assign contribution = valid_pipe[DEPTH-1];
@@ -149,11 +160,10 @@ module mh_eq_adapt_stats
   assign count_total = count + TALLY_W'(contribution);
 
   always_comb begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      running_total[pol].re = running_sum[pol].re +
-          (contribution ? ADAPT_FOURTH_W'(word_sum_re[pol]) : '0);
-      running_total[pol].im = running_sum[pol].im +
-          (contribution ? ADAPT_FOURTH_W'(word_sum_im[pol]) : '0);
+    cross_total = running_cross;
+    if (contribution) begin
+      cross_total.re = running_cross.re + ADAPT_CROSS_SUM_W'(cross_rr) + ADAPT_CROSS_SUM_W'(cross_ii);
+      cross_total.im = running_cross.im + ADAPT_CROSS_SUM_W'(cross_ir) - ADAPT_CROSS_SUM_W'(cross_ri);
     end
   end
 
@@ -161,17 +171,19 @@ module mh_eq_adapt_stats
     if (!rst_n) begin
       dispersion <= '0;
       count <= '0;
-      running_sum <= '0;
-      fourth_sum <= '0;
+      running_cross <= '0;
+      cross_sum <= '0;
+      cross_sum_prev <= '0;
     end else if (boundary) begin
       dispersion <= '0;
       count <= '0;
-      running_sum <= '0;
-      fourth_sum <= running_total;
+      running_cross <= '0;
+      cross_sum <= cross_total;
+      cross_sum_prev <= cross_sum;
     end else begin
       dispersion <= dispersion_total;
       count <= count_total;
-      running_sum <= running_total;
+      running_cross <= cross_total;
     end
   end
 

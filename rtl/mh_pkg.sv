@@ -136,8 +136,10 @@ package mh_pkg;
   localparam int ADAPT_INTERVAL = 16;
   localparam int ADAPT_COUNT_W = 8;
   localparam int ADAPT_ALIGN_CLOCKS = 32;
-  localparam int ADAPT_FOURTH_W = 18;
+  localparam int ADAPT_WORD_SUM_W = 14;
+  localparam int ADAPT_CROSS_SUM_W = 33;
   localparam int ADAPT_CROSS_W = 20;
+  localparam int ADAPT_RESEED_WAIT = 2;
   localparam int ADAPT_DISP_W = 29;
   localparam int ADAPT_DISP_SHIFT = 11;
   localparam int ADAPT_CMA_SHIFT = 8;
@@ -214,11 +216,11 @@ package mh_pkg;
 
   typedef tap_state_t [NUM_TAPS-1:0] tap_state_row_t;
 
-  // interval sum of fourth powers of one polarization
+  // interval sum of the word-by-word fourth-power cross products
   typedef struct packed {
-    logic signed [ADAPT_FOURTH_W-1:0] re;
-    logic signed [ADAPT_FOURTH_W-1:0] im;
-  } fourth_sum_t;
+    logic signed [ADAPT_CROSS_SUM_W-1:0] re;
+    logic signed [ADAPT_CROSS_SUM_W-1:0] im;
+  } cross_sum_t;
   typedef tap_state_row_t [NUM_ROWS-1:0] tap_state_set_t;
   typedef tap_state_row_t [NUM_POL-1:0] tap_state_pair_t;
 
