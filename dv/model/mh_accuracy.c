@@ -9,9 +9,9 @@
 
 #define NUM_SC 8
 #define WARMUP_WORDS 9000
+#define ADAPT_WARMUP_WORDS 65536
 #define RUN_WORDS (1 << 20)
 #define SEARCH_WORDS 16384
-#define ADAPT_SEARCH_WORDS 65536
 #define TARGET_BER 1e-2
 #define BER_TOLERANCE 0.10
 #define SLIP_LIMIT_SYMBOLS 64
@@ -191,6 +191,7 @@ static int inject_slips;
 
 static void run(double snr_db, int words, int with_fixed, int seed, run_t *result)
 {
+  int warmup = adaptive ? ADAPT_WARMUP_WORDS : WARMUP_WORDS;
   int valid[NUM_SC], pilot[NUM_SC], in_i[NUM_SC * 16], in_q[NUM_SC * 16];
   int out_valid[NUM_SC], out_pilot[NUM_SC], out_i[64], out_q[64], out_hard[64], locked, freq;
   int d_valid[NUM_SC], d_pilot[NUM_SC], d_i[64], d_q[64], d_hard[64], d_locked;
@@ -207,22 +208,22 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
     }
   setup(snr_db, seed);
   if (inject_slips) {
-    mh_chan_schedule(2, "slip", 4 * (WARMUP_WORDS + 1000) + 1, 1);
-    mh_chan_schedule(5, "slip", 4 * (WARMUP_WORDS + 2000) + 2, 2);
-    mh_chan_schedule(5, "slip", 4 * (WARMUP_WORDS + 2500) + 3, -2);
+    mh_chan_schedule(2, "slip", 4 * (warmup + 1000) + 1, 1);
+    mh_chan_schedule(5, "slip", 4 * (warmup + 2000) + 2, 2);
+    mh_chan_schedule(5, "slip", 4 * (warmup + 2500) + 3, -2);
   }
   for (int id = 0; id < 4; id++) {
     mh_score_reset(id);
     mh_score_absolute(id, 1);
   }
 
-  for (int n = 0; n < WARMUP_WORDS + words + MH_MODEL_LAG; n++) {
+  for (int n = 0; n < warmup + words + MH_MODEL_LAG; n++) {
     int w = n - MH_MODEL_LAG;
 
     for (int sc = 0; sc < NUM_SC; sc++)
       mh_chan_word(sc, &valid[sc], &pilot[sc], in_i + 16 * sc, in_q + 16 * sc);
     mh_double_step(valid, pilot, in_i, in_q, d_valid, d_pilot, d_i, d_q, d_hard, &d_locked, &d_freq);
-    if (w >= WARMUP_WORDS)
+    if (w >= warmup)
       score_both(1, w, d_valid, d_hard);
     if (!with_fixed)
       continue;
@@ -234,7 +235,7 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
     if (w < 0)
       continue;
     mh_model_output_state(w, phase, kc);
-    if (w >= WARMUP_WORDS) {
+    if (w >= warmup) {
       score_both(0, w, out_valid, out_hard);
       for (int sc = 0; sc < NUM_SC; sc++) {
         int pilot_lane = -1;
@@ -262,7 +263,7 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
   }
 
   for (int sc = 0; sc < NUM_SC && with_fixed; sc++) {
-    int last = WARMUP_WORDS + words - 1, sum_re[MH_NUM_ROWS], sum_im[MH_NUM_ROWS];
+    int last = warmup + words - 1, sum_re[MH_NUM_ROWS], sum_im[MH_NUM_ROWS];
     double complex row_sum[MH_NUM_ROWS], h[MH_NUM_COEF];
     mh_adapt_row_sums(last, sc, sum_re, sum_im);
     for (int row = 0; row < MH_NUM_ROWS; row++)
@@ -284,7 +285,7 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       if (with_fixed && result->track[sc][pol].run_start >= 0)
         result->track[sc][pol].uncorrected++;
-    result->slip_counter[sc] = with_fixed ? mh_model_probe("slips", WARMUP_WORDS + words - 1, sc, 0, 0) : 0;
+    result->slip_counter[sc] = with_fixed ? mh_model_probe("slips", warmup + words - 1, sc, 0, 0) : 0;
     for (int chain = 0; chain < 2; chain++) {
       double s2, e2, b2;
       mh_score_result(chain, sc, &s, &e, &b);
@@ -298,11 +299,7 @@ static void run(double snr_db, int words, int with_fixed, int seed, run_t *resul
     result->ber[k] = result->symbols > 0 ? result->ber[k] / (4.0 * result->symbols) : 1.0;
 }
 
-/*
- * Bisection on Es/N0 for the double-precision BER, which falls with the SNR. Adapted
- * taps keep improving for tens of thousands of words after the switch to DD-LMS, so
- * the adaptive search counts over four times as many words.
- */
+/* bisection on Es/N0 for the double-precision BER, which falls with the SNR */
 static double find_snr(int seed)
 {
   double low = 10.0, high = 20.0;
@@ -310,7 +307,7 @@ static double find_snr(int seed)
 
   while (high - low > 0.01) {
     double mid = 0.5 * (low + high);
-    run(mid, adaptive ? ADAPT_SEARCH_WORDS : SEARCH_WORDS, 0, seed, &r);
+    run(mid, SEARCH_WORDS, 0, seed, &r);
     printf("  Es/N0 %.3f dB: double-precision BER %.4e\n", mid, r.ber[1]);
     fflush(stdout);
     if (r.ber[1] > TARGET_BER)
@@ -328,11 +325,11 @@ static int part(int words, double snr, int seed)
   double ratio;
   run_t r;
 
-  printf("\n%s\n", adaptive ? "adaptation from identity taps, automatic mode on every subcarrier"
-                             : "fixed taps from the channel");
+  printf("\n%s, %d warm-up words\n",
+         adaptive ? "adaptation from identity taps, automatic mode on every subcarrier" : "fixed taps from the channel",
+         adaptive ? ADAPT_WARMUP_WORDS : WARMUP_WORDS);
   if (snr <= 0.0) {
-    printf("search for the Es/N0 of double-precision BER %.0e over %d words\n", TARGET_BER,
-           adaptive ? ADAPT_SEARCH_WORDS : SEARCH_WORDS);
+    printf("search for the Es/N0 of double-precision BER %.0e over %d words\n", TARGET_BER, SEARCH_WORDS);
     snr = find_snr(seed);
   }
   printf("Es/N0 %.2f dB, %d words (%d symbols per subcarrier and polarization)\n", snr, words, 4 * words);
@@ -407,8 +404,8 @@ int main(int argc, char **argv)
     return 2;
   }
   printf("channel: 150 kHz per laser, 40 MHz offset, drift 2 Hz per symbol, polarization rotation, 3 dB tilt,\n"
-         "skews 0 to 21 symbols, %d warm-up words, seed %d\n",
-         WARMUP_WORDS, seed);
+         "skews 0 to 21 symbols, seed %d\n",
+         seed);
   for (adaptive = 0; adaptive < 2; adaptive++)
     if ((parts >> adaptive) & 1)
       failures += part(words, snr, seed);

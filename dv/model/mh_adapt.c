@@ -255,8 +255,8 @@ static void round_taps(const int64_t *h_re, const int64_t *h_im, int *c_re, int 
   }
 }
 
-/* the leak rounds its magnitude up, so it is symmetric in sign and takes no tap across zero */
-static int64_t leak_of(int64_t h, int shift) { return h < 0 ? mh_asr(h, shift) : -mh_asr(-h, shift); }
+/* the leak shifts the magnitude and keeps the sign */
+static int64_t leak_of(int64_t h, int shift) { return h < 0 ? -mh_asr(-h, shift) : mh_asr(h, shift); }
 
 static int mode_in_use(const sc_state_t *s, int configured)
 {
