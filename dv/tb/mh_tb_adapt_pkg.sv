@@ -325,14 +325,24 @@ package mh_tb_adapt_pkg;
     bit degenerate_seen[NUM_SC_MAX];
 
     task watch_degenerate(int count, int threshold);
+      int mode;
+      bit degenerate;
+      int last_mode[NUM_SC_MAX] = '{default: -1};
+      bit last_degenerate[NUM_SC_MAX] = '{default: 0};
       degenerate_run = '{default: 0};
       degenerate_seen = '{default: 0};
       for (int done = 0; done < count; done++) begin
         env.clock();
         if (env.word < 2 || env.word % ADAPT_INTERVAL_WORDS != 0) continue;
         for (int sc = 0; sc < env.num_sc; sc++) begin
-          if (mh_adapt_probe("adapt_mode", env.word - 2, sc, 0, 0) == int'(MODE_DD) &&
-              degenerate_taps(sc, env.word - 2, threshold)) begin
+          mode = mh_adapt_probe("adapt_mode", env.word - 2, sc, 0, 0);
+          degenerate = degenerate_taps(sc, env.word - 2, threshold);
+          if (mode != last_mode[sc] || degenerate != last_degenerate[sc])
+            env.note($sformatf("word %0d sc %0d: mode in use %0d, taps %0s", env.word - 2, sc, mode,
+                               degenerate ? "degenerate" : "separated"));
+          last_mode[sc] = mode;
+          last_degenerate[sc] = degenerate;
+          if (mode == int'(MODE_DD) && degenerate) begin
             degenerate_seen[sc] = 1;
             degenerate_run[sc]++;
             if (degenerate_run[sc] == 9)
@@ -1005,9 +1015,11 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       clocks(4000);
 
-      // degenerate taps loaded on one subcarrier just before presetn, which leaves it degenerate after presetn
+      // Degenerate taps loaded on one subcarrier in CMA just before presetn. CMA keeps a degenerate solution and
+      // is never re-seeded, so the subcarrier is still degenerate after presetn.
       for (int sc = 0; sc < env.num_sc; sc++) read_reseeds(sc, reseeds_before[sc]);
       write_degenerate_taps(forced);
+      set_mode(forced, int'(MODE_CMA));
       commit(8'(1 << forced));
       clocks(4);
       if (!degenerate_taps(forced, env.word - 2, threshold))
@@ -1029,8 +1041,16 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       if (item.rdata != reset_of("ADAPT_STEP"))
         env.error($sformatf("ADAPT_STEP 0x%08x after presetn, reset value 0x%08x", item.rdata, reset_of("ADAPT_STEP")));
-      watch_degenerate(3000, threshold);
+      clocks(2 * SUPERFRAME_CLOCKS);
       if (env.commits_taken != commits) env.error("a commit was taken around presetn");
+      if (!degenerate_taps(forced, env.word - 2, threshold))
+        env.error($sformatf("sc %0d: taps no longer degenerate after presetn", forced));
+
+      // the modes that presetn reset programmed again, with the degenerate subcarrier in DD-LMS
+      set_all_modes(int'(MODE_AUTO));
+      set_mode(forced, int'(MODE_DD));
+      commit(8'h0);
+      watch_degenerate(3000, threshold);
       for (int sc = 0; sc < env.num_sc; sc++) begin
         read_reseeds(sc, count);
         env.note($sformatf("after presetn: sc %0d %0d re-seeds, degenerate in DD-LMS %0s", sc,
@@ -1041,7 +1061,7 @@ package mh_tb_adapt_pkg;
       check_separation("after presetn", theta, phi, 0.05);
       check_mode("after presetn", int'(MODE_DD));
 
-      // the reprogrammed steps committed, adaptation continues
+      // a commit of the unchanged configuration, adaptation continues
       commit(8'h0);
       clocks(words - env.word);
       check_state();
