@@ -223,19 +223,27 @@ Review of the changes
        10 of 16 words came from the degenerate rows, so the rotation angle is
        wrong.
      - Medium
-     - Proposed: start the alignment at the second boundary after a
-       re-seed. Not made in this release.
-     - ``t_degenerate`` fails on its error rate after the second degenerate
-       load, which this case can explain.
+     - The alignment after a re-seed starts at the third boundary after it
+       and measures the two intervals that end at the second and third, which
+       hold only words of the re-seeded rows. The angle comes from the fourth
+       powers of the two polarizations multiplied word by word, because
+       interval sums lost their angle to the frequency residual after lock.
+       The end of every alignment raises a restore.
+     - ``t_degenerate`` (both re-seeds, error rate after the second),
+       ``t_auto_switch`` and the bound assertions of mh_eq_adapt's checker on
+       the wait and the restore.
    * - 21
      - The leak term is floored, so positive taps below 0.125 never leak
        while negative ones rise by one LSB per update, and idle taps drift
        positive.
      - Low
-     - Proposed: a symmetric leak (sign and magnitude, or rounding). Not
-       made in this release.
-     - Not covered. Proposed test: ``unit_eq_adapt`` with zero samples and
-       taps loaded at +100 and -100.
+     - The leak keeps the sign and shifts the magnitude, so taps of either
+       sign leak alike. The two gradient products of a component are summed
+       and rounded once, because their floors biased every tap by about one
+       LSB per update.
+     - ``unit_eq_adapt`` (zero samples, taps loaded at +100 and -100, every
+       mirrored pair of coefficients checked in every clock) and the accuracy
+       run with adaptation.
    * - 22
      - The specification does not say whether a datapath reset clears the
        weights in use, the ramp step and the weight slots, so a reset inside

@@ -14,6 +14,10 @@ module mh_eq_adapt_checker
     input coef_set_t                   coef,
     input coef_pair_set_t              pair,
     input logic           [MODE_W-1:0] mode,
+    input logic                        locked,
+    input logic                        boundary,
+    input logic                        align_start,
+    input logic                        restore,
     input logic                        reseed_pulse
 );
 
@@ -27,6 +31,8 @@ module mh_eq_adapt_checker
   logic reseed_q;
   logic align_write_q;
   logic [MODE_W-1:0] mode_q;
+  logic locked_q;
+  logic [1:0] boundaries_since_reseed;
   coef_set_t load_coef_q;
   coef_set_t coef_q;
 
@@ -40,6 +46,7 @@ module mh_eq_adapt_checker
     reseed_q <= reseed;
     align_write_q <= align_write;
     mode_q <= mode;
+    locked_q <= locked;
     load_coef_q <= load_coef;
     coef_q <= coef;
   end
@@ -94,6 +101,30 @@ module mh_eq_adapt_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       was_running && update |-> mode_q == MODE_CMA || mode_q == MODE_DD);
 
+  // no decision-directed step without frequency lock
+  a_dd_update_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_running && update && mode_q == MODE_DD |-> locked_q);
+
+  // every rotation of the second rows is reported to the averaging
+  a_restore_after_alignment :
+  assert property (@(posedge clk) disable iff (!rst_n) align_write && !load |=> restore);
+
+  // the alignment after a re-seed measures only intervals of the re-seeded rows
+  always_ff @(posedge clk) begin
+    if (!rst_n || load) begin
+      boundaries_since_reseed <= '1;
+    end else if (reseed) begin
+      boundaries_since_reseed <= '0;
+    end else if (boundary && boundaries_since_reseed != '1) begin
+      boundaries_since_reseed <= boundaries_since_reseed + 1'b1;
+    end
+  end
+
+  a_no_alignment_in_reseed_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      align_start && boundaries_since_reseed < 2'd2 |-> mode == MODE_CMA);
+
 endmodule
 
 bind mh_eq_adapt_sc mh_eq_adapt_checker u_eq_adapt_checker (
@@ -109,5 +140,9 @@ bind mh_eq_adapt_sc mh_eq_adapt_checker u_eq_adapt_checker (
     .coef        (coef),
     .pair        (pair),
     .mode        (mode),
+    .locked      (locked),
+    .boundary    (boundary),
+    .align_start (align_start),
+    .restore     (restore),
     .reseed_pulse(reseed_pulse)
 );
