@@ -209,8 +209,9 @@ Word n of subcarrier k updates the coefficients at clock n + 23 when its
 input word was valid and the mode in use in clock n + 21 is CMA, or is
 DD-LMS while the lock flag of mh_fo in clock n + 21 is set. As for the good
 intervals below, the lock flag in clock t is the one after the loop filter
-update of word t - 18, here word n + 3. Clock n + 21 also selects the error and the step shift mu (MU_CMA or
-MU_DD) and reads LEAK_SHIFT. Every tap of every row is then updated:
+update of word t - 18, here word n + 3. Clock n + 21 also selects the error
+and the step shift mu (MU_CMA or MU_DD) and reads LEAK_SHIFT. Every tap of
+every row is then updated:
 
 .. code-block:: text
 
@@ -235,8 +236,8 @@ zero and never across it, and a tap whose magnitude is below 2^s does not
 leak, whatever its sign. Rounding the magnitude up instead would pull every
 small tap by one LSB per update, which biases the converged taps more than
 the gradient noise does. The leak shift is offset by 4 so that the field
-covers both a leak that outweighs the DD-LMS step (h >>> 14 brings the gain
-of converged taps down to about 0.7) and one that barely acts.
+covers both a leak that outweighs the DD-LMS step (h >>> 14 at MU_DD 9 brings
+the gain of converged taps down to about 0.7) and one that barely acts.
 
 DD-LMS does not adapt while the frequency loop is unlocked, because the phase
 search cannot follow a residual of tens of MHz and the decisions it derotates
@@ -371,9 +372,9 @@ angle comes from the cross sums of interval j and of interval j - 1:
 
 The cross sum of the interval before the first one after a datapath reset is
 zero. Loads and re-seeds do not clear the cross sums. Two intervals are used
-because the angle of one interval at 18 dB is off by more than 20 degrees
-often enough to leave one subcarrier in eight at a rotation that DD-LMS does
-not undo.
+because the angle of one interval at 18 dB is noisy enough to leave a
+subcarrier now and then with its rows more than 20 degrees apart, which
+DD-LMS does not undo.
 
 angle(X') is the CORDIC angle in units of 2^-16 turn exactly as in `mh_fo`_,
 so alpha is a quarter of it in phase units. With B the boundary clock, the
