@@ -242,7 +242,9 @@ the gain of converged taps down to about 0.7) and one that barely acts.
 DD-LMS does not adapt while the frequency loop is unlocked, because the phase
 search cannot follow a residual of tens of MHz and the decisions it derotates
 are then random. The taps keep their values until lock, so DD-LMS from a load
-starts from the loaded taps once the loop has locked.
+starts from the loaded taps once the loop has locked. Only the update is held,
+and the mode in use, ``acquiring`` and the status do not change with the lock
+flag.
 
 x_Q is the input sample stream of polarization Q as in `mh_eq`_, with invalid
 words replaced by zero, so the gradient uses samples 5 to 7 of word n - 1 and
@@ -419,7 +421,9 @@ B + 48, the third after the re-seed. The re-seeded rows are used from word
 B - 1 on, so the interval that ends at B + 16 still holds 10 words of the
 degenerate rows, and the two intervals that end at B + 32 and B + 48 hold
 only words of the re-seeded rows. The alignment then measures exactly these
-two intervals.
+two intervals. The wait counts boundaries whatever the mode in use, so the
+alignment also starts at B + 48 after a return to the CMA phase in the wait,
+unless a load cancels it.
 
 Loads and meeting points
 ~~~~~~~~~~~~~~~~~~~~~~~~
