@@ -291,6 +291,20 @@ package mh_tb_adapt_pkg;
         end
     endtask
 
+    // A converged degenerate solution: both rows invert the channel for its X input, so both outputs carry
+    // the same clean symbols. The re-seed then writes exactly the channel's inverse into rows YX and YY.
+    task write_degenerate_channel_taps(int sc);
+      int coef_re[NUM_COEF];
+      int coef_im[NUM_COEF];
+      mh_chan_taps(sc, coef_re, coef_im);
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        write_coef(sc, ROW_XX, tap, coef_re[ROW_XX*NUM_TAPS+tap], coef_im[ROW_XX*NUM_TAPS+tap]);
+        write_coef(sc, ROW_XY, tap, coef_re[ROW_XY*NUM_TAPS+tap], coef_im[ROW_XY*NUM_TAPS+tap]);
+        write_coef(sc, ROW_YX, tap, coef_re[ROW_XX*NUM_TAPS+tap], coef_im[ROW_XX*NUM_TAPS+tap]);
+        write_coef(sc, ROW_YY, tap, coef_re[ROW_XY*NUM_TAPS+tap], coef_im[ROW_XY*NUM_TAPS+tap]);
+      end
+    endtask
+
     // The degenerate rule of the specification on the coefficients that mh_eq uses for a word, taken from the
     // model, which the bound probe holds equal to the design in every clock.
     function bit degenerate_taps(int sc, int word, int threshold);
@@ -1015,10 +1029,10 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       clocks(4000);
 
-      // Degenerate taps loaded on one subcarrier in CMA just before presetn. CMA keeps a degenerate solution and
-      // is never re-seeded, so the subcarrier is still degenerate after presetn.
+      // A degenerate solution loaded on one subcarrier in CMA just before presetn. CMA keeps two identical rows
+      // identical and is never re-seeded, so the subcarrier is still degenerate after presetn.
       for (int sc = 0; sc < env.num_sc; sc++) read_reseeds(sc, reseeds_before[sc]);
-      write_degenerate_taps(forced);
+      write_degenerate_channel_taps(forced);
       set_mode(forced, int'(MODE_CMA));
       commit(8'(1 << forced));
       clocks(4);
