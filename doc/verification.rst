@@ -50,32 +50,54 @@ reciprocal unit and the normalized weight vector.
 Accuracy run
 ------------
 
-``make accuracy`` holds the accuracy and slip targets on the C model alone.
-It takes about two and a half minutes, so it is not part of ``make test``.
-The channel has 150 kHz linewidth per laser, a 40 MHz offset with a drift of
-2 Hz per symbol, a fixed polarization rotation, a 3 dB tilt and a
-transmit-laser skew of 3k symbols on subcarrier k, which skew registers of
-21 - 3k cancel. Taps are fixed and every register is at its reset value. The
-run searches for the Es/N0 at which the double-precision chain has a BER of
-1e-2 (bisection to 0.01 dB over 16,384 words), then runs both chains over
-2^20 words, which is 2^22 symbols per subcarrier and polarization, after
-9,000 words of acquisition.
+``make accuracy`` holds the accuracy and slip targets on the C model alone,
+once with fixed taps and once with adaptation. It takes about 7 minutes of
+one core, so it is not part of ``make test``. The channel has 150 kHz
+linewidth per laser, a 40 MHz offset with a drift of 2 Hz per symbol, a fixed
+polarization rotation, a 3 dB tilt and a transmit-laser skew of 3k symbols on
+subcarrier k, which skew registers of 21 - 3k cancel. Every other register is
+at its reset value.
 
-Slips are counted against the channel's true phase less the NCO phase. The
+In the fixed-tap part the taps are the channel's. In the adaptation part both
+chains start from identity taps with ADAPT_MODE automatic on every
+subcarrier, so they acquire with CMA, switch to DD-LMS and adapt to the end of
+the run. The double-precision chain adapts by the rules and in the clocks of
+the fixed-point chain, but without rounding, shifts or saturation inside the
+errors, the gradient, the statistics and the alignment angle, and its leak is
+h 2^-(LEAK_SHIFT + 4).
+
+Each part searches for the Es/N0 at which its own double-precision chain has
+a BER of 1e-2 (bisection to 0.01 dB over 16,384 words), then runs both chains
+over 2^20 words, which is 2^22 symbols per subcarrier and polarization. The
+search window and the run start after 9,000 words of acquisition with fixed
+taps and after 65,536 words with adaptation, because the adapted taps go on
+converging for tens of thousands of words after the switch to DD-LMS. Blind
+equalization may leave X and Y exchanged, which the pilots and the demapper
+accept, so the errors of each subcarrier are counted in both orders and the
+lower count is taken. No subcarrier was exchanged in the runs below.
+
+Slips are counted against the channel's true phase less the NCO phase. With
+adaptation the phase that the equalizer adds to each output belongs to it as
+well. It is taken for every symbol from the row sums of the fixed-point taps
+that equalized the symbol, multiplied by the channel's Jones matrix. The
 phase estimate slips when its error moves more than 67.5 degrees away from
 the quadrant it held. A slip of the output is a run of symbols whose
 derotation, pilot correction included, is off by more than 67.5 degrees. It
 is corrected when the output error is back within 45 degrees, and
 uncorrected when the run is still open at the end. Two slips that a pilot
-falls between therefore count as two.
+falls between therefore count as two. Slips are counted per subcarrier and
+polarization stream and summed over the 16 streams.
 
-The table gives three runs, seed 21 at the Es/N0 that its search found and
-seeds 22 and 23 at 14.59 dB (``make accuracy ACCURACY_ARGS="1048576 14.59 22"``
-for seed 22). Slips are counted per subcarrier and polarization stream and
-summed over the 16 streams.
+``make accuracy`` runs both parts with seed 21 and the Es/N0 that each search
+finds. The other seeds ran one part at a given Es/N0, for example
+``make accuracy ACCURACY_ARGS="1048576 14.59 22 0 1"`` for the fixed-tap part
+of seed 22 and ``make accuracy ACCURACY_ARGS="1048576 12.79 22 0 2"`` for
+the adaptation part. The fixed-tap figures of seeds 22 and 23 were taken
+before the double-precision chain could adapt. The fixed-tap chains are
+unchanged since.
 
 =============================================  ======================  =============================================
-Quantity                                       Target                  Measured (seeds 21, 22, 23)
+Fixed taps                                     Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
 Es/N0 for double-precision BER 1e-2            set by the search       14.58 dB (seed 21)
 BER, fixed point against double precision      within 10 %             1.0075e-2 / 1.0045e-2, 1.0045e-2 /
@@ -87,9 +109,27 @@ Uncorrected slips per subcarrier               at most 1 per 2^22      0 in ever
 Longest correction                             64 symbols              62, 55, 63 symbols
 =============================================  ======================  =============================================
 
+=============================================  ======================  =============================================
+Adaptation from identity taps                  Target                  Measured (seeds 21, 22)
+=============================================  ======================  =============================================
+Es/N0 for double-precision BER 1e-2            set by the search       12.79 dB (seed 21)
+BER, fixed point against double precision      within 10 %             9.6956e-3 / 9.6947e-3, 9.6745e-3 / 9.7058e-3
+                                                                       (+0.01 %, -0.3 %)
+Slips of the phase estimate                    none given              128, 96
+Output slips corrected                                                 123, 96
+Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
+Longest correction                             64 symbols              63, 62 symbols
+Crosstalk at the end, fixed and double         none given              at most 0.0003
+Re-seeds                                       none given              none
+=============================================  ======================  =============================================
+
 The slips of the estimate came in equal numbers on every subcarrier (2 per
-stream on seeds 21 and 22, 4 on seed 23 except 2 on subcarrier 0), which
-point to slips of the common phase, and the pilots of every subcarrier undid them.
+stream on seeds 21 and 22 with fixed taps, 4 on seed 23 except 2 on
+subcarrier 0, and 8 and 6 per stream with adaptation on seeds 21 and 22),
+which point to slips of the common phase, and the pilots of every subcarrier
+undid them.
+The adapted equalizer reaches a BER of 1e-2 at 1.8 dB less Es/N0 than the
+channel's fixed taps, which are a single center tap per row.
 
 Testbench
 ---------
@@ -311,7 +351,10 @@ t_coef_load_adapt  DD-LMS converged after lock, an unrelated commit moves the ta
                    8 LSB per tap and keeps the BER, a commit with one load bit reloads only that
                    subcarrier
 t_resets_adapt     each reset alone with automatic mode running, a tap read completing in the
-                   first clock after ``rst_n``, a read held over ``presetn``, re-convergence
+                   first clock after ``rst_n``, a read held over ``presetn``, re-convergence, a
+                   converged degenerate solution loaded in CMA on subcarrier 1 before
+                   ``presetn`` and put into DD-LMS after it, re-seed counted, and no subcarrier
+                   degenerate in DD-LMS for more than 8 intervals after ``presetn``
 t_adapt_delay      one valid word after silence, loop delay on the update probe exactly 24 clocks
 t_reference_late   the preferred reference acquires from identity taps while the others run
                    DD-LMS, then a load on it while it is the reference, both restored before it
@@ -321,66 +364,44 @@ unit_eq_adapt      mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), rando
                    with random modes, steps, thresholds, loads and degenerate taps, a lock drop
                    and a failure, every coefficient, ``acquiring``, ``restore`` and the status
                    mode, ``acquiring`` and ``tracking`` compared in every clock after its inputs
-                   are applied
+                   are applied, then zero samples with taps loaded at +100 and -100 under
+                   LEAK_SHIFT 15 and 6, every mirrored pair of coefficients summing to 0 or -1
+                   in every clock and decayed to 15 to 35 after 1,500 updates at LEAK_SHIFT 6
 =================  ===============================================================================
 
-The adaptation tests at NUM_SC = 2 and seed 1 are bit exact to the model on
-every output symbol, on the coefficient state in every clock and on every
-status read, also at NUM_SC = 8. Their outcome is given below, with the
-result and run time of each at NUM_SC = 8. At NUM_SC = 8, t_auto_switch ends
-with BER 7.6e-2 to 1.3e-1 on four subcarriers, t_dd_offset with 1.01e-2 and
-1.11e-2 at 90 MHz from the reset, t_degenerate with BER 9.3e-2 to 1.5e-1 on
-four subcarriers after the second degenerate load, and t_resets_adapt leaves
-subcarrier 6 at crosstalk 0.997 after ``presetn``. The other failures there are
-common-phase steps.
+The adaptation tests at NUM_SC = 8 and seed 1, from random initial state, are
+bit exact to the model on every output symbol, on the coefficient state in
+every clock and on every status read. Their outcome is given below with the
+run time of each. t_resets_adapt fails only on the common-phase step check,
+with steps of 449 LSB during the re-acquisition after ``rst_n`` in
+mid-traffic and 487 LSB about 250 words after subcarrier 1 is loaded in CMA.
+Its degenerate subcarrier is found after ``presetn``, re-seeded once and ends
+at crosstalk 0.000.
 
-=================  ============================================================  =============
-Test               Result at NUM_SC = 2                                          NUM_SC = 8
-=================  ============================================================  =============
-t_regs             passes                                                        passes, 7 s
-t_cma              passes, crosstalk 0.002 on both subcarriers after 14,000      passes, 6 s
-                   words
-t_auto_switch      fails, DD-LMS reached with BER 2.4e-3 and 1.6e-3 on the       fails, 7 s
-                   first channel, but 8.7e-2 and 1.2e-1 on the second channel
-                   (1.2 rad at 25 MHz), crosstalk at most 0.005
-t_dd_offset        fails, BER 7.9e-4 and 5.3e-4 at 50 MHz, 3.1e-1 and 3.0e-1 at  fails, 7 s
-                   90 MHz from the reset, 9.0e-3 and 8.3e-3 at 90 MHz after
-                   lock
-t_degenerate       fails, one re-seed per subcarrier counted and recovered, but  fails, 7 s
-                   BER 1.25e-1 on subcarrier 1 after the second degenerate load,
-                   and a common-phase step of 157 LSB
-t_leakage          fails only on the common-phase step check while the taps      fails, 11 s
-                   decay (4 steps, 212 to 501 LSB), BER 1.1e-3 and 1.2e-3 with
-                   the reset steps
-t_coef_load_adapt  passes, an unrelated commit moves the taps by 26 and 24 LSB   passes, 7 s
-                   in all, a load leaves them 3 LSB at most from the programmed
-                   taps
-t_resets_adapt     passes, crosstalk 0.012 and 0.008 after ``presetn``           fails, 8 s
-t_adapt_delay      passes, loop delay 24 clocks on both subcarriers              passes, 7 s
-t_reference_late   fails only on the common-phase step check (133 LSB across     passes, 7 s
-                   the second restore of the reference)
-unit_eq_adapt      passes, 671,888 tap comparisons over 12,000 clocks, 128       at 2 only
-                   restore pulses
-=================  ============================================================  =============
+=================  ====================================================================  ======
+Test               Result at NUM_SC = 8                                                  Time
+=================  ====================================================================  ======
+t_regs             passes                                                                11 s
+t_cma              passes, crosstalk 0.001 to 0.013 after CMA                            15 s
+t_auto_switch      passes, DD-LMS reached, BER 8.1e-4 to 1.05e-3 on the first channel    7 s
+                   and 1.08e-3 to 1.62e-3 on the second, crosstalk at most 0.002
+t_dd_offset        passes, BER at most 7.8e-4 at 50 MHz, 4.7e-3 at 90 MHz from the       8 s
+                   reset and 7.6e-4 at 90 MHz after lock
+t_degenerate       passes, one re-seed per subcarrier, crosstalk at most 0.001, BER at   8 s
+                   most 5.6e-4 after the second degenerate load, largest common-phase
+                   step 8 LSB
+t_leakage          passes, BER at most 1.0e-4 with the reset steps                       11 s
+t_coef_load_adapt  passes, an unrelated commit moves the taps of a subcarrier by 60 to   7 s
+                   89 LSB in all, largest common-phase step 2 LSB
+t_resets_adapt     fails, common-phase steps of 449 and 487 LSB (above)                  19 s
+t_adapt_delay      passes, loop delay 24 clocks                                          6 s
+t_reference_late   passes, largest common-phase step 9 LSB                               7 s
+unit_eq_adapt      passes at NUM_SC = 2, 828,688 tap comparisons over 14,800 clocks,     1 s
+                   170 restore pulses, 156,520 mirrored leak pairs
+=================  ====================================================================  ======
 
-The accuracy run was repeated with adaptation. ``make accuracy`` with the
-register overrides of identity taps and automatic mode on every subcarrier
-(Es/N0 14.59 dB, seed 21, 2^22 symbols per subcarrier) gives the
-fixed-point BER below. The double-precision chain does not adapt, so the ratio
-that the run prints does not apply, and the reference is the 1e-2 that the
-double-precision model reaches with the channel's fixed taps at that Es/N0.
-The slip figures of the run do not apply either, because the slips are counted
-against the channel's phase and each adapted row keeps a phase of its own.
-
-=============================  =================
-ADAPT_STEP                     Fixed-point BER
-=============================  =================
-0xB97 (LEAK_SHIFT 11)          4.46e-2
-0xE97 (reset, LEAK_SHIFT 14)   5.81e-3
-=============================  =================
-
-The unit test ``unit_eq_adapt`` runs at NUM_SC = 2 only and takes under one
-second.
+The accuracy and slip targets with adaptation are held by the adaptation part
+of `Accuracy run`_.
 
 Run time
 --------
