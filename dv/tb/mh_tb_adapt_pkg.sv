@@ -1029,11 +1029,9 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       clocks(4000);
 
-      // A degenerate solution loaded on one subcarrier in CMA just before presetn. CMA keeps two identical rows
-      // identical and is never re-seeded, so the subcarrier is still degenerate after presetn.
+      // degenerate taps loaded on one subcarrier just before presetn, which leaves it degenerate after presetn
       for (int sc = 0; sc < env.num_sc; sc++) read_reseeds(sc, reseeds_before[sc]);
-      write_degenerate_channel_taps(forced);
-      set_mode(forced, int'(MODE_CMA));
+      write_degenerate_taps(forced);
       commit(8'(1 << forced));
       clocks(4);
       if (!degenerate_taps(forced, env.word - 2, threshold))
@@ -1055,6 +1053,64 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       if (item.rdata != reset_of("ADAPT_STEP"))
         env.error($sformatf("ADAPT_STEP 0x%08x after presetn, reset value 0x%08x", item.rdata, reset_of("ADAPT_STEP")));
+      watch_degenerate(3000, threshold);
+      if (env.commits_taken != commits) env.error("a commit was taken around presetn");
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_reseeds(sc, count);
+        env.note($sformatf("after presetn: sc %0d %0d re-seeds, degenerate in DD-LMS %0s", sc,
+                           count - reseeds_before[sc], degenerate_seen[sc] ? "seen" : "never seen"));
+        if ((sc == forced || degenerate_seen[sc]) && count == reseeds_before[sc])
+          env.error($sformatf("sc %0d: degenerate after presetn and never re-seeded", sc));
+      end
+      check_separation("after presetn", theta, phi, 0.05);
+      check_mode("after presetn", int'(MODE_DD));
+
+      // the reprogrammed steps committed, adaptation continues
+      commit(8'h0);
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
+  class t_resets_degenerate extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_resets_degenerate");
+    endfunction
+
+    task body();
+      mh_apb_item item;
+      int commits;
+      real theta = 0.8;
+      real phi = 0.2;
+      int forced = env.num_sc > 1 ? 1 : 0;
+      int threshold = int'(reset_of("DEGEN_CFG") & 32'hFFF);
+      int reseeds_before[NUM_SC_MAX];
+      int count;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 15e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      set_all_modes(int'(MODE_AUTO));
+      release_datapath();
+      clocks(4000);
+
+      // A converged degenerate solution loaded on one subcarrier in CMA just before presetn. CMA keeps two
+      // identical rows identical and is never re-seeded, so the subcarrier is still degenerate after presetn.
+      for (int sc = 0; sc < env.num_sc; sc++) read_reseeds(sc, reseeds_before[sc]);
+      write_degenerate_channel_taps(forced);
+      set_mode(forced, int'(MODE_CMA));
+      commit(8'(1 << forced));
+      clocks(4);
+      if (!degenerate_taps(forced, env.word - 2, threshold))
+        env.error($sformatf("sc %0d: loaded taps not degenerate", forced));
+
+      // register port reset alone
+      commits = env.commits_taken;
+      env.presetn_ctl = 0;
+      clocks(7);
+      env.presetn_ctl = 1;
       clocks(2 * SUPERFRAME_CLOCKS);
       if (env.commits_taken != commits) env.error("a commit was taken around presetn");
       if (!degenerate_taps(forced, env.word - 2, threshold))
@@ -1074,9 +1130,6 @@ package mh_tb_adapt_pkg;
       end
       check_separation("after presetn", theta, phi, 0.05);
       check_mode("after presetn", int'(MODE_DD));
-
-      // a commit of the unchanged configuration, adaptation continues
-      commit(8'h0);
       clocks(words - env.word);
       check_state();
     endtask
@@ -1226,6 +1279,7 @@ package mh_tb_adapt_pkg;
     t_leakage leakage;
     t_coef_load_adapt coef_load_adapt;
     t_resets_adapt resets_adapt;
+    t_resets_degenerate resets_degenerate;
     t_adapt_delay adapt_delay;
     t_reference_late reference_late;
     case (name)
@@ -1237,6 +1291,7 @@ package mh_tb_adapt_pkg;
       "t_leakage": begin leakage = new(env); return leakage; end
       "t_coef_load_adapt": begin coef_load_adapt = new(env); return coef_load_adapt; end
       "t_resets_adapt": begin resets_adapt = new(env); return resets_adapt; end
+      "t_resets_degenerate": begin resets_degenerate = new(env); return resets_degenerate; end
       "t_adapt_delay": begin adapt_delay = new(env); return adapt_delay; end
       "t_reference_late": begin reference_late = new(env); return reference_late; end
       default: return null;
