@@ -52,7 +52,8 @@ Accuracy run
 
 ``make accuracy`` holds the accuracy and slip targets on the C model alone,
 once with fixed taps and once with adaptation. It takes about 7 minutes of
-one core, so it is not part of ``make test``. The channel has 150 kHz
+processor time on one core (14 minutes on a loaded machine), so it is not
+part of ``make test``. The channel has 150 kHz
 linewidth per laser, a 40 MHz offset with a drift of 2 Hz per symbol, a fixed
 polarization rotation, a 3 dB tilt and a transmit-laser skew of 3k symbols on
 subcarrier k, which skew registers of 21 - 3k cancel. Every other register is
@@ -110,22 +111,23 @@ Longest correction                             64 symbols              62, 55, 6
 =============================================  ======================  =============================================
 
 =============================================  ======================  =============================================
-Adaptation from identity taps                  Target                  Measured (seeds 21, 22)
+Adaptation from identity taps                  Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
 Es/N0 for double-precision BER 1e-2            set by the search       12.79 dB (seed 21)
-BER, fixed point against double precision      within 10 %             9.6956e-3 / 9.6947e-3, 9.6745e-3 / 9.7058e-3
-                                                                       (+0.01 %, -0.3 %)
-Slips of the phase estimate                    none given              128, 96
-Output slips corrected                                                 123, 96
+BER, fixed point against double precision      within 10 %             9.6956e-3 / 9.6947e-3, 9.6745e-3 /
+                                                                       9.7058e-3, 9.6850e-3 / 9.6880e-3
+                                                                       (+0.01 %, -0.3 %, -0.03 %)
+Slips of the phase estimate                    none given              128, 96, 112
+Output slips corrected                                                 123, 96, 108
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
-Longest correction                             64 symbols              63, 62 symbols
+Longest correction                             64 symbols              63, 62, 60 symbols
 Crosstalk at the end, fixed and double         none given              at most 0.0003
 Re-seeds                                       none given              none
 =============================================  ======================  =============================================
 
 The slips of the estimate came in equal numbers on every subcarrier (2 per
 stream on seeds 21 and 22 with fixed taps, 4 on seed 23 except 2 on
-subcarrier 0, and 8 and 6 per stream with adaptation on seeds 21 and 22),
+subcarrier 0, and 8, 6 and 7 per stream with adaptation on seeds 21 to 23),
 which point to slips of the common phase, and the pilots of every subcarrier
 undid them.
 The adapted equalizer reaches a BER of 1e-2 at 1.8 dB less Es/N0 than the
@@ -329,76 +331,84 @@ counted against the transmitted symbols with the polarizations taken in either
 order, because blind equalization may exchange them. The tests run with the
 reset value of ADAPT_STEP unless the table says otherwise.
 
-=================  ===============================================================================
-Test               Stimulus and checks
-=================  ===============================================================================
-t_regs             header against the register map and the model's reset values, reset values
-                   during ``rst_n``, each field alone, reserved bits, byte strobes, errors on
-                   every unmapped and misaligned address, COMMIT request and load mask,
-                   COUNT_CLEAR
-t_cma              CMA from identity taps at 30 MHz under a rotation drawn from the seed,
-                   crosstalk below 0.1
-t_auto_switch      automatic mode from identity taps with a 45 degree X/Y phase difference, a
-                   rotation from the seed at -20 MHz and 1.2 rad at 25 MHz, DD-LMS reached, BER
-                   below 1e-2 and crosstalk below 0.05
-t_dd_offset        DD-LMS from the channel taps with a turning polarization, at 50 and 90 MHz from
-                   the reset and at 90 MHz switched on after lock, BER below 1e-2
-t_degenerate       degenerate taps loaded in automatic mode, re-seed counted in SC_RESEEDS,
-                   recovery, COUNT_CLEAR, a degenerate load on one subcarrier mid-traffic
-t_leakage          taps shrink under LEAK_SHIFT 6 against MU_DD 15, then DD-LMS from the
-                   programmed taps with the reset steps, BER below 1e-2
-t_coef_load_adapt  DD-LMS converged after lock, an unrelated commit moves the taps by at most
-                   8 LSB per tap and keeps the BER, a commit with one load bit reloads only that
-                   subcarrier
-t_resets_adapt     each reset alone with automatic mode running, a tap read completing in the
-                   first clock after ``rst_n``, a read held over ``presetn``, re-convergence, a
-                   converged degenerate solution loaded in CMA on subcarrier 1 before
-                   ``presetn`` and put into DD-LMS after it, re-seed counted, and no subcarrier
-                   degenerate in DD-LMS for more than 8 intervals after ``presetn``
-t_adapt_delay      one valid word after silence, loop delay on the update probe exactly 24 clocks
-t_reference_late   the preferred reference acquires from identity taps while the others run
-                   DD-LMS, then a load on it while it is the reference, both restored before it
-                   anchors the phase again
-unit_eq_adapt      mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), random words on every
-                   input at the clock the schedule of the specification gives for them, commits
-                   with random modes, steps, thresholds, loads and degenerate taps, a lock drop
-                   and a failure, every coefficient, ``acquiring``, ``restore`` and the status
-                   mode, ``acquiring`` and ``tracking`` compared in every clock after its inputs
-                   are applied, then zero samples with taps loaded at +100 and -100 under
-                   LEAK_SHIFT 15 and 6, every mirrored pair of coefficients summing to 0 or -1
-                   in every clock and decayed to 15 to 35 after 1,500 updates at LEAK_SHIFT 6
-=================  ===============================================================================
+===================  ===============================================================================
+Test                 Stimulus and checks
+===================  ===============================================================================
+t_regs               header against the register map and the model's reset values, reset values
+                     during ``rst_n``, each field alone, reserved bits, byte strobes, errors on
+                     every unmapped and misaligned address, COMMIT request and load mask,
+                     COUNT_CLEAR
+t_cma                CMA from identity taps at 30 MHz under a rotation drawn from the seed,
+                     crosstalk below 0.1
+t_auto_switch        automatic mode from identity taps with a 45 degree X/Y phase difference, a
+                     rotation from the seed at -20 MHz and 1.2 rad at 25 MHz, DD-LMS reached, BER
+                     below 1e-2 and crosstalk below 0.05
+t_dd_offset          DD-LMS from the channel taps with a turning polarization, at 50 and 90 MHz from
+                     the reset and at 90 MHz switched on after lock, BER below 1e-2
+t_degenerate         degenerate taps loaded in automatic mode, re-seed counted in SC_RESEEDS,
+                     recovery, COUNT_CLEAR, a degenerate load on one subcarrier mid-traffic
+t_leakage            taps shrink under LEAK_SHIFT 6 against MU_DD 15, then DD-LMS from the
+                     programmed taps with the reset steps, BER below 1e-2
+t_coef_load_adapt    DD-LMS converged after lock, an unrelated commit moves the taps by at most
+                     8 LSB per tap and keeps the BER, a commit with one load bit reloads only that
+                     subcarrier
+t_resets_adapt       each reset alone with automatic mode running, a tap read completing in the
+                     first clock after ``rst_n``, a read held over ``presetn``, re-convergence,
+                     degenerate taps loaded on subcarrier 1 just before ``presetn``, a re-seed
+                     counted after ``presetn`` for it and for every subcarrier seen degenerate in
+                     DD-LMS, none degenerate in DD-LMS for more than 8 intervals
+t_resets_degenerate  a converged degenerate solution (both rows on row X of the channel's
+                     inverse) loaded on subcarrier 1 in CMA before ``presetn`` alone and put into
+                     DD-LMS by a commit after it, re-seed counted, crosstalk below 0.05, the
+                     watch of t_resets_adapt
+t_adapt_delay        one valid word after silence, loop delay on the update probe exactly 24 clocks
+t_reference_late     the preferred reference acquires from identity taps while the others run
+                     DD-LMS, then a load on it while it is the reference, both restored before it
+                     anchors the phase again
+unit_eq_adapt        mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), random words on every
+                     input at the clock the schedule of the specification gives for them, commits
+                     with random modes, steps, thresholds, loads and degenerate taps, a lock drop
+                     and a failure, every coefficient, ``acquiring``, ``restore`` and the status
+                     mode, ``acquiring`` and ``tracking`` compared in every clock after its inputs
+                     are applied, then zero samples with taps loaded at +100 and -100 under
+                     LEAK_SHIFT 15 and 6, every mirrored pair of coefficients summing to 0 or -1
+                     in every clock and decayed to 15 to 35 after 1,500 updates at LEAK_SHIFT 6
+===================  ===============================================================================
 
 The adaptation tests at NUM_SC = 8 and seed 1, from random initial state, are
 bit exact to the model on every output symbol, on the coefficient state in
 every clock and on every status read. Their outcome is given below with the
-run time of each. t_resets_adapt fails only on the common-phase step check,
-with steps of 449 LSB during the re-acquisition after ``rst_n`` in
-mid-traffic and 487 LSB about 250 words after subcarrier 1 is loaded in CMA.
-Its degenerate subcarrier is found after ``presetn``, re-seeded once and ends
-at crosstalk 0.000.
+wall time of each on a shared machine. t_resets_adapt fails on three common-phase steps and on its
+re-seed check. Subcarrier 1, loaded with degenerate taps in automatic mode,
+stays in its CMA phase for about 2,500 words after ``presetn``, where no
+re-seed is made, and its rows separate there without one. It reaches DD-LMS
+separated (crosstalk 0.025), so no re-seed is counted.
 
-=================  ====================================================================  ======
-Test               Result at NUM_SC = 8                                                  Time
-=================  ====================================================================  ======
-t_regs             passes                                                                11 s
-t_cma              passes, crosstalk 0.001 to 0.013 after CMA                            15 s
-t_auto_switch      passes, DD-LMS reached, BER 8.1e-4 to 1.05e-3 on the first channel    7 s
-                   and 1.08e-3 to 1.62e-3 on the second, crosstalk at most 0.002
-t_dd_offset        passes, BER at most 7.8e-4 at 50 MHz, 4.7e-3 at 90 MHz from the       8 s
-                   reset and 7.6e-4 at 90 MHz after lock
-t_degenerate       passes, one re-seed per subcarrier, crosstalk at most 0.001, BER at   8 s
-                   most 5.6e-4 after the second degenerate load, largest common-phase
-                   step 8 LSB
-t_leakage          passes, BER at most 1.0e-4 with the reset steps                       11 s
-t_coef_load_adapt  passes, an unrelated commit moves the taps of a subcarrier by 60 to   7 s
-                   89 LSB in all, largest common-phase step 2 LSB
-t_resets_adapt     fails, common-phase steps of 449 and 487 LSB (above)                  19 s
-t_adapt_delay      passes, loop delay 24 clocks                                          6 s
-t_reference_late   passes, largest common-phase step 9 LSB                               7 s
-unit_eq_adapt      passes at NUM_SC = 2, 828,688 tap comparisons over 14,800 clocks,     1 s
-                   170 restore pulses, 156,520 mirrored leak pairs
-=================  ====================================================================  ======
+===================  ====================================================================  ======
+Test                 Result at NUM_SC = 8                                                  Time
+===================  ====================================================================  ======
+t_regs               passes                                                                11 s
+t_cma                passes, crosstalk 0.001 to 0.013 after CMA                            15 s
+t_auto_switch        passes, DD-LMS reached, BER 8.1e-4 to 1.05e-3 on the first channel    7 s
+                     and 1.08e-3 to 1.62e-3 on the second, crosstalk at most 0.002
+t_dd_offset          passes, BER at most 7.8e-4 at 50 MHz, 4.7e-3 at 90 MHz from the       8 s
+                     reset and 7.6e-4 at 90 MHz after lock
+t_degenerate         passes, one re-seed per subcarrier, crosstalk at most 0.001, BER at   8 s
+                     most 5.6e-4 after the second degenerate load, largest common-phase
+                     step 8 LSB
+t_leakage            passes, BER at most 1.0e-4 with the reset steps                       11 s
+t_coef_load_adapt    passes, an unrelated commit moves the taps of a subcarrier by 60 to   7 s
+                     89 LSB in all, largest common-phase step 2 LSB
+t_resets_adapt       fails, common-phase steps of 449 LSB during the re-acquisition after    10 s
+                     ``rst_n``, 490 LSB after the degenerate load and 265 LSB when
+                     subcarrier 1 reaches DD-LMS, no re-seed of subcarrier 1 (above)
+t_resets_degenerate  passes, subcarrier 1 re-seeded once, crosstalk 0.000, largest          7 s
+                     common-phase step 8 LSB
+t_adapt_delay        passes, loop delay 24 clocks                                          6 s
+t_reference_late     passes, largest common-phase step 9 LSB                               7 s
+unit_eq_adapt        passes at NUM_SC = 2, 828,688 tap comparisons over 14,800 clocks,     1 s
+                     170 restore pulses, 156,520 mirrored leak pairs
+===================  ====================================================================  ======
 
 The accuracy and slip targets with adaptation are held by the adaptation part
 of `Accuracy run`_.
