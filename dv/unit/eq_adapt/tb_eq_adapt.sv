@@ -25,10 +25,10 @@ module tb_eq_adapt
   localparam int ERRORS_SHOWN = 10;
 
   // zero samples, then two loads of taps at +100 and -100 under a weak and a strong leak
-  localparam int ZERO_START = WORDS - 60;
-  localparam int LEAK_WEAK = WORDS;
-  localparam int LEAK_STRONG = WORDS + 1_300;
-  localparam int TOTAL_WORDS = WORDS + 2_800;
+  localparam int ZERO_START = WORDS;
+  localparam int LEAK_WEAK = WORDS + 60;
+  localparam int LEAK_STRONG = WORDS + 1_360;
+  localparam int TOTAL_WORDS = WORDS + 2_860;
   localparam int LEAK_TAP = 100;
 
   // clocks from the end of reset at which each input carries word t - delay
