@@ -53,11 +53,10 @@ Accuracy run
 ``make accuracy`` holds the accuracy and slip targets on the C model alone,
 once with fixed taps and once with adaptation. It takes about 7 minutes of
 processor time on one core (14 minutes on a loaded machine), so it is not
-part of ``make test``. The channel has 150 kHz
-linewidth per laser, a 40 MHz offset with a drift of 2 Hz per symbol, a fixed
-polarization rotation, a 3 dB tilt and a transmit-laser skew of 3k symbols on
-subcarrier k, which skew registers of 21 - 3k cancel. Every other register is
-at its reset value.
+part of ``make test``. The channel has 150 kHz linewidth per laser, a 40 MHz
+offset with a drift of 2 Hz per symbol, a fixed polarization rotation, a 3 dB
+tilt and a transmit-laser skew of 3k symbols on subcarrier k, which skew
+registers of 21 - 3k cancel. Every other register is at its reset value.
 
 In the fixed-tap part the taps are the channel's. In the adaptation part both
 chains start from identity taps with ADAPT_MODE automatic on every
@@ -129,8 +128,7 @@ The slips of the estimate came in equal numbers on every subcarrier (2 per
 stream on seeds 21 and 22 with fixed taps, 4 on seed 23 except 2 on
 subcarrier 0, and 8, 6 and 7 per stream with adaptation on seeds 21 to 23),
 which point to slips of the common phase, and the pilots of every subcarrier
-undid them.
-The adapted equalizer reaches a BER of 1e-2 at 1.8 dB less Es/N0 than the
+undid them. The adapted equalizer reaches a BER of 1e-2 at 1.8 dB less Es/N0 than the
 channel's fixed taps, which are a single center tap per row.
 
 Testbench
