@@ -62,9 +62,10 @@ In the fixed-tap part the taps are the channel's. In the adaptation part both
 chains start from identity taps with ADAPT_MODE automatic on every
 subcarrier, so they acquire with CMA, switch to DD-LMS and adapt to the end of
 the run. The double-precision chain adapts by the rules and in the clocks of
-the fixed-point chain, but without rounding, shifts or saturation inside the
-errors, the gradient, the statistics and the alignment angle, and its leak is
-h 2^-(LEAK_SHIFT + 4).
+the fixed-point chain without rounding. Its errors, gradient, statistics,
+alignment angle and degenerate check are exact, it keeps only the saturation
+of the taps at plus and minus 2 and of the CMA error at plus and minus 4095,
+and its leak is h 2^-(LEAK_SHIFT + 4).
 
 Each part searches for the Es/N0 at which its own double-precision chain has
 a BER of 1e-2 (bisection to 0.01 dB over 16,384 words), then runs both chains
