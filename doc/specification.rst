@@ -441,9 +441,10 @@ accumulator advances by ``A[n+1] = (A[n] + 4 f[n]) mod 2^24``. The phase
 Detector. For each enabled subcarrier, polarization and lane, the symbol is
 quantized to ``q = sat8(round(z, 1))`` (clamped to -127..127) and q' is an
 earlier symbol of the same subcarrier and polarization, L[n] symbols back.
-L[n] is 1 while the lock flag after word n - 11 is clear, and q' is then the
-previous symbol (lane l - 1, or lane 3 of the previous word for lane 0).
-L[n] is 4 while that flag is set, and q' is then lane l of the previous word.
+L[n] is 1 while the lock flag after word n - 11 is clear, and for words 0 to
+10 after the datapath reset. q' is then the previous symbol (lane l - 1, or
+lane 3 of the previous word for lane 0). L[n] is 4 while that flag is set,
+and q' is then lane l of the previous word.
 
 .. code-block:: text
 
@@ -508,12 +509,12 @@ The lock counters saturate at ``LOCK_COUNT``, and a count of zero acts as one.
 The lock flag is reported as frequency lock and selects the gains from the next
 word on.
 
-.. _Gear shift:
-
 Integral reset. In the word whose update sets the lock flag, R is cleared
 after the loop filter update (F keeps its update). R then holds the integral
 of the pull-in error of acquisition rather than a drift, and would pull F
 away from the offset for thousands of words at the tracking gains.
+
+.. _Gear shift:
 
 Gear shift. While the lock flag before word n is clear, word n uses
 ``kp = ACQ_KP`` and ``ki = ACQ_KI``. While it is set, word n uses
@@ -528,11 +529,12 @@ whether or not c[n] is true:
 The first word after the one that sets the lock flag uses g = ACQ_KP, even
 when lock sets on word 0. The proportional gain then halves after every 2^g
 included words at gear g, about one time constant of the loop at that gain,
-until it reaches the tracking gain. With the reset gains this takes 8,064 included words after
-lock. The gear shift is needed because the detector noise at the accuracy
-channel is about 90 MHz rms per word, so the smoothed residual cannot tell a
-loop that is 14 MHz off from one that is on frequency, and a direct switch to
-the tracking gain would leave the error of that moment to decay with the
+until it reaches the tracking gain. With the reset gains this takes 8,064
+included words after lock. The gear shift is needed because the detector
+noise at the accuracy channel is about 90 MHz rms per word with the
+one-symbol difference, so the smoothed residual cannot tell a loop that is
+14 MHz off from one that is on frequency, and a direct switch to the
+tracking gain would leave the error of that moment to decay with the
 tracking time constant. ACQ_KP and TRK_KP are those of word n's
 configuration, and with ACQ_KP at or above TRK_KP the tracking gains apply
 from the first locked word. The datapath reset clears g and G, and their
