@@ -310,6 +310,43 @@ restarts at once and none holds the common phase. With the loop gains drawn
 over their whole range (tracking loop up to 32 times faster than at reset),
 seed 2 also failed before the second configuration, with a step of 420 LSB.
 
+Continuity, gap and frequency results
+-------------------------------------
+
+The table gives seed 1 at NUM_SC = 8 of the tests that hold the common phase
+through a noisy reference, a rotated load and a reset inside a ramp, carry
+pilots across valid gaps and measure the frequency loop after lock. Every run
+was bit exact with the model.
+
+=================  ==============================================  ==================================================
+Test               Check                                           Result
+=================  ==============================================  ==================================================
+t_reference_dies   common phase held while the reference carries   passes, at most 23 LSB over 2,901 words, no slip
+                   noise, no slip on the others                    counted, largest step at an event 8 LSB
+t_restore          offset after a load that turns the taps by 20   passes, the offset moves by 228 LSB 63 words
+                   degrees (228 LSB), within 64 LSB                after the load word, 0 LSB off
+t_resets           weight sum after a datapath reset five steps    passes
+                   into a ramp
+t_pilot_gap        no slip across gaps of 10, 17, 40 and 400       passes, no slip, largest step at an event 3 LSB
+                   words, paused and run-on sources
+t_fo_wander        rms error of FO_FREQ against the offset from    passes, 0.252 MHz (mean +0.161, spread 0.194) at
+                   word 4,000, at most 0.5 MHz                     +40 MHz, 0.193 MHz (mean +0.177, spread 0.075)
+                                                                   at -75 MHz
+t_fo_lock          lock within 9,000 words                         passes, 822, 594, 258, 754 and 646 words
+unit_align_wavg    phase to mh_slice held during the reference's   passes, at most 15.2 LSB
+                   gap under a 4 MHz ramp
+t_random           common phase step at most 64 LSB                fails, 382 LSB at aligned word 8687 after the
+                                                                   commit that changes every skew
+=================  ==============================================  ==================================================
+
+Each of these checks was also run against the RTL of the previous release
+with the model of that release, to see that it can fail. t_reference_dies
+moved the common phase by 456 LSB and counted slips on every other
+subcarrier, the rotated load of t_restore left the offset 226 LSB off,
+t_pilot_gap counted 32 slips on the subcarrier whose source ran on,
+unit_align_wavg lagged by 113.9 LSB, and t_fo_wander measured 2.98 and
+2.50 MHz rms. The reset inside a ramp of t_resets passed there as well.
+
 Unit testbenches
 ----------------
 
