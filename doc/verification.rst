@@ -286,29 +286,23 @@ the one that the common phase step check measures.
 =================  ==========================================  =========================================
 Test               NUM_SC = 2                                  NUM_SC = 8
 =================  ==========================================  =========================================
-t_commit_skew      fails, both subcarriers change skew in      passes, largest step 46 LSB
-                   every commit, steps of 113 to 486 LSB and
-                   9 quadrant runs, no slip counted
-t_skew_reference   passes, largest step 44 LSB                 passes, largest step 9 LSB
-t_random           passes, largest step 14 LSB (seed 2         fails, step of 393 LSB after the second
-                   passes, seed 3 fails with 501 LSB after     configuration (seed 2 passes, seed 3
-                   the second configuration)                   fails with 127 LSB)
-t_apb              fails on the register map's reset value     fails only on the register map's reset
-                   of ADAPT_STEP and a step of 135 LSB at      value of ADAPT_STEP, largest step 1 LSB
-                   the tap load (seeds 2 to 4: 17 LSB at
-                   most)
-t_slip_one         fails, 4 slips counted on each subcarrier   passes, also on seeds 2, 3 and 4
-                   beyond the injected ones (seeds 2 and 4:
-                   6 and 3, seeds 3 and 5 pass)
+t_commit_skew      passes, largest step 6 LSB                  passes, largest step 56 LSB
+t_skew_reference   passes, largest step 17 LSB                 passes, largest step 6 LSB
+t_random           fails, step of 121 LSB after the second     fails, step of 382 LSB after the second
+                   configuration (against subcarrier 0)        configuration (against subcarrier 1)
+t_apb              passes, largest step 9 LSB                  passes, largest step 26 LSB
+t_slip_one         passes                                      passes
 =================  ==========================================  =========================================
 
-In t_slip_one at NUM_SC = 2 the extra slips come in equal numbers on both
-subcarriers in every failing seed, so they are quarter-turn steps of the
-common phase, which is averaged over only two subcarriers there. t_random
-changes the skew of every subcarrier in one commit, so every subcarrier
-restarts at once and none holds the common phase. With the loop gains drawn
-over their whole range (tracking loop up to 32 times faster than at reset),
-seed 2 also failed before the second configuration, with a step of 420 LSB.
+t_random changes the skew of every subcarrier in one commit. At NUM_SC = 8
+the reference keeps anchoring through that commit, as the mass skew change
+of the specification has it, and the common phase stays where it was until
+subcarrier 0, enabled by the same commit and restored, becomes the reference
+and takes over the anchor when its weight is applied (aligned word 8543).
+The common phase then steps by about 230 LSB in one word, and the offsets of
+the weighted subcarriers follow it over the next 150 words. At NUM_SC = 2
+t_fo_wander also fails on its run at 40 MHz (1.386 MHz rms, 0.472 MHz rms at
+-75 MHz), because the detector averages over two subcarriers only.
 
 Continuity, gap and frequency results
 -------------------------------------
