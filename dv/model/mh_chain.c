@@ -27,6 +27,7 @@ typedef struct {
   int residual;
   int64_t loop_f, loop_r, smooth;
   int locked;
+  int gear;
 
   int bps_index[MH_NUM_SC];
   int bps_quality[MH_NUM_SC];
@@ -60,7 +61,9 @@ static int num_pending;
 static uint32_t nco_acc;
 static int64_t loop_f, loop_r, smooth;
 static int locked, in_band_count, out_band_count;
+static int gear, gear_count;
 static int prev_q_re[MH_NUM_SC][MH_NUM_POL], prev_q_im[MH_NUM_SC][MH_NUM_POL];
+static int word_q_re[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES], word_q_im[MH_NUM_SC][MH_NUM_POL][MH_NUM_LANES];
 static int unwrap_u[MH_NUM_SC];
 static int skew_cur[MH_NUM_SC], skew_first_symbol[MH_NUM_SC];
 static skew_restart_t skew_switch[MH_NUM_SC];
@@ -86,8 +89,11 @@ void mh_model_datapath_reset(void)
   nco_acc = 0;
   loop_f = loop_r = smooth = 0;
   locked = in_band_count = out_band_count = 0;
+  gear = gear_count = 0;
   memset(prev_q_re, 0, sizeof prev_q_re);
   memset(prev_q_im, 0, sizeof prev_q_im);
+  memset(word_q_re, 0, sizeof word_q_re);
+  memset(word_q_im, 0, sizeof word_q_im);
   memset(unwrap_u, 0, sizeof unwrap_u);
   memset(skew_cur, 0, sizeof skew_cur);
   memset(skew_first_symbol, 0, sizeof skew_first_symbol);
@@ -208,6 +214,7 @@ static void frequency_loop(int m)
   int64_t sum_re = 0, sum_im = 0;
   int included = 0;
   int excluded = m >= 6 && at(m - 6)->locked ? mh_wavg_failed(&wavg, m + 12) : 0;
+  int four = m >= 11 && at(m - 11)->locked;
 
   for (int lane = 0; lane < MH_NUM_LANES; lane++)
     w->nco_phase[lane] = (int)(((nco_acc + (uint32_t)(lane * f) + 2048u) & 0xFFFFFFu) >> 12);
@@ -222,21 +229,26 @@ static void frequency_loop(int m)
         w->z_im[sc][pol][lane] = (int)mh_sat(im, 12);
       }
 
+  /* one-symbol difference while unlocked, four symbols (lane l of the previous word) in lock */
   for (int sc = 0; sc < num_sc; sc++)
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int q_re = mh_model_fd_quantize(w->z_re[sc][pol][lane]);
         int q_im = mh_model_fd_quantize(w->z_im[sc][pol][lane]);
-        int prev_valid = lane == 0 ? (m > 0 && prev->valid[sc]) : w->valid[sc];
+        int prev_valid = lane == 0 || four ? (m > 0 && prev->valid[sc]) : w->valid[sc];
+        int earlier_re = four ? word_q_re[sc][pol][lane] : prev_q_re[sc][pol];
+        int earlier_im = four ? word_q_im[sc][pol][lane] : prev_q_im[sc][pol];
         if (cfg->enable[sc] && w->valid[sc] && prev_valid && !((excluded >> sc) & 1)) {
           int t_re, t_im;
-          mh_model_fd_term(q_re, q_im, prev_q_re[sc][pol], prev_q_im[sc][pol], &t_re, &t_im);
+          mh_model_fd_term(q_re, q_im, earlier_re, earlier_im, &t_re, &t_im);
           sum_re += t_re;
           sum_im += t_im;
           included = 1;
         }
         prev_q_re[sc][pol] = q_re;
         prev_q_im[sc][pol] = q_im;
+        word_q_re[sc][pol][lane] = q_re;
+        word_q_im[sc][pol][lane] = q_im;
       }
 
   w->included = included;
@@ -244,8 +256,9 @@ static void frequency_loop(int m)
   w->sum_im = (int)sum_im;
   w->residual = 0;
   if (included) {
-    int e = mh_model_cordic((int)sum_re, (int)sum_im);
-    int kp = locked ? cfg->trk_kp : cfg->acq_kp;
+    int angle = mh_model_cordic((int)sum_re, (int)sum_im);
+    int e = four ? (int)mh_asr(angle, 2) : angle;
+    int kp = locked ? (gear < cfg->trk_kp ? gear : cfg->trk_kp) : cfg->acq_kp;
     int ki = locked ? cfg->trk_ki : cfg->acq_ki;
     int64_t band = (int64_t)cfg->lock_band << 6;
     w->residual = e;
@@ -265,6 +278,7 @@ static void frequency_loop(int m)
   }
   {
     int count = cfg->lock_count ? cfg->lock_count : 1;
+    int locked_before = locked;
     if (in_band_count > count)
       in_band_count = count;
     if (out_band_count > count)
@@ -276,7 +290,17 @@ static void frequency_loop(int m)
     }
     if (out_band_count >= count)
       locked = 0;
+
+    /* gear shift of the proportional gain */
+    if (!locked_before) {
+      gear = cfg->acq_kp;
+      gear_count = 0;
+    } else if (included && gear < cfg->trk_kp && ++gear_count == 1 << gear) {
+      gear++;
+      gear_count = 0;
+    }
   }
+  w->gear = gear;
   w->loop_f = loop_f;
   w->loop_r = loop_r;
   w->smooth = smooth;
@@ -421,6 +445,7 @@ static void align_word(int w)
 
   memset(aw, 0, sizeof *aw);
   aw->cfg = ow->cfg;
+  aw->commit = ow->commit;
   for (int sc = 0; sc < num_sc; sc++) {
     ow->out_restart[sc] = 0;
     ow->out_lane_valid[sc] = 0;
@@ -603,6 +628,7 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
   if (!strcmp(name, "loop_r")) return (int)w->loop_r;
   if (!strcmp(name, "smooth")) return (int)w->smooth;
   if (!strcmp(name, "locked")) return w->locked;
+  if (!strcmp(name, "gear")) return w->gear;
   if (word <= next_word - 1 - LAG) {
     if (!strcmp(name, "restart")) return w->out_restart[sc];
     if (!strcmp(name, "kc")) return w->out_kc[sc][pol];
@@ -625,6 +651,7 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
     if (!strcmp(name, "v")) return aw->v[sc][lane];
     if (!strcmp(name, "psi")) return aw->psi;
     if (!strcmp(name, "anchor")) return aw->anchor[lane];
+    if (!strcmp(name, "anchor_sc")) return aw->anchor_sc[lane];
     if (!strcmp(name, "delta")) return aw->delta[sc][lane];
     if (!strcmp(name, "keep")) return aw->keep[sc][lane];
     if (!strcmp(name, "common_phase")) return aw->phi[lane];

@@ -52,16 +52,16 @@ void mh_model_shadow_reset(void)
 {
   memset(shadow, 0, sizeof shadow);
   shadow[0x00C >> 2] = 0xFF;
-  shadow[0x014 >> 2] = 0xFCF7;
+  shadow[0x014 >> 2] = 0xFDF7;
   shadow[0x018 >> 2] = 0x1000800;
   shadow[0x020 >> 2] = 0x20840;
   shadow[0x024 >> 2] = 0x1FFFF;
   shadow[0x028 >> 2] = 0x332F00;
   shadow[0x02C >> 2] = 0x43;
-  shadow[0x030 >> 2] = 0xE97;
+  shadow[0x030 >> 2] = 0xE87;
   shadow[0x034 >> 2] = 0x34D;
   shadow[0x038 >> 2] = 0x801A0;
-  shadow[0x03C >> 2] = 0x100;
+  shadow[0x03C >> 2] = 0x400;
   for (int sc = 0; sc < regs_num_sc; sc++) {
     shadow[(0x100 + 0x20 * sc) >> 2] = 0x2000;
     shadow[(0x400 + 0x80 * sc + 0x20 * 0 + 4 * 3) >> 2] = 0x400;

@@ -281,6 +281,94 @@ package mh_tb_adapt_pkg;
       tracking = data[3];
     endtask
 
+    // both outputs on the X input: row YX copies row XX and row YY copies row XY
+    task write_degenerate_taps(int sc);
+      for (int row = 0; row < NUM_ROWS; row++)
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          if (tap != CENTER_TAP) write_coef(sc, row, tap, 0, 0);
+          else if (row == ROW_XX || row == ROW_YX) write_coef(sc, row, tap, 900, 120);
+          else write_coef(sc, row, tap, 0, 0);
+        end
+    endtask
+
+    // A converged degenerate solution: both rows invert the channel for its X input, so both outputs carry
+    // the same clean symbols. The re-seed then writes exactly the channel's inverse into rows YX and YY.
+    task write_degenerate_channel_taps(int sc);
+      int coef_re[NUM_COEF];
+      int coef_im[NUM_COEF];
+      mh_chan_taps(sc, coef_re, coef_im);
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        write_coef(sc, ROW_XX, tap, coef_re[ROW_XX*NUM_TAPS+tap], coef_im[ROW_XX*NUM_TAPS+tap]);
+        write_coef(sc, ROW_XY, tap, coef_re[ROW_XY*NUM_TAPS+tap], coef_im[ROW_XY*NUM_TAPS+tap]);
+        write_coef(sc, ROW_YX, tap, coef_re[ROW_XX*NUM_TAPS+tap], coef_im[ROW_XX*NUM_TAPS+tap]);
+        write_coef(sc, ROW_YY, tap, coef_re[ROW_XY*NUM_TAPS+tap], coef_im[ROW_XY*NUM_TAPS+tap]);
+      end
+    endtask
+
+    // The degenerate rule of the specification on the coefficients that mh_eq uses for a word, taken from the
+    // model, which the bound probe holds equal to the design in every clock.
+    function bit degenerate_taps(int sc, int word, int threshold);
+      longint m_re[NUM_ROWS];
+      longint m_im[NUM_ROWS];
+      longint det_re;
+      longint det_im;
+      longint n_x;
+      longint n_y;
+      for (int row = 0; row < NUM_ROWS; row++) begin
+        m_re[row] = 0;
+        m_im[row] = 0;
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          m_re[row] += longint'(mh_adapt_probe("adapt_coef_re", word, sc, row, tap));
+          m_im[row] += longint'(mh_adapt_probe("adapt_coef_im", word, sc, row, tap));
+        end
+        m_re[row] = m_re[row] >>> 6;
+        m_im[row] = m_im[row] >>> 6;
+      end
+      det_re = m_re[ROW_XX] * m_re[ROW_YY] - m_im[ROW_XX] * m_im[ROW_YY] - m_re[ROW_XY] * m_re[ROW_YX] +
+          m_im[ROW_XY] * m_im[ROW_YX];
+      det_im = m_re[ROW_XX] * m_im[ROW_YY] + m_im[ROW_XX] * m_re[ROW_YY] - m_re[ROW_XY] * m_im[ROW_YX] -
+          m_im[ROW_XY] * m_re[ROW_YX];
+      n_x = m_re[ROW_XX] ** 2 + m_im[ROW_XX] ** 2 + m_re[ROW_XY] ** 2 + m_im[ROW_XY] ** 2;
+      n_y = m_re[ROW_YX] ** 2 + m_im[ROW_YX] ** 2 + m_re[ROW_YY] ** 2 + m_im[ROW_YY] ** 2;
+      return ((det_re * det_re + det_im * det_im) << 24) < longint'(threshold) * threshold * n_x * n_y;
+    endfunction
+
+    // Clocks in which every subcarrier that sits on a degenerate solution in DD-LMS must be re-seeded. A re-seed
+    // is followed by up to 80 clocks of wait and alignment without a check, so 8 intervals are allowed.
+    int degenerate_run[NUM_SC_MAX];
+    bit degenerate_seen[NUM_SC_MAX];
+
+    task watch_degenerate(int count, int threshold);
+      int mode;
+      bit degenerate;
+      int last_mode[NUM_SC_MAX] = '{default: -1};
+      bit last_degenerate[NUM_SC_MAX] = '{default: 0};
+      degenerate_run = '{default: 0};
+      degenerate_seen = '{default: 0};
+      for (int done = 0; done < count; done++) begin
+        env.clock();
+        if (env.word < 2 || env.word % ADAPT_INTERVAL_WORDS != 0) continue;
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          mode = mh_adapt_probe("adapt_mode", env.word - 2, sc, 0, 0);
+          degenerate = degenerate_taps(sc, env.word - 2, threshold);
+          if (mode != last_mode[sc] || degenerate != last_degenerate[sc])
+            env.note($sformatf("word %0d sc %0d: mode in use %0d, taps %0s", env.word - 2, sc, mode,
+                               degenerate ? "degenerate" : "separated"));
+          last_mode[sc] = mode;
+          last_degenerate[sc] = degenerate;
+          if (mode == int'(MODE_DD) && degenerate) begin
+            degenerate_seen[sc] = 1;
+            degenerate_run[sc]++;
+            if (degenerate_run[sc] == 9)
+              env.error($sformatf("sc %0d: degenerate in DD-LMS for %0d intervals without a re-seed, word %0d", sc,
+                                  degenerate_run[sc], env.word));
+          end else begin
+            degenerate_run[sc] = 0;
+          end
+        end
+      end
+    endtask
+
     task read_reseeds(int sc, output int count);
       bit [31:0] data;
       read_value(mh_hdr_sc_reseeds_addr(sc), data);
@@ -717,16 +805,6 @@ package mh_tb_adapt_pkg;
       super.new(env, "t_degenerate");
     endfunction
 
-    // both outputs on the X input: row YX copies row XX and row YY copies row XY
-    task write_degenerate_taps(int sc);
-      for (int row = 0; row < NUM_ROWS; row++)
-        for (int tap = 0; tap < NUM_TAPS; tap++) begin
-          if (tap != CENTER_TAP) write_coef(sc, row, tap, 0, 0);
-          else if (row == ROW_XX || row == ROW_YX) write_coef(sc, row, tap, 900, 120);
-          else write_coef(sc, row, tap, 0, 0);
-        end
-    endtask
-
     task body();
       real theta = 0.6;
       real phi = 0.3;
@@ -922,6 +1000,10 @@ package mh_tb_adapt_pkg;
       int release_word;
       real theta = 0.8;
       real phi = 0.2;
+      int forced = env.num_sc > 1 ? 1 : 0;
+      int threshold = int'(reset_of("DEGEN_CFG") & 32'hFFF);
+      int reseeds_before[NUM_SC_MAX];
+      int count;
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("freq_offset_hz", 15e6);
       mh_chan_set("pol_theta", theta);
@@ -947,6 +1029,14 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       clocks(4000);
 
+      // degenerate taps loaded on one subcarrier just before presetn, which leaves it degenerate after presetn
+      for (int sc = 0; sc < env.num_sc; sc++) read_reseeds(sc, reseeds_before[sc]);
+      write_degenerate_taps(forced);
+      commit(8'(1 << forced));
+      clocks(4);
+      if (!degenerate_taps(forced, env.word - 2, threshold))
+        env.error($sformatf("sc %0d: loaded taps not degenerate", forced));
+
       // register port reset alone, adaptation keeps running on the active configuration
       commits = env.commits_taken;
       env.presetn_ctl = 0;
@@ -963,13 +1053,83 @@ package mh_tb_adapt_pkg;
       finish_item(item);
       if (item.rdata != reset_of("ADAPT_STEP"))
         env.error($sformatf("ADAPT_STEP 0x%08x after presetn, reset value 0x%08x", item.rdata, reset_of("ADAPT_STEP")));
-      clocks(3000);
+      watch_degenerate(3000, threshold);
       if (env.commits_taken != commits) env.error("a commit was taken around presetn");
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_reseeds(sc, count);
+        env.note($sformatf("after presetn: sc %0d %0d re-seeds, degenerate in DD-LMS %0s", sc,
+                           count - reseeds_before[sc], degenerate_seen[sc] ? "seen" : "never seen"));
+        if ((sc == forced || degenerate_seen[sc]) && count == reseeds_before[sc])
+          env.error($sformatf("sc %0d: degenerate after presetn and never re-seeded", sc));
+      end
       check_separation("after presetn", theta, phi, 0.05);
       check_mode("after presetn", int'(MODE_DD));
 
       // the reprogrammed steps committed, adaptation continues
       commit(8'h0);
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
+  class t_resets_degenerate extends mh_adapt_test;
+    function new(mh_env env);
+      super.new(env, "t_resets_degenerate");
+    endfunction
+
+    task body();
+      mh_apb_item item;
+      int commits;
+      real theta = 0.8;
+      real phi = 0.2;
+      int forced = env.num_sc > 1 ? 1 : 0;
+      int threshold = int'(reset_of("DEGEN_CFG") & 32'hFFF);
+      int reseeds_before[NUM_SC_MAX];
+      int count;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 15e6);
+      mh_chan_set("pol_theta", theta);
+      mh_chan_set("pol_phi", phi);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      set_all_modes(int'(MODE_AUTO));
+      release_datapath();
+      clocks(4000);
+
+      // A converged degenerate solution loaded on one subcarrier in CMA just before presetn. CMA keeps two
+      // identical rows identical and is never re-seeded, so the subcarrier is still degenerate after presetn.
+      for (int sc = 0; sc < env.num_sc; sc++) read_reseeds(sc, reseeds_before[sc]);
+      write_degenerate_channel_taps(forced);
+      set_mode(forced, int'(MODE_CMA));
+      commit(8'(1 << forced));
+      clocks(4);
+      if (!degenerate_taps(forced, env.word - 2, threshold))
+        env.error($sformatf("sc %0d: loaded taps not degenerate", forced));
+
+      // register port reset alone
+      commits = env.commits_taken;
+      env.presetn_ctl = 0;
+      clocks(7);
+      env.presetn_ctl = 1;
+      clocks(2 * SUPERFRAME_CLOCKS);
+      if (env.commits_taken != commits) env.error("a commit was taken around presetn");
+      if (!degenerate_taps(forced, env.word - 2, threshold))
+        env.error($sformatf("sc %0d: taps no longer degenerate after presetn", forced));
+
+      // the modes that presetn reset programmed again, with the degenerate subcarrier in DD-LMS
+      set_all_modes(int'(MODE_AUTO));
+      set_mode(forced, int'(MODE_DD));
+      commit(8'h0);
+      watch_degenerate(3000, threshold);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_reseeds(sc, count);
+        env.note($sformatf("after presetn: sc %0d %0d re-seeds, degenerate in DD-LMS %0s", sc,
+                           count - reseeds_before[sc], degenerate_seen[sc] ? "seen" : "never seen"));
+        if ((sc == forced || degenerate_seen[sc]) && count == reseeds_before[sc])
+          env.error($sformatf("sc %0d: degenerate after presetn and never re-seeded", sc));
+      end
+      check_separation("after presetn", theta, phi, 0.05);
+      check_mode("after presetn", int'(MODE_DD));
       clocks(words - env.word);
       check_state();
     endtask
@@ -1119,6 +1279,7 @@ package mh_tb_adapt_pkg;
     t_leakage leakage;
     t_coef_load_adapt coef_load_adapt;
     t_resets_adapt resets_adapt;
+    t_resets_degenerate resets_degenerate;
     t_adapt_delay adapt_delay;
     t_reference_late reference_late;
     case (name)
@@ -1130,6 +1291,7 @@ package mh_tb_adapt_pkg;
       "t_leakage": begin leakage = new(env); return leakage; end
       "t_coef_load_adapt": begin coef_load_adapt = new(env); return coef_load_adapt; end
       "t_resets_adapt": begin resets_adapt = new(env); return resets_adapt; end
+      "t_resets_degenerate": begin resets_degenerate = new(env); return resets_degenerate; end
       "t_adapt_delay": begin adapt_delay = new(env); return adapt_delay; end
       "t_reference_late": begin reference_late = new(env); return reference_late; end
       default: return null;
