@@ -72,37 +72,53 @@ module mh_bps_rotate
   assign symbol_re = ACC_W'(symbol.re);
   assign symbol_im = ACC_W'(symbol.im);
 
+  // The digit terms are placed by generate blocks, so a digit that is zero costs no adder and no
+  // run-time branch. Each stage adds the cosine and then the sine digit of its weight.
   if (!MIRROR) begin : g_single
-    logic signed [ACC_W-1:0] sum_re;
-    logic signed [ACC_W-1:0] sum_im;
+    for (genvar k = 0; k < DIGITS; k++) begin : g_digit
+      logic signed [ACC_W-1:0] start_re;
+      logic signed [ACC_W-1:0] start_im;
+      logic signed [ACC_W-1:0] cos_re;
+      logic signed [ACC_W-1:0] cos_im;
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic signed [ACC_W-1:0] sum_re;
+      logic signed [ACC_W-1:0] sum_im;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-    // z conj(P) as shift-add terms of both constants
-    always_comb begin
-      sum_re = ROUND_BIAS;
-      sum_im = ROUND_BIAS;
-      for (int k = 0; k < DIGITS; k++) begin
-        if (COS_PLUS[k]) begin
-          sum_re = sum_re + (symbol_re <<< k);
-          sum_im = sum_im + (symbol_im <<< k);
-        end
-        if (COS_MINUS[k]) begin
-          sum_re = sum_re - (symbol_re <<< k);
-          sum_im = sum_im - (symbol_im <<< k);
-        end
-        if (SIN_PLUS[k]) begin
-          sum_re = sum_re + (symbol_im <<< k);
-          sum_im = sum_im - (symbol_re <<< k);
-        end
-        if (SIN_MINUS[k]) begin
-          sum_re = sum_re - (symbol_im <<< k);
-          sum_im = sum_im + (symbol_re <<< k);
-        end
+      if (k == 0) begin : g_first
+        assign start_re = ROUND_BIAS;
+        assign start_im = ROUND_BIAS;
+      end else begin : g_next
+        assign start_re = g_digit[k-1].sum_re;
+        assign start_im = g_digit[k-1].sum_im;
+      end
+
+      if (COS_PLUS[k]) begin : g_cos_plus
+        assign cos_re = start_re + (symbol_re <<< k);
+        assign cos_im = start_im + (symbol_im <<< k);
+      end else if (COS_MINUS[k]) begin : g_cos_minus
+        assign cos_re = start_re - (symbol_re <<< k);
+        assign cos_im = start_im - (symbol_im <<< k);
+      end else begin : g_cos_none
+        assign cos_re = start_re;
+        assign cos_im = start_im;
+      end
+
+      if (SIN_PLUS[k]) begin : g_sin_plus
+        assign sum_re = cos_re + (symbol_im <<< k);
+        assign sum_im = cos_im - (symbol_re <<< k);
+      end else if (SIN_MINUS[k]) begin : g_sin_minus
+        assign sum_re = cos_re - (symbol_im <<< k);
+        assign sum_im = cos_im + (symbol_re <<< k);
+      end else begin : g_sin_none
+        assign sum_re = cos_re;
+        assign sum_im = cos_im;
       end
     end
 
     always_ff @(posedge clk) begin
-      rotated_re[0] <= sum_re[PHASOR_FRAC+:ROT_W];
-      rotated_im[0] <= sum_im[PHASOR_FRAC+:ROT_W];
+      rotated_re[0] <= g_digit[DIGITS-1].sum_re[PHASOR_FRAC+:ROT_W];
+      rotated_im[0] <= g_digit[DIGITS-1].sum_im[PHASOR_FRAC+:ROT_W];
     end
 
   end else begin : g_mirror
@@ -127,55 +143,68 @@ module mh_bps_rotate
     localparam logic signed [ACC_W-1:0] COS_SHORT = ACC_W'($countones(COS_MINUS));
     localparam logic signed [ACC_W-1:0] SIN_SHORT = ACC_W'($countones(SIN_MINUS));
 
-    // Carry-save sum of the digit terms of one constant. The first two terms are taken as they are
-    // and every further term costs one row of full adders, with no carry propagation.
-    function automatic redundant_t redundant_product(input logic [ACC_W-1:0] value,
-                                                     input logic [DIGITS-1:0] plus,
-                                                     input logic [DIGITS-1:0] minus);
-      redundant_t result;
-      logic [ACC_W-1:0] term;
-      logic [ACC_W-1:0] majority;
-      int count;
-      result = '0;
-      count  = 0;
-      for (int k = 0; k < DIGITS; k++) begin
-        if (plus[k] || minus[k]) begin
-          term = minus[k] ? ~(value << k) : value << k;
-          if (count == 0) begin
-            result.sum = term;
-          end else if (count == 1) begin
-            result.carry = term;
-          end else begin
-            majority = (result.sum & result.carry) | (result.sum & term) | (result.carry & term);
-            result.sum = result.sum ^ result.carry ^ term;
-            result.carry = majority << 1;
-          end
-          count++;
+    // Carry-save sum of the digit terms of one constant, products 0 to 3 being re x C, im x C,
+    // re x S and im x S. The first two terms are taken as they are and every further term costs
+    // one row of full adders, with no carry propagation.
+    for (genvar product = 0; product < 4; product++) begin : g_product
+      localparam logic [DIGITS-1:0] PLUS = product < 2 ? COS_PLUS : SIN_PLUS;
+      localparam logic [DIGITS-1:0] MINUS = product < 2 ? COS_MINUS : SIN_MINUS;
+
+      logic [ACC_W-1:0] value;
+
+      assign value = product % 2 == 0 ? symbol_re : symbol_im;
+
+      for (genvar k = 0; k < DIGITS; k++) begin : g_digit
+        localparam int RANK = $countones((PLUS | MINUS) & DIGITS'((1 << k) - 1));
+
+        // a stage without a digit passes its input on, and the first stage ignores it
+        /* verilator lint_off UNUSEDSIGNAL */
+        redundant_t start;
+        logic [ACC_W-1:0] term;
+        /* verilator lint_on UNUSEDSIGNAL */
+        redundant_t result;
+
+        if (k == 0) begin : g_first
+          assign start = '0;
+        end else begin : g_next
+          assign start = g_digit[k-1].result;
+        end
+
+        if (MINUS[k]) begin : g_negative
+          assign term = ~(value << k);
+        end else begin : g_positive
+          assign term = value << k;
+        end
+
+        if (!PLUS[k] && !MINUS[k]) begin : g_none
+          assign result = start;
+        end else if (RANK == 0) begin : g_sum
+          assign result = '{sum: term, carry: start.carry};
+        end else if (RANK == 1) begin : g_carry
+          assign result = '{sum: start.sum, carry: term};
+        end else begin : g_row
+          assign result.sum = start.sum ^ start.carry ^ term;
+          assign result.carry = ((start.sum & start.carry) | (start.sum & term) |
+              (start.carry & term)) << 1;
         end
       end
-      return result;
-    endfunction
+    end
 
     redundant_t re_cos;
     redundant_t im_cos;
     redundant_t re_sin;
     redundant_t im_sin;
 
+    assign re_cos = g_product[0].g_digit[DIGITS-1].result;
+    assign im_cos = g_product[1].g_digit[DIGITS-1].result;
+    assign re_sin = g_product[2].g_digit[DIGITS-1].result;
+    assign im_sin = g_product[3].g_digit[DIGITS-1].result;
+
     // only the rounded bits are kept, the rest just carry into them
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [ACC_W-1:0] plus_re;
     logic signed [ACC_W-1:0] plus_im;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic signed [ACC_W-1:0] minus_re;
-    logic signed [ACC_W-1:0] minus_im;
-
-    // shared products
-    always_comb begin
-      re_cos = redundant_product(symbol_re, COS_PLUS, COS_MINUS);
-      im_cos = redundant_product(symbol_im, COS_PLUS, COS_MINUS);
-      re_sin = redundant_product(symbol_re, SIN_PLUS, SIN_MINUS);
-      im_sin = redundant_product(symbol_im, SIN_PLUS, SIN_MINUS);
-    end
 
     // phase +t
     always_comb begin
@@ -186,36 +215,54 @@ module mh_bps_rotate
     end
 
     // phase -t with the residue terms
-    always_comb begin
-      minus_re = ROUND_BIAS + re_cos.sum + re_cos.carry + COS_SHORT - im_sin.sum - im_sin.carry -
-          SIN_SHORT;
-      minus_im = ROUND_BIAS + im_cos.sum + im_cos.carry + COS_SHORT + re_sin.sum + re_sin.carry +
-          SIN_SHORT;
-      for (int k = 0; k < DIGITS; k++) begin
-        if (COS_STEP_PLUS[k]) begin
-          minus_re = minus_re + (symbol_re <<< k);
-          minus_im = minus_im + (symbol_im <<< k);
-        end
-        if (COS_STEP_MINUS[k]) begin
-          minus_re = minus_re - (symbol_re <<< k);
-          minus_im = minus_im - (symbol_im <<< k);
-        end
-        if (SIN_STEP_PLUS[k]) begin
-          minus_re = minus_re - (symbol_im <<< k);
-          minus_im = minus_im + (symbol_re <<< k);
-        end
-        if (SIN_STEP_MINUS[k]) begin
-          minus_re = minus_re + (symbol_im <<< k);
-          minus_im = minus_im - (symbol_re <<< k);
-        end
+    for (genvar k = 0; k < DIGITS; k++) begin : g_step
+      logic signed [ACC_W-1:0] start_re;
+      logic signed [ACC_W-1:0] start_im;
+      logic signed [ACC_W-1:0] cos_re;
+      logic signed [ACC_W-1:0] cos_im;
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic signed [ACC_W-1:0] sum_re;
+      logic signed [ACC_W-1:0] sum_im;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      if (k == 0) begin : g_first
+        assign start_re = ROUND_BIAS + re_cos.sum + re_cos.carry + COS_SHORT - im_sin.sum -
+            im_sin.carry - SIN_SHORT;
+        assign start_im = ROUND_BIAS + im_cos.sum + im_cos.carry + COS_SHORT + re_sin.sum +
+            re_sin.carry + SIN_SHORT;
+      end else begin : g_next
+        assign start_re = g_step[k-1].sum_re;
+        assign start_im = g_step[k-1].sum_im;
+      end
+
+      if (COS_STEP_PLUS[k]) begin : g_cos_plus
+        assign cos_re = start_re + (symbol_re <<< k);
+        assign cos_im = start_im + (symbol_im <<< k);
+      end else if (COS_STEP_MINUS[k]) begin : g_cos_minus
+        assign cos_re = start_re - (symbol_re <<< k);
+        assign cos_im = start_im - (symbol_im <<< k);
+      end else begin : g_cos_none
+        assign cos_re = start_re;
+        assign cos_im = start_im;
+      end
+
+      if (SIN_STEP_PLUS[k]) begin : g_sin_plus
+        assign sum_re = cos_re - (symbol_im <<< k);
+        assign sum_im = cos_im + (symbol_re <<< k);
+      end else if (SIN_STEP_MINUS[k]) begin : g_sin_minus
+        assign sum_re = cos_re + (symbol_im <<< k);
+        assign sum_im = cos_im - (symbol_re <<< k);
+      end else begin : g_sin_none
+        assign sum_re = cos_re;
+        assign sum_im = cos_im;
       end
     end
 
     always_ff @(posedge clk) begin
       rotated_re[0] <= plus_re[PHASOR_FRAC+:ROT_W];
       rotated_im[0] <= plus_im[PHASOR_FRAC+:ROT_W];
-      rotated_re[1] <= minus_re[PHASOR_FRAC+:ROT_W];
-      rotated_im[1] <= minus_im[PHASOR_FRAC+:ROT_W];
+      rotated_re[1] <= g_step[DIGITS-1].sum_re[PHASOR_FRAC+:ROT_W];
+      rotated_im[1] <= g_step[DIGITS-1].sum_im[PHASOR_FRAC+:ROT_W];
     end
   end
 
