@@ -1,0 +1,22 @@
+[tasks]
+residual
+slip
+hold
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+residual: read_slang -D FORMAL -D FORMAL_PILOT_RESIDUAL --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
+slip: read_slang -D FORMAL -D FORMAL_PILOT_SLIP --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
+hold: read_slang -D FORMAL -D FORMAL_PILOT_HOLD --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
+prep -top mh_slice_pilot_harness
+
+[files]
+rtl/mh_pkg.sv
+rtl/mh_slice_pilot.sv
+rtl/checkers/mh_slice_pilot_formal.sv
+dv/formal/mh_slice_pilot_harness.sv
