@@ -6,16 +6,28 @@ RTL_F := rtl/mh_cpr.f
 CHECKERS_F := rtl/mh_cpr_checkers.f
 RTL_SRCS := $(shell sed -e 's/\s*\/\/.*//' -e '/^\s*$$/d' $(RTL_F))
 
-.PHONY: all ci lint test elab mutants formal coverage synth pnr clean
+.PHONY: all ci lint-elab-tests lint test elab mutants formal coverage coverage-tests coverage-report synth \
+        pnr clean
 
 all: lint test elab
 
-# lint and elab run side by side, because each is mostly one thread
+# Lint, elab and the coverage build with its test runs share the job slots, because lint, elab
+# and the Verilator front end are mostly one thread. The coverage build gives the test verdicts,
+# so the testbench is built once. Every step runs and its time is printed, and any failure fails
+# the target at the end.
+CI_STEPS := lint-elab-tests coverage-report mutants formal
+
 ci:
-	$(MAKE) --no-print-directory -j $(JOBS) lint elab
-	$(MAKE) --no-print-directory test
-	$(MAKE) --no-print-directory mutants
-	$(MAKE) --no-print-directory formal
+	@status=0; \
+	for step in $(CI_STEPS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$step || status=1; \
+	  echo "ci: $$step took $$(( $$(date +%s) - start )) s"; \
+	done; \
+	exit $$status
+
+lint-elab-tests:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) lint elab coverage-tests
 
 include dv/model/model.mk
 include dv/tb/tb.mk
@@ -35,34 +47,39 @@ elab:
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants
 
-FORMAL_PROPERTIES := csr:idle csr:wait csr:marker wavg_weights:sum wavg_weights:zero
+FORMAL_PROPERTIES := csr:idle csr:wait csr:marker wavg_weights:sum wavg_weights:zero wavg:interval \
+                     slice_pilot:residual slice_pilot:slip slice_pilot:hold align:gap align:symbol align:order
 
 formal:
 	@sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROPERTIES)
 
-# Coverage has its own build, so the CI binary stays free of counters.
-# Bound checkers are excluded from the figure because they are verification
-# code placed under rtl/ only to be bound into the design.
+# The coverage build runs every test of make test and the unit testbenches, with the same
+# verdicts. Bound checkers are left out of the figure because they are verification code that
+# sits under rtl/ only to be bound into the design.
 COV_DIR := $(BUILD)/cov
-COV_BIN := $(COV_DIR)/Vtb_top
 COV_MIN := 90
+COV_EXCLUSIONS := dv/tb/coverage_exclusions.tsv
 
-$(COV_BIN): $(RTL_SRCS) $(TB_SRCS) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
-	@mkdir -p $(COV_DIR)
-	@rm -f $@
-	verilator $(TB_FLAGS) --coverage-line --coverage-user -CFLAGS -fno-inline \
-	  -MAKEFLAGS OPT_SLOW=-O0 -f $(RTL_F) $(TB_CHECKERS) -f $(TB_F) $(abspath $(TB_MODEL_LIB)) \
-	  -Mdir $(COV_DIR)/obj -o $(abspath $(COV_BIN))
+coverage:
+	@$(MAKE) --no-print-directory -j $(JOBS) coverage-tests; status=$$?; \
+	$(MAKE) --no-print-directory coverage-report && test $$status -eq 0
 
-coverage: $(COV_BIN)
-	@rm -f $(COV_DIR)/*.dat
-	@for test in $(TESTS); do \
-	  $(COV_BIN) +TEST=$$test $(TB_RUN_FLAGS) +verilator+coverage+file+$(COV_DIR)/$$test.dat \
-	    > $(COV_DIR)/$$test.log 2>&1; \
-	  grep -qE "^$$test PASSED" $(COV_DIR)/$$test.log || echo "coverage: $$test did not pass"; \
+coverage-tests:
+	@$(MAKE) --no-print-directory COVERAGE=1 test-results
+
+# A missing coverage file fails the merge, so a test that crashed cannot drop out of the figure.
+coverage-report:
+	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/coverage.info $(COV_DIR)/report.txt
+	@for result in $(filter-out %/model_selftest.result,$(wildcard $(COV_DIR)/tb/*.result)) $(COV_DIR)/unit/*.result; do \
+	  test -f $${result%.result}.dat || { echo "coverage: no coverage file for $$result"; exit 1; }; \
 	done
-	@verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/*.dat
-	@awk -v min=$(COV_MIN) -f dv/formal/coverage.awk $(COV_DIR)/coverage.info
+	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/tb/*.dat $(COV_DIR)/unit/*.dat
+	@verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/merged.dat
+	@python3 scripts/coverage.py --info $(COV_DIR)/coverage.info --data $(COV_DIR)/merged.dat \
+	  --exclusions $(COV_EXCLUSIONS) --minimum $(COV_MIN) > $(COV_DIR)/report.txt; status=$$?; \
+	grep -v "^  " $(COV_DIR)/report.txt; grep -E "NOT COVERED|excluded" $(COV_DIR)/report.txt; \
+	echo "coverage: every bin count is in $(COV_DIR)/report.txt"; \
+	exit $$status
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/synth

@@ -9,4 +9,4 @@ unit_eq_adapt_TOP := tb_eq_adapt
 unit_eq_adapt_F := dv/unit/eq_adapt/eq_adapt.f
 unit_eq_adapt_NUM_SC := 2
 
-test-results: $(BUILD)/unit/unit_eq_adapt.result
+test-results: $(UNIT_DIR)/unit_eq_adapt.result

@@ -4,7 +4,24 @@ TESTS := t_smoke t_channel t_random t_valid_gaps t_latency t_commit_skew t_coef_
          t_reference_dies t_handover t_all_fail t_restore t_skew_reference
 
 TB_F := dv/tb/tb.f
+
+# COVERAGE=1 builds the same testbenches with line and user coverage in a folder of their own.
+# Each test then leaves its coverage file next to its verdict, so that one run gives both. The
+# counters make the generated C++ three times larger, so the C++ compiler does not inline it and
+# the constructors, which declare every counter, are compiled at -O0. This halves the build and
+# costs about a fifth of the run time.
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+TB_DIR := $(BUILD)/cov/tb
+UNIT_DIR := $(BUILD)/cov/unit
+TB_COV_FLAGS := --coverage-line --coverage-user -CFLAGS -fno-inline -MAKEFLAGS OPT_SLOW=-O0
+TB_COV_RUN = +verilator+coverage+file+$(@:.result=.dat)
+else
 TB_DIR := $(BUILD)/tb
+UNIT_DIR := $(BUILD)/unit
+TB_COV_FLAGS :=
+TB_COV_RUN =
+endif
 TB_BIN := $(TB_DIR)/Vtb_top
 TB_SRCS := $(shell sed -e 's/\s*\/\/.*//' -e '/^\s*$$/d' $(TB_F))
 TB_CHECKERS := $(if $(wildcard $(CHECKERS_F)),-f $(CHECKERS_F))
@@ -44,13 +61,14 @@ $(TB_MODEL_LIB): $(MODEL_SRCS) $(TB_C_SRCS) $(wildcard dv/model/*.h)
 $(TB_BIN): $(RTL_SRCS) $(TB_SRCS) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	@mkdir -p $(TB_DIR)
 	@rm -f $@
-	verilator $(TB_FLAGS) -f $(RTL_F) $(TB_CHECKERS) -f $(TB_F) $(abspath $(TB_MODEL_LIB)) \
+	verilator $(TB_FLAGS) $(TB_COV_FLAGS) -f $(RTL_F) $(TB_CHECKERS) -f $(TB_F) $(abspath $(TB_MODEL_LIB)) \
 	  -Mdir $(TB_DIR)/obj -o $(abspath $(TB_BIN))
 
 # Each test writes its verdict to a file and the recipe itself succeeds, so that one
 # failing test does not stop the others under make -k or -j.
 $(TB_DIR)/%.result: $(TB_BIN) tb-always
-	@$(TB_BIN) +TEST=$* $(TB_RUN_FLAGS) > $(TB_DIR)/$*.log 2>&1; status=$$?; \
+	@rm -f $(@:.result=.dat)
+	@$(TB_BIN) +TEST=$* $(TB_RUN_FLAGS) $(TB_COV_RUN) > $(TB_DIR)/$*.log 2>&1; status=$$?; \
 	if [ $$status -eq 0 ] && grep -q "^$* PASSED" $(TB_DIR)/$*.log; then \
 	  echo "$* passed" > $@; else echo "$* failed" > $@; fi; \
 	grep -E "^$* (PASSED|FAILED)" $(TB_DIR)/$*.log || echo "$* FAILED without a result line"

@@ -95,6 +95,61 @@ module tb_top
     end
   end
 
+  // cover points of the test plan
+  logic [NUM_SC-1:0][1:0] cover_health;
+  logic [NUM_SC-1:0][NUM_POL-1:0] cover_slip;
+  logic [NUM_SC-1:0][NUM_POL-1:0][1:0] cover_residual;
+  logic [NUM_SC-1:0][MODE_W-1:0] cover_mode;
+  logic [NUM_SC-1:0] cover_switch;
+  logic [NUM_SC-1:0] cover_fall_back;
+  logic [NUM_SC-1:0] cover_reseed;
+  logic [NUM_SC-1:0][SKEW_W-1:0] cover_skew;
+  logic [NUM_SC-1:0][PHASE_W-1:0] cover_offset;
+
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_cover_probe
+    assign cover_health[sc] = dut.u_wavg.g_sc[sc].u_sc.state;
+    assign cover_offset[sc] = dut.u_wavg.offset[sc];
+    assign cover_skew[sc] = dut.cfg_bus.sc[sc].skew;
+    assign cover_mode[sc] = dut.cfg_bus.sc[sc].adapt_mode;
+    assign cover_switch[sc] = dut.u_eq_adapt.g_sc[sc].u_sc.u_control.switch_to_dd;
+    assign cover_fall_back[sc] = dut.u_eq_adapt.g_sc[sc].u_sc.u_control.fall_back;
+    assign cover_reseed[sc] = dut.u_eq_adapt.g_sc[sc].u_sc.u_control.reseed;
+    for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
+      assign cover_slip[sc][pol] = dut.u_slice.g_sc[sc].u_sc.g_pol[pol].u_pilot.slip;
+      assign cover_residual[sc][pol] = 2'(dut.u_slice.g_sc[sc].u_sc.g_pol[pol].u_pilot.tracked
+          - dut.u_slice.g_sc[sc].u_sc.g_pol[pol].u_pilot.correction);
+    end
+  end
+
+  mh_tb_cover #(
+      .NUM_SC(NUM_SC)
+  ) u_cover (
+      .clk           (bus.clk),
+      .rst_n         (bus.rst_n),
+      .presetn       (bus.presetn),
+      .health_state  (cover_health),
+      .failed        (dut.u_wavg.failed),
+      .offset        (cover_offset),
+      .reference     (dut.u_wavg.reference),
+      .preferred     (dut.cfg_bus.cpr.pref_ref),
+      .common_phase  (dut.u_wavg.common_phase[0]),
+      .weights_zero  (dut.u_wavg.weights_zero),
+      .skew          (cover_skew),
+      .restart       (dut.align_phase_bus.restart),
+      .slip          (cover_slip),
+      .residual      (cover_residual),
+      .adapt_mode    (cover_mode),
+      .switch_to_dd  (cover_switch),
+      .fall_back     (cover_fall_back),
+      .reseed        (cover_reseed),
+      .access_done   (bus.pready),
+      .access_write  (bus.pwrite),
+      .access_error  (bus.pslverr),
+      .access_mapped (dut.u_csr.access_mapped),
+      .commit_write  (dut.u_csr.commit_write),
+      .frame_position(dut.u_csr.frame_count)
+  );
+
   initial begin
     env = new(bus, NUM_SC);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "t_smoke";

@@ -1,5 +1,4 @@
 UNIT_TESTS := unit_slice unit_align_wavg
-UNIT_DIR := $(BUILD)/unit
 # modules are not inlined, as in the top-level testbench, to keep the generated C++ small
 UNIT_FLAGS := --binary --timing --assert -O3 -fno-inline --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
               --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm -MAKEFLAGS OPT_FAST=$(OPT_FAST)
@@ -17,11 +16,12 @@ unit_align_wavg_NUM_SC := 3
 $(UNIT_DIR)/%/Vtb: $(RTL_SRCS) $$(shell cat $$($$*_F)) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	@mkdir -p $(dir $@)
 	@rm -f $@
-	verilator $(UNIT_FLAGS) --top-module $($*_TOP) -GNUM_SC=$($*_NUM_SC) -f $(RTL_F) $(TB_CHECKERS) \
+	verilator $(UNIT_FLAGS) $(TB_COV_FLAGS) --top-module $($*_TOP) -GNUM_SC=$($*_NUM_SC) -f $(RTL_F) $(TB_CHECKERS) \
 	  -f $($*_F) $(abspath $(TB_MODEL_LIB)) -Mdir $(dir $@)obj -o $(abspath $@)
 
 $(UNIT_DIR)/%.result: $(UNIT_DIR)/%/Vtb tb-always
-	@$< $(TB_RUN_FLAGS) > $(UNIT_DIR)/$*.log 2>&1; status=$$?; \
+	@rm -f $(@:.result=.dat)
+	@$< $(TB_RUN_FLAGS) $(TB_COV_RUN) > $(UNIT_DIR)/$*.log 2>&1; status=$$?; \
 	if [ $$status -eq 0 ] && grep -q "^$* PASSED" $(UNIT_DIR)/$*.log; then \
 	  echo "$* passed" > $@; else echo "$* failed" > $@; fi; \
 	grep -E "^$* (PASSED|FAILED)" $(UNIT_DIR)/$*.log || echo "$* FAILED without a result line"
