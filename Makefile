@@ -73,10 +73,9 @@ coverage-report:
 	@for result in $(filter-out %/model_selftest.result,$(wildcard $(COV_DIR)/tb/*.result)) $(COV_DIR)/unit/*.result; do \
 	  test -f $${result%.result}.dat || { echo "coverage: no coverage file for $$result"; exit 1; }; \
 	done
-	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/tb/*.dat $(COV_DIR)/unit/*.dat
-	@verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/merged.dat
-	@python3 scripts/coverage.py --info $(COV_DIR)/coverage.info --data $(COV_DIR)/merged.dat \
-	  --exclusions $(COV_EXCLUSIONS) --minimum $(COV_MIN) > $(COV_DIR)/report.txt; status=$$?; \
+	@python3 scripts/coverage.py --merged $(COV_DIR)/merged.dat --info $(COV_DIR)/coverage.info \
+	  --exclusions $(COV_EXCLUSIONS) --minimum $(COV_MIN) $(COV_DIR)/tb/*.dat $(COV_DIR)/unit/*.dat \
+	  > $(COV_DIR)/report.txt; status=$$?; \
 	grep -v "^  " $(COV_DIR)/report.txt; grep -E "NOT COVERED|excluded" $(COV_DIR)/report.txt; \
 	echo "coverage: every bin count is in $(COV_DIR)/report.txt"; \
 	exit $$status

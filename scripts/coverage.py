@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import re
+import subprocess
 import sys
 
 KINDS = ("line", "branch", "bin")
@@ -100,36 +101,60 @@ def field_map(key):
     return fields
 
 
-def read_bins(path):
+def merge(paths, merged_path):
+    points = {}
+    for path in paths:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                text = text.rstrip("\n")
+                if text.startswith("# SystemC::Coverage"):
+                    continue
+                match = DAT_RECORD.match(text)
+                fields = field_map(match.group("key")) if match else None
+                if fields is None or "page" not in fields or "h" not in fields:
+                    fail(f"{path}:{number}: record not understood: {text!r}")
+                # The unit testbenches hold the same modules under other tops and sizes, so a
+                # line or branch point counts once for its source line whichever testbench
+                # reached it.
+                kind = fields["page"].split("/", 1)[0]
+                if kind in ("v_line", "v_branch"):
+                    fields["page"] = f"{kind}/{fields['f']}"
+                    fields["h"] = fields["f"]
+                key = "".join(f"\x01{name}\x02{value}" for name, value in sorted(fields.items()))
+                points[key] = points.get(key, 0) + int(match.group("count"))
+    with open(merged_path, "w") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for key, count in sorted(points.items()):
+            handle.write(f"C '{key}' {count}\n")
+    return points
+
+
+def read_bins(points):
     bins = {}
-    with open(path) as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.rstrip("\n")
-            if text.startswith("# SystemC::Coverage"):
-                continue
-            match = DAT_RECORD.match(text)
-            fields = field_map(match.group("key")) if match else None
-            if fields is None or "page" not in fields:
-                fail(f"{path}:{number}: record not understood: {text!r}")
-            if not fields["page"].startswith("v_covergroup/"):
-                continue
-            if "h" not in fields or "bin" not in fields:
-                fail(f"{path}:{number}: cover bin without a name: {text!r}")
-            bins[fields["h"]] = bins.get(fields["h"], 0) + int(match.group("count"))
+    for key, count in points.items():
+        fields = field_map(key)
+        if not fields["page"].startswith("v_covergroup/"):
+            continue
+        if "bin" not in fields:
+            fail(f"cover point without a bin: {key!r}")
+        bins[fields["h"]] = bins.get(fields["h"], 0) + count
     return bins
 
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--merged", required=True)
     parser.add_argument("--info", required=True)
-    parser.add_argument("--data", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--minimum", type=float, required=True)
+    parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
+    points = merge(args.data, args.merged)
+    subprocess.run(["verilator_coverage", "--write-info", args.info, args.merged], check=True)
     lines, branches = read_info(args.info, exclusions)
-    bins = read_bins(args.data)
+    bins = read_bins(points)
     if not lines or not branches:
         fail("no line or branch records of rtl/ in the coverage data")
     if not bins:

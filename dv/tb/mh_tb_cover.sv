@@ -5,7 +5,6 @@ module mh_tb_cover
 ) (
     input logic clk,
     input logic rst_n,
-    input logic presetn,
 
     input logic [NUM_SC-1:0][1:0] health_state,
     input logic [NUM_SC-1:0] failed,
@@ -24,14 +23,7 @@ module mh_tb_cover
     input logic [NUM_SC-1:0][MODE_W-1:0] adapt_mode,
     input logic [NUM_SC-1:0] switch_to_dd,
     input logic [NUM_SC-1:0] fall_back,
-    input logic [NUM_SC-1:0] reseed,
-
-    input logic       access_done,
-    input logic       access_write,
-    input logic       access_error,
-    input logic       access_mapped,
-    input logic       commit_write,
-    input logic [7:0] frame_position
+    input logic [NUM_SC-1:0] reseed
 );
 
   // health state encoding of mh_wavg_sc
@@ -47,20 +39,6 @@ module mh_tb_cover
     SLIP_ONE,
     MAX_SKEW
   } corner_e;
-
-  typedef enum int {
-    READ,
-    WRITE,
-    READ_UNMAPPED,
-    WRITE_UNMAPPED,
-    WRITE_READ_ONLY
-  } access_e;
-
-  typedef enum int {
-    NOT_FIRST,
-    FIRST_AFTER_PRESETN,
-    FIRST_AFTER_RST_N
-  } after_reset_e;
 
   typedef enum int {
     SWITCH_TO_DD,
@@ -133,26 +111,6 @@ module mh_tb_cover
     cp_direction: coverpoint increase {bins down = {0}; bins up = {1};}
   endgroup
 
-  covergroup cg_commit with function sample (logic [7:0] position);
-    cp_position: coverpoint position {bins position[] = {[0 : 255]};}
-  endgroup
-
-  covergroup cg_access with function sample (access_e kind, after_reset_e after);
-    cp_kind: coverpoint kind {
-      bins read = {READ};
-      bins write = {WRITE};
-      bins read_unmapped = {READ_UNMAPPED};
-      bins write_unmapped = {WRITE_UNMAPPED};
-      bins write_read_only = {WRITE_READ_ONLY};
-    }
-    cp_after: coverpoint after {
-      bins not_first = {NOT_FIRST};
-      bins after_presetn = {FIRST_AFTER_PRESETN};
-      bins after_rst_n = {FIRST_AFTER_RST_N};
-    }
-    x_kind_after: cross cp_kind, cp_after;
-  endgroup
-
   cg_corner corner_cover = new;
   cg_health health_cover = new;
   cg_handover handover_cover = new;
@@ -160,8 +118,6 @@ module mh_tb_cover
   cg_adapt_event adapt_event_cover = new;
   cg_slip slip_cover = new;
   cg_skew_restart skew_restart_cover = new;
-  cg_commit commit_cover = new;
-  cg_access access_cover = new;
 
   // previous values
   logic running;
@@ -174,9 +130,6 @@ module mh_tb_cover
   logic [NUM_SC-1:0][SKEW_W-1:0] skew_last;
   logic [NUM_SC-1:0] skew_increase;
   logic [NUM_SC-1:0][MODE_W-1:0] mode_last;
-  logic presetn_last;
-  logic rst_n_last;
-  after_reset_e pending_after;
 
   // quadrant of each offset against the reference
   logic disagree;
@@ -205,8 +158,6 @@ module mh_tb_cover
     max_skew_last <= max_skew;
     skew_last <= skew;
     mode_last <= adapt_mode;
-    presetn_last <= presetn;
-    rst_n_last <= rst_n;
 
     if (rst_n && running) begin
       for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -243,20 +194,6 @@ module mh_tb_cover
     // the reset value of every mode is in use once the datapath leaves reset
     if (rst_n && !running) begin
       for (int sc = 0; sc < NUM_SC; sc++) adapt_mode_cover.sample(adapt_mode[sc]);
-    end
-
-    // register accesses and the first one after each reset
-    if (presetn && !presetn_last) pending_after <= FIRST_AFTER_PRESETN;
-    else if (rst_n && !rst_n_last) pending_after <= FIRST_AFTER_RST_N;
-    else if (access_done) pending_after <= NOT_FIRST;
-
-    if (access_done) begin
-      access_e kind;
-      if (!access_mapped) kind = access_write ? WRITE_UNMAPPED : READ_UNMAPPED;
-      else if (access_error) kind = WRITE_READ_ONLY;
-      else kind = access_write ? WRITE : READ;
-      access_cover.sample(kind, pending_after);
-      if (commit_write) commit_cover.sample(frame_position);
     end
   end
 

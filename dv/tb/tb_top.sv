@@ -126,7 +126,6 @@ module tb_top
   ) u_cover (
       .clk           (bus.clk),
       .rst_n         (bus.rst_n),
-      .presetn       (bus.presetn),
       .health_state  (cover_health),
       .failed        (dut.u_wavg.failed),
       .offset        (cover_offset),
@@ -141,7 +140,13 @@ module tb_top
       .adapt_mode    (cover_mode),
       .switch_to_dd  (cover_switch),
       .fall_back     (cover_fall_back),
-      .reseed        (cover_reseed),
+      .reseed        (cover_reseed)
+  );
+
+  mh_tb_cover_apb u_cover_apb (
+      .clk           (bus.clk),
+      .rst_n         (bus.rst_n),
+      .presetn       (bus.presetn),
       .access_done   (bus.pready),
       .access_write  (bus.pwrite),
       .access_error  (bus.pslverr),

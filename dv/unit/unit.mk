@@ -1,4 +1,4 @@
-UNIT_TESTS := unit_slice unit_align_wavg
+UNIT_TESTS := unit_slice unit_align_wavg unit_csr
 # modules are not inlined, as in the top-level testbench, to keep the generated C++ small
 UNIT_FLAGS := --binary --timing --assert -O3 -fno-inline --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
               --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm -MAKEFLAGS OPT_FAST=$(OPT_FAST)
@@ -9,6 +9,9 @@ unit_slice_NUM_SC := 2
 unit_align_wavg_TOP := tb_align_wavg
 unit_align_wavg_F := dv/unit/align_wavg/align_wavg.f
 unit_align_wavg_NUM_SC := 3
+unit_csr_TOP := tb_csr
+unit_csr_F := dv/unit/csr/csr.f
+unit_csr_NUM_SC := 1
 
 .SECONDEXPANSION:
 .PRECIOUS: $(UNIT_DIR)/%/Vtb
