@@ -48,7 +48,7 @@ mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants
 
 FORMAL_PROPERTIES := csr:idle csr:wait csr:marker wavg_weights:sum wavg_weights:zero wavg:interval \
-                     slice_pilot:residual slice_pilot:slip slice_pilot:hold align:gap align:symbol align:order
+                     slice_pilot:residual slice_pilot:slip slice_pilot:hold align:skew
 
 formal:
 	@sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROPERTIES)

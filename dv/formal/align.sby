@@ -1,7 +1,5 @@
 [tasks]
-gap
-symbol
-order
+skew
 
 [options]
 mode bmc
@@ -11,9 +9,7 @@ depth 72
 abc bmc3
 
 [script]
-gap: read_slang -D FORMAL -D FORMAL_ALIGN_GAP --top mh_align_harness mh_pkg.sv mh_ram_1r1w.sv mh_align_data.sv mh_align_sc.sv mh_align_harness.sv
-symbol: read_slang -D FORMAL -D FORMAL_ALIGN_SYMBOL --top mh_align_harness mh_pkg.sv mh_ram_1r1w.sv mh_align_data.sv mh_align_sc.sv mh_align_harness.sv
-order: read_slang -D FORMAL -D FORMAL_ALIGN_ORDER --top mh_align_harness mh_pkg.sv mh_ram_1r1w.sv mh_align_data.sv mh_align_sc.sv mh_align_harness.sv
+read_slang -D FORMAL --top mh_align_harness mh_pkg.sv mh_ram_1r1w.sv mh_align_data.sv mh_align_sc.sv mh_align_harness.sv
 prep -top mh_align_harness
 memory_map
 opt_clean

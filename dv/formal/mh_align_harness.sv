@@ -185,12 +185,9 @@ module mh_align_harness
     end
   end
 
-`ifdef FORMAL_ALIGN_GAP
+  // the gap and the resumption, the symbol of each lane, and the order
   assert property (@(posedge clk) !rst_n || out_valid == expected);
-`elsif FORMAL_ALIGN_SYMBOL
   assert property (@(posedge clk) !rst_n || (out_valid & ~carried) == '0);
-`elsif FORMAL_ALIGN_ORDER
   assert property (@(posedge clk) !rst_n || order_ok);
-`endif
 
 endmodule
