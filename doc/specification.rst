@@ -472,9 +472,8 @@ and theta0 shrinks by ATAN[i], with
 8192, 4836, 2555, 1297, 651, 326, 163, 81. The residual per symbol is
 e[n] = theta, read in units of 2^-18 turn (the angle divided by 4).
 
-Loop filter. For every word n with c[n] true, using the gains selected by the
-lock state before the word (acquisition kp, ki while unlocked, tracking while
-locked):
+Loop filter. For every word n with c[n] true, using the shifts kp and ki in
+use for the word (see `Gear shift`_ below):
 
 .. code-block:: text
 
@@ -497,6 +496,31 @@ drops lock and readmits every enabled subcarrier with the acquisition gains.
 The lock counters saturate at ``LOCK_COUNT``, and a count of zero acts as one.
 The lock flag is reported as frequency lock and selects the gains from the next
 word on.
+
+.. _Gear shift:
+
+Gear shift. While the lock flag before word n is clear, word n uses
+``kp = ACQ_KP`` and ``ki = ACQ_KI``. While it is set, word n uses
+``kp = min(g, TRK_KP)`` and ``ki = TRK_KI``, where g is the gear (0 to 15)
+with its word count G (0 to 32767). After the update of every word n,
+whether or not c[n] is true:
+
+1. If the lock flag before the word is clear, g becomes ACQ_KP and G zero.
+2. Otherwise, if c[n] is true and g is below TRK_KP, G increments, and when
+   it reaches ``2^g`` g increments and G becomes zero.
+
+The first word after the one that sets the lock flag uses g = ACQ_KP, even
+when lock sets on word 0. The proportional gain then halves after every 2^g
+included words at gear g, about one time constant of the loop at that gain,
+until it reaches the tracking gain. With the reset gains this takes 8,064 included words after
+lock. The gear shift is needed because the detector noise at the accuracy
+channel is about 90 MHz rms per word, so the smoothed residual cannot tell a
+loop that is 14 MHz off from one that is on frequency, and a direct switch to
+the tracking gain would leave the error of that moment to decay with the
+tracking time constant. ACQ_KP and TRK_KP are those of word n's
+configuration, and with ACQ_KP at or above TRK_KP the tracking gains apply
+from the first locked word. The datapath reset clears g and G, and their
+values before the first locked word have no effect.
 
 Status timing. The loop filter of word j updates F, R and the lock flag at the
 end of clock j + 17 (word j entered the block in clock j). The lock flag and
@@ -565,7 +589,8 @@ output lane holds two symbols. The restart flag is raised on output word
 M + floor(d_old / 4), the word that holds position 4M + d_old, and only when
 the skew of a running subcarrier changes. The commit at the end of a datapath
 reset raises no restart. The subcarrier's pilot sync restarts and it
-re-enters the average as a restored subcarrier.
+re-enters the average as a restored subcarrier, except for the reference in a
+mass skew change (see `Restore requests`_).
 
 Offset. The phase sent to mh_wavg is ``v = (u - c_k) mod 4096`` per lane,
 where c_k is the subcarrier's offset as mh_wavg holds it in the clock in which
@@ -603,45 +628,70 @@ For lane L of word n, every deviation is resolved against an anchor a_L. A
 lane is usable when it is valid and its subcarrier is enabled. It is ok when
 it is usable, its block quality is at most OUTLIER_QUALITY and its
 subcarrier is not excluded. A subcarrier is excluded in clock n + 22 while it
-is acquiring, is RESTORING or has a restore request pending (see `Health`_),
-because its equalizer has just changed and its phase may have stepped. It
-also stays excluded in clocks B + 4 to B + 6 after it became TRACKING from
-RESTORING in the decision clock B + 3, because its new offset reaches the
-mh_wavg input only in clock B + 7. An excluded subcarrier therefore neither
-anchors nor enters the average, although its interval statistics go on. The anchor is the
-reference's own phase v_r in that lane when the reference is live and its
-lane is ok, with the reference and its live flag read in clock n + 22.
-Otherwise the anchor is Psi, the common phase of lane 3 of word n - 6. The
-reference anchor follows a residual frequency without the lag of Psi, and
-only then is the phase outlier test made.
+is acquiring, is RESTORING or has a restore request pending (see
+`Restore requests`_), because its equalizer or its skew has just changed and
+its phase may have stepped. It also stays excluded in clocks B + 4 to B + 6
+after it became TRACKING from RESTORING in the decision clock B + 3, because
+its new offset reaches the mh_wavg input only in clock B + 7. An excluded
+subcarrier therefore neither anchors nor enters the average, although its
+interval statistics go on.
+
+A subcarrier is noisy from the end of a clock n + 22 in which one of its
+usable lanes of word n has a block quality above VAR_THRESHOLD, until the end
+of the next decision clock in which its interval is not high. A noisy block
+in that decision clock sets the flag again, and the flag resets to zero. A
+subcarrier can anchor lane L of word n when its lane is ok, the block quality
+of that lane is at most VAR_THRESHOLD, it is not noisy, it is live and its
+failure count is zero. The anchor is the first of:
+
+#. v_r, the reference's own phase in that lane, if the reference can anchor
+   the lane and its weight in use W_r is not zero,
+#. v_b, where b is the lowest-numbered subcarrier other than the reference
+   that can anchor the lane and whose weight in use W_b is not zero,
+#. v_r, if the reference can anchor the lane,
+#. Psi, the common phase of lane 3 of word n - 6.
+
+The reference number, the noisy and live flags, the failure counts and the
+weights in use are read in clock n + 22, and OUTLIER_QUALITY and
+VAR_THRESHOLD are the fields that word n uses at the input stage (the noisy
+flag is cleared with the VAR_THRESHOLD of the per-interval steps). A
+subcarrier anchor follows a residual frequency without the lag of Psi. A
+reference whose blocks turn to noise stops anchoring with its first block
+above VAR_THRESHOLD and stays out until an interval that is not high, and
+one whose last interval was bad anchors again only after a good interval. A
+reference that has just restored has no weight yet and yields to the
+weighted subcarriers until its weight is applied. The phase outlier test is
+made against every subcarrier anchor:
 
 .. code-block:: text
 
     delta_k = ((v_k - a_L + 512) mod 1024) - 512                      10 bits
-    keep_k  = ok_k and |delta_k| <= 4 OUTLIER_PHASE                   anchor v_r
+    keep_k  = ok_k and |delta_k| <= 4 OUTLIER_PHASE                   anchor v_r or v_b
     keep_k  = ok_k                                                    anchor Psi
     d_k     = keep_k ? delta_k : 0
 
-The weights in use W_k (21 bits, 1.0 = 2^20), the reference and its live
-flag are read again in clock n + 23 for the products. While every W_k is
-zero, the reference alone is used with weight one, provided it is live (see
-`Reference`_).
+The weights in use W_k (21 bits, 1.0 = 2^20) are read again in clock n + 23
+for the products.
 
 .. code-block:: text
 
-    G_k   = W_k                                        some W_j is not zero
-    G_k   = 2^20 if k is the reference and it is live, else 0     every W_j is zero
-    P     = sum over k of G_k d_k                      31 bits signed
+    P     = sum over k of W_k d_k                      31 bits signed
     A     = (a_L + ((P + 2^19) >>> 20)) mod 4096
 
-Subcarrier k contributes to the lane when keep_k is true and G_k is not zero.
-The common phase Phi_L is then unwrapped against Phi'_3, lane 3 of word
-n - 1, so all lanes share one quadrant state:
+Subcarrier k contributes to the lane when keep_k is true and W_k is not zero.
+The anchor's own deviation is zero, so the weight of every subcarrier that
+does not contribute acts as weight on the anchor. The common phase Phi_L is
+then unwrapped against Phi'_3, lane 3 of word n - 1, so all lanes share one
+quadrant state:
 
 .. code-block:: text
 
-    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    some subcarrier contributes
-    Phi_L = Phi'_3                                                       no subcarrier contributes
+    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    anchor v_r or v_b, or some subcarrier contributes
+    Phi_L = Phi'_3                                                       anchor Psi and no subcarrier contributes
+
+While every weight in use is zero, as after ``rst_n``, the common phase
+therefore follows the reference alone whenever it can anchor, and holds
+otherwise.
 
 The common phase of every lane before word 0 is zero. The phase sent to
 mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096`` with c_k read in
@@ -724,7 +774,8 @@ clock B + 3. The first rule that applies is taken:
 #. A disabled or acquiring subcarrier becomes RESTORING and both counts
    clear.
 #. A subcarrier that is not FAILED and has a restore request pending becomes
-   RESTORING and both counts clear. A FAILED subcarrier ignores the request.
+   RESTORING and both counts clear, whether or not the request's wait has
+   ended. A FAILED subcarrier ignores the request.
 #. TRACKING. A bad interval increments the failure count, and when the count
    reaches ``max(FAIL_COUNT, 1)`` the subcarrier becomes FAILED and both
    counts clear. A good interval clears the failure count. Otherwise the
@@ -737,15 +788,69 @@ clock B + 3. The first rule that applies is taken:
    both counts clear. A bad interval clears the restore count. Otherwise it
    holds.
 
-Every pending restore request is cleared in the decision clock. A restore
-pulse from mh_eq_adapt or a restart flag at the mh_wavg input in clock t sets
-the request at the end of t, so it is taken by the first decision clock after
-t. After ``rst_n`` every subcarrier is RESTORING with both counts zero.
+After ``rst_n`` every subcarrier is RESTORING with both counts zero.
 
 A subcarrier is live when it is enabled, not acquiring and not FAILED. It is
 healthy when it is enabled, not acquiring and TRACKING. It is active when it
 is healthy and its interval was not low. Enable and acquiring are those of
 the decision clock.
+
+Restore requests
+~~~~~~~~~~~~~~~~
+
+A restore pulse from mh_eq_adapt in clock t, or a restart flag at the
+mh_wavg input in clock t, sets the subcarrier's restore request at the end of
+t and loads its wait with 31. The wait counts down by one at the end of every
+later clock until it is zero, and every new request loads it with 31 again.
+A decision clock clears a pending request when the request's wait is zero in
+that clock and leaves it pending otherwise. Requests and waits reset to zero.
+
+The wait keeps words from before the change out of the interval that
+re-initializes the offset. The first word equalized after a load, re-seed,
+alignment or mode change reaches the interval stage 26 clocks after the
+pulse, and its blocks are free of older symbols from four words on, while a
+request is cleared only at a decision clock D at least 32 clocks after it was
+set. The subcarrier is RESTORING after D, and the interval that ends at the
+next boundary, from which its offset is re-initialized, holds only words
+after that. A change that comes while the subcarrier is RESTORING keeps it
+RESTORING at the next decision, so an offset is never re-initialized from an
+interval that holds a change.
+
+A commit can change the skew of every subcarrier that holds the common phase
+at once. When the marker of a commit on word M is at the mh_wavg input, in
+clock M + 22, the commit is a mass skew change if the reference's live flag
+is set, the reference's skew changes, and every other subcarrier whose
+weight in use is not zero and that is not excluded in that clock changes its
+skew as well. The skews are compared between the configuration and mh_wavg's own
+copy. In a mass skew change the restart flags of the subcarrier that is the
+reference in clock M + 22 set no request when they reach the mh_wavg input
+from that clock until the next commit marker.
+The reference keeps its offset and goes on anchoring, so the common phase
+follows the reference's phase through its skew change instead of holding
+while every subcarrier restores, and the other subcarriers restore against
+it. In any other commit the reference restarts like the others, and the
+common phase stays with the subcarriers that keep their skew.
+
+The cases where several subcarriers change together therefore resolve as
+follows.
+
+==========================================  ==========================================================
+Case                                        Common phase, anchor and offsets
+==========================================  ==========================================================
+A subset changes, and some weighted         The subcarriers that did not change carry the common
+subcarrier keeps its skew and equalizer     phase, one of them anchors while the reference cannot,
+                                            and every changed subcarrier is re-initialized against
+                                            the common phase
+Every weighted subcarrier changes skew in   The reference keeps its offset and goes on anchoring, the
+one commit (mass skew change)               common phase follows its phase, and the others are
+                                            re-initialized against it as their decisions come
+Every weighted subcarrier is excluded or    The anchor is Psi and nothing contributes, so the common
+not live for another reason (loads on all,  phase holds until the first of them is TRACKING again and
+acquiring, nothing healthy)                 its new offset is in use, and from then on it carries the
+                                            common phase
+Subcarriers come back one after another     Each is re-initialized against the common phase carried
+                                            by those already back
+==========================================  ==========================================================
 
 Reference
 ~~~~~~~~~
@@ -832,6 +937,13 @@ A subcarrier that is not active at a boundary has zero weight in that
 boundary's vector, so its weight in use is zero from clock B + 49 on until a
 later vector gives it weight.
 
+The datapath reset sets every weight in use to zero, ends a ramp that is
+running and drops the slots of every boundary whose work has not finished, so
+no vector computed before the reset is applied after it. The weights in use
+are all zero while ``rst_n`` is low and until the first boundary's vector is
+applied in clock B + 33, which takes it whole. The sum rule therefore holds
+across a reset at any clock of a ramp.
+
 The SNR estimate of subcarrier k is set in clock B + 8 + k to
 ``min(r_k >> 8, 65535)`` when n_k is at least 1, and to zero otherwise, even
 when the subcarrier is not active.
@@ -839,9 +951,10 @@ when the subcarrier is not active.
 Configuration
 ~~~~~~~~~~~~~
 
-mh_wavg keeps its own copy of the enables, PREF_REF, OUTLIER_PHASE,
-OUTLIER_QUALITY, MIN_VALID, TRACK_SHIFT, VAR_THRESHOLD, FAIL_COUNT and
-RESTORE_COUNT, loaded when the commit marker is at its input. Word M, which
+mh_wavg keeps its own copy of the enables, the skews, PREF_REF,
+OUTLIER_PHASE, OUTLIER_QUALITY, MIN_VALID, TRACK_SHIFT, VAR_THRESHOLD,
+FAIL_COUNT and RESTORE_COUNT, loaded when the commit marker is at its input
+and reset to zero. Word M, which
 carries the marker, and every later word use the new fields at the input
 stage, and every per-interval step from clock M + 23 on uses them. The
 usable flags of lane 0 reach the interval stage from the input stage with
@@ -894,13 +1007,34 @@ soft scale or enable to output words M onward, counted in output clocks.
 Pilot check. A lane is checked as a pilot when it leaves the block with both
 its output valid and its pilot flag set. If several such lanes are in one
 word, only the lowest-numbered one is checked. Both polarizations are checked
-on that lane. A strobe on an invalid lane is ignored, and invalid lanes leave
-every pilot state unchanged, so a gap in valid data is a pause in the pilot
-sequence. Pilots lost in a gap make the following checks fail, which counts
-slips until LOSS_COUNT failures end the sync. A disabled subcarrier has no
-valid lanes and keeps its state. The
-check of a word uses the state left by the previous word, so pilots in
-consecutive words are each checked in order.
+on that lane. A strobe on an invalid lane is ignored. The check of a word
+uses the state left by the previous word, so pilots in consecutive words are
+each checked in order.
+
+Pilot positions. Pilots are expected every 16 words (64 symbols). Each
+subcarrier counts the output words since its last pilot position in D (0 to
+15), valid or not, enabled or not. For each output word in turn:
+
+1. A word with a checked pilot sets D to 0.
+2. Otherwise, a word in which D is 15 is a missed pilot position, and D
+   becomes 0.
+3. Otherwise D increments.
+
+A pilot that falls in an invalid word, or on a disabled subcarrier, is
+therefore missed exactly 16 words after the previous position, and a gap
+longer than a pilot interval misses one position per 16 words. A gap that
+covers no pilot position has no effect on the pilot state. The datapath reset
+clears D. Its value before the first checked pilot has no effect, because a
+missed position then changes nothing (see below), and a restart leaves it
+unchanged.
+
+Gaps. Across missed positions the source may have paused its pilot sequence,
+so that the next pilot carries the bits the missed one would have carried, or
+run on, so that the bits of the missed pilots are lost. The block does not
+know which. Each polarization therefore follows two candidates, the paused
+one and the run-on one, in acquisition as two banks and in sync as two
+sequence states, and keeps the one that the pilots after the gap confirm.
+Without missed positions the two are equal and behave as one.
 
 Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
 symbol w, before any correction. The bit pair of a quadrant is its pair of
@@ -923,80 +1057,137 @@ which differs from the signs of the corrected symbol when a component of w is
 zero.
 
 Prediction. A 15-bit sequence state s predicts the next pilot's bits
-``p = (s[14] xor s[13], s[13] xor s[12])``, whose quadrant is q_p. Advancing s
-by a pilot with bits (b_I, b_Q) gives ``{s[12:0], b_I, b_Q}``, which is two
-steps of the LFSR when the bits are the prediction. A state that has taken in
-8 pilots therefore holds the last 15 of their 16 bits and predicts the ninth
-pilot.
+``p = (s[14] xor s[13], s[13] xor s[12])``, whose quadrant is q(s). Advancing
+s by a pilot with bits (b_I, b_Q) gives ``{s[12:0], b_I, b_Q}``, which is two
+steps of the LFSR when the bits are the prediction. Advancing s by its own
+prediction is called a step of s. A state that has taken in 8 pilots holds the
+last 15 of their 16 bits and predicts the ninth pilot.
 
-Acquisition. A polarization that is not in sync keeps a fill count F (0 to 8)
-and, for each hypothesis h, a history H_h (15 bits) and a hit count N_h
-(0 to 15). At each checked pilot, for every h in parallel:
+Acquisition. A polarization that is not in sync keeps two banks, P (paused)
+and A (run-on). Bank b has a fill count F_b (0 to 8) and, for each hypothesis
+h, a history H_b,h (15 bits) and a hit count N_b,h (0 to 15). At each checked
+pilot, for both banks and every h in parallel:
 
 1. d_h is the decode of the pilot under h.
-2. If F is 8, d_h is compared with the prediction from H_h. A match
-   increments N_h, saturating at 15, and a mismatch clears N_h. If F is below
-   8, F increments and N_h stays zero.
-3. H_h is advanced by d_h.
+2. If F_A is 8, d_h is compared with the prediction from H_b,h. A match
+   increments N_b,h, saturating at 15, and a mismatch clears N_b,h. If F_A is
+   below 8, N_b,h is cleared.
+3. F_b increments if it is below 8, and H_b,h is advanced by d_h.
 
-Sync is declared at a pilot where F was 8 and exactly one hypothesis matched
-with ``N_h + 1 >= max(SYNC_COUNT, 1)``, N_h taken before the pilot. That h
-becomes k_c, s is set to the new H_h, and the polarization is in sync from
-this pilot on. When two or more hypotheses qualify at one pilot, none is
-taken and their counts go on, because a hypothesis a quarter turn off
-matches about one pilot in four and would otherwise often win a tie with the
-true one. A failed prediction restarts only
-that hypothesis's count. Its history keeps shifting, so it is reloaded from
-the 8 most recent pilots. The earliest sync is therefore at pilot
-``8 + max(SYNC_COUNT, 1)`` after a restart. Acquisition changes k_c only at
-the sync pilot and counts no slip. The histories and hit counts play no part
-in sync, and F restarts from zero when sync ends, so their values in sync do
-not matter.
+At a missed position, bank P is left unchanged. If F_A is 8, every H_A,h
+takes one step and the hit counts are kept. If F_A is below 8, F_A is
+cleared, because a partly filled history cannot be carried over a lost
+pilot. F_P is never below F_A, so F_A of 8 means that both banks are full.
 
-Tracking. In sync, each checked pilot is compared with the prediction from s
-after the held correction. The residual is ``r = (g - k_c - q_p) mod 4``, and
-then:
+Hypothesis h is ready in bank b at a pilot where F_A was 8, d_h matched and
+``N_b,h + 1 >= max(SYNC_COUNT, 1)``, with N_b,h taken before the pilot. Sync
+is declared at a pilot where exactly one hypothesis is ready, in either bank
+or in both. That h becomes k_c and k_u. The paused state s is the new H_P,h
+if h is ready in bank P and the new H_A,h otherwise, the run-on state u is
+the new H_A,h if h is ready in bank A and the new H_P,h otherwise, and the
+polarization is in sync from this pilot on.
 
-1. s is advanced by the predicted bits, whatever was received.
-2. k_c becomes ``(k_c + r) mod 4``, which equals ``(g - q_p) mod 4``.
-3. A residual other than zero increments the failure count E (0 to 15,
-   saturating), and a residual of zero clears E.
+When two or more hypotheses are ready at one pilot, none is taken and their
+counts go on, because a hypothesis a quarter turn off, or a history that
+spans a gap the wrong way, matches about one pilot in four and would
+otherwise often win a tie with the true one. Both banks count only while F_A
+is 8, so the true hypothesis of the bank that matches the source starts
+counting no later than any chance run in the other bank and can only tie
+with it. A failed prediction restarts only that hypothesis's count. Its
+history keeps shifting, so it is reloaded from the 8 most recent pilots. The
+earliest sync is therefore at pilot ``8 + max(SYNC_COUNT, 1)`` after a
+restart or after the last missed position that cleared F_A. Acquisition
+changes k_c only at the sync pilot and counts no slip. The banks play no part
+in sync, and F_P and F_A restart from zero when sync ends, so their values in
+sync do not matter.
+
+Tracking. In sync, a polarization holds the paused candidate (s, k_c) and the
+run-on candidate (u, k_u). k_c is the correction in force, and k_u is used
+only by the check below. At a missed position, u takes one step, and s, k_c
+and k_u are unchanged. At each checked pilot, with the residuals
+``r_s = (g - k_c - q(s)) mod 4`` and ``r_u = (g - k_u - q(u)) mod 4`` taken
+before the pilot:
+
+1. s and u each take one step, whatever was received.
+2. If r_s is zero and r_u is not, u becomes s and k_u becomes k_c. If r_u is
+   zero and r_s is not, s becomes u and k_c becomes k_u. If both are zero,
+   both candidates are kept.
+3. If neither is zero, the check fails. k_c becomes ``(g - q(s)) mod 4`` and
+   k_u becomes ``(g - q(u)) mod 4``, with q taken before step 1, so each
+   candidate absorbs its own residual, and the failure count E (0 to 15)
+   increments, saturating. Otherwise E is cleared.
 4. When E reaches ``max(LOSS_COUNT, 1)`` the polarization leaves sync at this
-   pilot: F, every N_h and E are cleared, k_c keeps the value from step 2, and
-   acquisition starts with the next pilot.
+   pilot: F_P, F_A, every N_b,h and E are cleared, k_c keeps the value from
+   steps 2 and 3, and acquisition starts with the next pilot.
 
-Because every residual is absorbed into k_c, r also equals the quadrant step
-from the previous pilot to this one minus the predicted step, which a constant
-quarter-turn rotation of the symbols cannot change. This is the
-quadrant-invariant check of loss of sync. A single slip fails it once, so it
-is corrected without loss of sync when LOSS_COUNT is at least 2, and two slips
-at consecutive pilots are both undone.
+Steps 2 and 3 give the new k_c that is in force from the pilot's own lane.
+With equal candidates the residuals are equal and the check reduces to the
+single-sequence check: every residual is absorbed into k_c, so r also equals
+the quadrant step from the previous pilot to this one minus the predicted
+step, which a constant quarter-turn rotation of the symbols cannot change.
+This is the quadrant-invariant check of loss of sync. A single slip fails it
+once, so it is corrected without loss of sync when LOSS_COUNT is at least 2,
+and two slips at consecutive pilots are both undone.
+
+The cases of a gap resolve as follows.
+
+==============================================  ==================================================
+Case                                            Outcome
+==============================================  ==================================================
+Gap that covers no pilot position               No effect, whether the source paused or ran on
+Gap in sync, source paused                      r_s is zero at the next pilot. The run-on candidate
+                                                is dropped at the first pilot where it mismatches
+                                                (three in four), and no slip is counted
+Gap in sync, source ran on                      r_u is zero, the paused candidate is dropped in the
+                                                same way and k_c takes k_u, and no slip is counted
+Gap longer than a pilot interval                u takes one step per missed position, so the
+                                                outcome is as above for any length
+Gap while acquiring with F_A of 8               Bank A steps over the gap and bank P does not. The
+                                                bank that matches the source goes on counting, and
+                                                the other gives chance matches that can only tie
+Gap while acquiring with F_A below 8            Bank A fills again, and neither bank counts until
+                                                it is full
+Slip at the first pilot after a gap             Both residuals are nonzero, one slip is counted,
+                                                each candidate absorbs its residual, and the next
+                                                pilot picks the candidate. Until then k_c is the
+                                                paused candidate's, so a source that ran on has
+                                                the slip corrected at that next pilot
+Slip while both candidates are kept             The wrong candidate matches by chance one time in
+                                                four and is kept alone. Its later checks fail, and
+                                                sync is lost after LOSS_COUNT failures
+Subcarrier disabled and enabled again           No pilot is checked while disabled, so u runs on
+                                                and the first pilot after re-enabling decides
+Pilot later than 16 words after the last        A source whose symbol count pauses over invalid
+                                                words gives a missed position 16 words after the
+                                                previous pilot, and the late pilot sets D to 0,
+                                                so it is treated as a paused source
+==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
-checked pilot at which at least one polarization is in sync and has a
-residual other than zero. A slip that hits both polarizations therefore counts
-once. SC_SLIPS counts the pulses and saturates at 65535.
+checked pilot at which at least one polarization is in sync and its check
+fails. A slip that hits both polarizations therefore counts once. SC_SLIPS
+counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
 reaches mh_slice with that word's phase. It takes both polarizations of the
-subcarrier out of sync and clears F, every N_h and E before the pilot of that
-word is checked, so that pilot is the first one collected. k_c is kept, and
-a restart counts no slip.
+subcarrier out of sync and clears F_P, F_A, every N_b,h and E before the
+pilot of that word is checked, so that pilot is the first one collected. k_c
+is kept, and a restart counts no slip.
 
 Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots checked in output
 word M onward when a commit has its marker on word M, as for the soft scale.
 
 Status and timing. SYNC_X and SYNC_Y show the sync state of the two
-polarizations. A pilot is checked in the fourth clock after its word enters
-mh_slice. With T the clock in which that word is at the output ports and B
-the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the check is made in
-clock T - B - 3, and the state after it, the sync flags and the slip pulse
-are new in clock T - B - 2. Through the status register of mh_csr, a read
-that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS as they stand
-after the pilots of output words up to t - 34 (output word o is at the
-output ports in clock o + 40). The datapath
-reset takes every polarization out of sync and clears k_c, s, every H_h, F,
-every N_h, E and the slip pulse.
+polarizations. A pilot is checked, and D is updated, in the fourth clock
+after its word enters mh_slice. With T the clock in which that word is at the
+output ports and B the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the
+check is made in clock T - B - 3, and the state after it, the sync flags and
+the slip pulse are new in clock T - B - 2. Through the status register of
+mh_csr, a read that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS
+as they stand after the pilots of output words up to t - 34 (output word o is
+at the output ports in clock o + 40). The datapath reset takes every
+polarization out of sync and clears k_c, k_u, s, u, every H_b,h, F_P, F_A,
+every N_b,h, E, D and the slip pulse.
 
 Pilot sequence
 --------------

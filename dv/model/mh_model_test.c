@@ -181,6 +181,37 @@ static void test_lfsr(void)
   CHECK(ok, "pilots not at the corner levels");
 }
 
+/*
+ * Missed pilot positions in sync and while acquiring, from a source that paused its sequence and
+ * from one that ran on. No check may fail, and every case ends in sync with the true correction.
+ */
+static void test_pilot_gaps(void)
+{
+  static const struct {
+    int before, missed;
+  } gap[] = {{20, 1}, {20, 3}, {20, 25}, {9, 2}, {4, 2}, {14, 1}};
+  int quadrant[120];
+
+  pilot_quadrants(0x2C51, 120, quadrant);
+  for (int k = 0; k < (int)(sizeof gap / sizeof gap[0]); k++)
+    for (int runs_on = 0; runs_on < 2; runs_on++) {
+      mh_pilot_t p;
+      int h = (k + runs_on) & 3, fails = 0, next;
+      mh_pilot_reset(&p);
+      for (next = 0; next < gap[k].before; next++)
+        fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
+      for (int m = 0; m < gap[k].missed; m++)
+        mh_pilot_missed(&p);
+      if (runs_on)
+        next += gap[k].missed;
+      for (int end = next + 30; next < end; next++)
+        fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
+      CHECK(fails == 0 && p.sync && p.kc == h, "gap of %d positions after %d pilots, source %s: %d failed checks, "
+            "sync %d, k_c %d for %d", gap[k].missed, gap[k].before, runs_on ? "ran on" : "paused", fails, p.sync,
+            p.kc, h);
+    }
+}
+
 /* acquisition under each hypothesis, then slips while in sync */
 static void test_pilot_tracker(void)
 {
@@ -286,10 +317,10 @@ static void test_registers(void)
   mh_cfg_t cfg;
 
   mh_model_init(NUM_SC);
-  CHECK(mh_model_shadow_read(0x014) == 0xFCF7, "FO_GAIN reset 0x%X", mh_model_shadow_read(0x014));
+  CHECK(mh_model_shadow_read(0x014) == 0xFDF7, "FO_GAIN reset 0x%X", mh_model_shadow_read(0x014));
   CHECK(mh_model_shadow_read(0x018) == 0x01000800, "FO_LOCK_CFG reset 0x%X", mh_model_shadow_read(0x018));
   mh_regs_decode(&cfg);
-  CHECK(cfg.acq_kp == 7 && cfg.acq_ki == 15 && cfg.trk_kp == 12 && cfg.trk_ki == 15, "gain fields %d %d %d %d",
+  CHECK(cfg.acq_kp == 7 && cfg.acq_ki == 15 && cfg.trk_kp == 13 && cfg.trk_ki == 15, "gain fields %d %d %d %d",
         cfg.acq_kp, cfg.acq_ki, cfg.trk_kp, cfg.trk_ki);
   CHECK(cfg.lock_band == 2048 && cfg.lock_count == 256, "lock fields %d %d", cfg.lock_band, cfg.lock_count);
 }
@@ -821,6 +852,7 @@ int main(int argc, char **argv)
     test_units();
     test_lfsr();
     test_pilot_tracker();
+    test_pilot_gaps();
     test_weights();
     test_registers();
     test_equalizer();
