@@ -11,6 +11,8 @@ module mh_slice_pilot_formal
 
     input logic [    LFSR_W-1:0] lfsr,
     input logic [QUADRANT_W-1:0] correction,
+    input logic [    LFSR_W-1:0] run_on_lfsr,
+    input logic [QUADRANT_W-1:0] run_on_correction,
     input logic                  in_sync,
     input logic                  slip
 );
@@ -27,13 +29,29 @@ module mh_slice_pilot_formal
     endcase
   endfunction
 
+  function automatic logic [1:0] prediction_of(logic [LFSR_W-1:0] state);
+    return quadrant_of(state[LFSR_W-1] ^ state[LFSR_W-2], state[LFSR_W-2] ^ state[LFSR_W-3]);
+  endfunction
+
+  // residuals of the paused and the run-on candidate, and the correction they leave
   logic tracking;
-  logic [1:0] predicted;
   logic [1:0] residual;
+  logic [1:0] run_on_residual;
+  logic [1:0] corrected;
 
   assign tracking = check && in_sync && !restart;
-  assign predicted = quadrant_of(lfsr[LFSR_W-1] ^ lfsr[LFSR_W-2], lfsr[LFSR_W-2] ^ lfsr[LFSR_W-3]);
-  assign residual = quadrant_of(sign_i, sign_q) - correction - predicted;
+  assign residual = quadrant_of(sign_i, sign_q) - correction - prediction_of(lfsr);
+  assign run_on_residual = quadrant_of(
+      sign_i, sign_q
+  ) - run_on_correction - prediction_of(
+      run_on_lfsr
+  );
+
+  always_comb begin
+    if (residual == 2'd0) corrected = correction;
+    else if (run_on_residual == 2'd0) corrected = run_on_correction;
+    else corrected = correction + residual;
+  end
 
   // previous clock
   logic past_valid;
@@ -52,7 +70,7 @@ module mh_slice_pilot_formal
     past_check <= check;
     past_tracking <= tracking;
     past_sync_now <= in_sync && !restart;
-    past_sum <= correction + residual;
+    past_sum <= corrected;
     past_correction <= correction;
   end
 
@@ -61,11 +79,11 @@ module mh_slice_pilot_formal
   logic slip_ok;
   logic hold_ok;
 
-  // a pilot checked in sync adds its residual modulo 4
+  // a pilot checked in sync keeps a matching candidate or adds the paused residual modulo 4
   assign residual_ok = !past_valid || !past_tracking || correction == past_sum;
 
-  // one slip pulse for each pilot checked in sync with a residual, and none otherwise
-  assign slip_ok = slip == (tracking && residual != 2'd0);
+  // one slip pulse for each pilot checked in sync that neither candidate matches, and none otherwise
+  assign slip_ok = slip == (tracking && residual != 2'd0 && run_on_residual != 2'd0);
 
   // the correction moves only at a pilot checked in sync or at the pilot that declares sync
   assign hold_ok = !past_valid || correction == past_correction || (past_check && (past_sync_now || in_sync));
@@ -81,11 +99,13 @@ module mh_slice_pilot_formal
 `else
   pilot_residual :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && past_tracking |-> correction == past_sum)
-  else $error("correction %0d after a residual, expected %0d", correction, past_sum);
+  else $error("correction %0d after a pilot in sync, expected %0d", correction, past_sum);
 
   pilot_slip_once :
-  assert property (@(posedge clk) disable iff (!rst_n) slip == (tracking && residual != 2'd0))
-  else $error("slip pulse %0b at a pilot with residual %0d", slip, residual);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slip == (tracking && residual != 2'd0 && run_on_residual != 2'd0))
+  else
+    $error("slip pulse %0b at a pilot with residuals %0d and %0d", slip, residual, run_on_residual);
 
   pilot_correction_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -96,14 +116,16 @@ module mh_slice_pilot_formal
 endmodule
 
 bind mh_slice_pilot mh_slice_pilot_formal u_mh_slice_pilot_formal (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .check     (check),
-    .restart   (restart),
-    .sign_i    (sign_i),
-    .sign_q    (sign_q),
-    .lfsr      (lfsr),
-    .correction(correction),
-    .in_sync   (in_sync),
-    .slip      (slip)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .check            (check),
+    .restart          (restart),
+    .sign_i           (sign_i),
+    .sign_q           (sign_q),
+    .lfsr             (lfsr),
+    .correction       (correction),
+    .run_on_lfsr      (run_on_lfsr),
+    .run_on_correction(run_on_correction),
+    .in_sync          (in_sync),
+    .slip             (slip)
 );
