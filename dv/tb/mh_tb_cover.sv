@@ -60,11 +60,11 @@ module mh_tb_cover
   covergroup cg_health with function sample (int sc, logic [1:0] from_state, logic [1:0] to_state);
     cp_sc: coverpoint sc {bins sc[] = {[0 : NUM_SC - 1]};}
     cp_state: coverpoint to_state {
-      bins tracking = {TRACKING};
-      bins restoring = {RESTORING};
-      bins failed = {FAILED};
+      bins tracking = {TRACKING}; bins restoring = {RESTORING}; bins failed = {FAILED};
     }
-    cp_transition: coverpoint {from_state, to_state} {
+    cp_transition: coverpoint {
+      from_state, to_state
+    } {
       bins restoring_tracking = {{RESTORING, TRACKING}};
       bins tracking_restoring = {{TRACKING, RESTORING}};
       bins tracking_failed = {{TRACKING, FAILED}};
@@ -91,18 +91,14 @@ module mh_tb_cover
 
   covergroup cg_adapt_event with function sample (adapt_event_e kind);
     cp_event: coverpoint kind {
-      bins switch_to_dd = {SWITCH_TO_DD};
-      bins fall_back = {FALL_BACK};
-      bins reseed = {RESEED};
+      bins switch_to_dd = {SWITCH_TO_DD}; bins fall_back = {FALL_BACK}; bins reseed = {RESEED};
     }
   endgroup
 
   covergroup cg_slip with function sample (int pol, logic [1:0] step);
     cp_pol: coverpoint pol {bins pol[] = {[0 : NUM_POL - 1]};}
     cp_step: coverpoint step {
-      bins quarter_up = {2'd1};
-      bins half = {2'd2};
-      bins quarter_down = {2'd3};
+      bins quarter_up = {2'd1}; bins half = {2'd2}; bins quarter_down = {2'd3};
     }
     x_pol_step: cross cp_pol, cp_step;
   endgroup
@@ -137,7 +133,8 @@ module mh_tb_cover
 
   always_comb begin
     logic [1:0] reference_quadrant;
-    reference_quadrant = 2'((offset[reference] + PHASE_W'(QUARTER_TURN / 2)) >> $clog2(QUARTER_TURN));
+    reference_quadrant =
+        2'((offset[reference] + PHASE_W'(QUARTER_TURN / 2)) >> $clog2(QUARTER_TURN));
     disagree = NUM_SC > 1;
     max_skew = 1'b1;
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -161,7 +158,8 @@ module mh_tb_cover
 
     if (rst_n && running) begin
       for (int sc = 0; sc < NUM_SC; sc++) begin
-        if (health_state[sc] != health_last[sc]) health_cover.sample(sc, health_last[sc], health_state[sc]);
+        if (health_state[sc] != health_last[sc])
+          health_cover.sample(sc, health_last[sc], health_state[sc]);
         if (failed[sc] && !failed_last[sc] && (~failed & ~(NUM_SC'(1) << sc)) != '0)
           corner_cover.sample(SC_DIES);
         if (skew[sc] != skew_last[sc]) skew_increase[sc] <= skew[sc] > skew_last[sc];
@@ -186,7 +184,8 @@ module mh_tb_cover
       if (max_skew && !max_skew_last) corner_cover.sample(MAX_SKEW);
       if ($countones(slip) != 0 && $countones(slip) <= NUM_POL) begin
         for (int sc = 0; sc < NUM_SC; sc++) begin
-          if (slip[sc] != '0 && $countones(slip) == $countones(slip[sc])) corner_cover.sample(SLIP_ONE);
+          if (slip[sc] != '0 && $countones(slip) == $countones(slip[sc]))
+            corner_cover.sample(SLIP_ONE);
         end
       end
     end

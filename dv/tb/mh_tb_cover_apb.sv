@@ -54,7 +54,7 @@ module mh_tb_cover_apb (
 
   always @(posedge clk) begin
     presetn_last <= presetn;
-    rst_n_last <= rst_n;
+    rst_n_last   <= rst_n;
 
     if (presetn && !presetn_last) pending_after <= FIRST_AFTER_PRESETN;
     else if (rst_n && !rst_n_last) pending_after <= FIRST_AFTER_RST_N;

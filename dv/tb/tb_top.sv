@@ -124,23 +124,23 @@ module tb_top
   mh_tb_cover #(
       .NUM_SC(NUM_SC)
   ) u_cover (
-      .clk           (bus.clk),
-      .rst_n         (bus.rst_n),
-      .health_state  (cover_health),
-      .failed        (dut.u_wavg.failed),
-      .offset        (cover_offset),
-      .reference     (dut.u_wavg.reference),
-      .preferred     (dut.cfg_bus.cpr.pref_ref),
-      .common_phase  (dut.u_wavg.common_phase[0]),
-      .weights_zero  (dut.u_wavg.weights_zero),
-      .skew          (cover_skew),
-      .restart       (dut.align_phase_bus.restart),
-      .slip          (cover_slip),
-      .residual      (cover_residual),
-      .adapt_mode    (cover_mode),
-      .switch_to_dd  (cover_switch),
-      .fall_back     (cover_fall_back),
-      .reseed        (cover_reseed)
+      .clk         (bus.clk),
+      .rst_n       (bus.rst_n),
+      .health_state(cover_health),
+      .failed      (dut.u_wavg.failed),
+      .offset      (cover_offset),
+      .reference   (dut.u_wavg.reference),
+      .preferred   (dut.cfg_bus.cpr.pref_ref),
+      .common_phase(dut.u_wavg.common_phase[0]),
+      .weights_zero(dut.u_wavg.weights_zero),
+      .skew        (cover_skew),
+      .restart     (dut.align_phase_bus.restart),
+      .slip        (cover_slip),
+      .residual    (cover_residual),
+      .adapt_mode  (cover_mode),
+      .switch_to_dd(cover_switch),
+      .fall_back   (cover_fall_back),
+      .reseed      (cover_reseed)
   );
 
   mh_tb_cover_apb u_cover_apb (

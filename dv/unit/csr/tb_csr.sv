@@ -80,9 +80,9 @@ module tb_csr
   // Superframe position and commit request by the rules of the register port: the count restarts
   // in the first clock after rst_n rises, whose reset commit takes any request, a completed write of
   // 1 to COMMIT.REQ is taken by the next boundary and presetn drops it.
-  int errors = 0;
-  int commits = 0;
-  int frame;
+  int   errors = 0;
+  int   commits = 0;
+  int   frame;
   logic pending;
   logic rst_n_last;
 
@@ -113,15 +113,16 @@ module tb_csr
         && (pending || (pready && pwrite && paddr == COMMIT_ADDR && pstrb[0] && pwdata[0]));
     if (rst_n && rst_n_last && frame == 0) begin
       if (marker !== expect_marker) begin
-        $display("unit_csr: marker %b at the boundary at %0t, expected %b", marker, $time, expect_marker);
+        $display("unit_csr: marker %b at the boundary at %0t, expected %b", marker, $time,
+                 expect_marker);
         errors++;
       end
       if (marker) commits++;
     end
   end
 
-  task automatic access(input logic write, input logic [APB_ADDR_W-1:0] address,
-                        input logic [APB_DATA_W-1:0] data, input logic expect_error);
+  task automatic access (input logic write, input logic [APB_ADDR_W-1:0] address,
+                         input logic [APB_DATA_W-1:0] data, input logic expect_error);
     paddr <= address;
     pwrite <= write;
     pwdata <= data;
@@ -163,20 +164,21 @@ module tb_csr
     // register port out of reset first, with the datapath held in reset
     presetn <= 1'b1;
     @(posedge clk);
-    access(1'b0, MISALIGNED_ADDR, '0, 1'b1);
-    access(1'b1, COMMIT_ADDR, 32'h1, 1'b0);
+    access (1'b0, MISALIGNED_ADDR, '0, 1'b1);
+    access (1'b1, COMMIT_ADDR, 32'h1, 1'b0);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    access(1'b1, STATUS_ADDR, 32'h1, 1'b1);
+    access (1'b1, STATUS_ADDR, 32'h1, 1'b1);
 
     // a commit request completing in every position that accepts a write
     expected_commits = 0;
     for (int position = 2; position < SUPERFRAME_CLOCKS; position++) begin
       wait_position(position);
-      access(1'b1, COMMIT_ADDR, 32'h1, 1'b0);
+      access (1'b1, COMMIT_ADDR, 32'h1, 1'b0);
       if (frame != position) begin
-        $display("unit_csr: commit write for position %0d completed in position %0d", position, frame);
+        $display("unit_csr: commit write for position %0d completed in position %0d", position,
+                 frame);
         errors++;
       end
       expected_commits++;
@@ -185,7 +187,7 @@ module tb_csr
 
     // a write waits through positions 0 and 1 and completes in position 2
     wait_position(0);
-    access(1'b1, REF_CFG_ADDR, 32'h1, 1'b0);
+    access (1'b1, REF_CFG_ADDR, 32'h1, 1'b0);
     if (frame != 2) begin
       $display("unit_csr: write in the hold window completed in position %0d", frame);
       errors++;
@@ -196,22 +198,22 @@ module tb_csr
     repeat (2) @(posedge clk);
     presetn <= 1'b1;
     @(posedge clk);
-    access(1'b1, MISALIGNED_ADDR, 32'h1, 1'b1);
+    access (1'b1, MISALIGNED_ADDR, 32'h1, 1'b1);
     presetn <= 1'b0;
     repeat (2) @(posedge clk);
     presetn <= 1'b1;
     @(posedge clk);
-    access(1'b1, STATUS_ADDR, 32'h1, 1'b1);
+    access (1'b1, STATUS_ADDR, 32'h1, 1'b1);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    access(1'b0, MISALIGNED_ADDR, '0, 1'b1);
+    access (1'b0, MISALIGNED_ADDR, '0, 1'b1);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    access(1'b1, MISALIGNED_ADDR, 32'h1, 1'b1);
+    access (1'b1, MISALIGNED_ADDR, 32'h1, 1'b1);
     repeat (4) @(posedge clk);
 
     if (commits < expected_commits) begin
