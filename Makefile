@@ -67,15 +67,19 @@ coverage:
 coverage-tests:
 	@$(MAKE) --no-print-directory COVERAGE=1 test-results
 
-# A missing coverage file fails the merge, so a test that crashed cannot drop out of the figure.
+# Every test of the lists must have left its coverage file, so that a test that crashed cannot
+# drop out of the figure.
+COV_FILES = $(addprefix $(COV_DIR)/tb/,$(addsuffix .dat,$(TESTS))) \
+            $(addprefix $(COV_DIR)/unit/,$(addsuffix .dat,$(UNIT_TESTS)))
+
 coverage-report:
 	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/coverage.info $(COV_DIR)/report.txt
-	@for result in $(filter-out %/model_selftest.result,$(wildcard $(COV_DIR)/tb/*.result)) $(COV_DIR)/unit/*.result; do \
-	  test -f $${result%.result}.dat || { echo "coverage: no coverage file for $$result"; exit 1; }; \
+	@for file in $(COV_FILES); do \
+	  test -f $$file || { echo "coverage: $$file is missing"; exit 1; }; \
 	done
 	@python3 scripts/coverage.py --merged $(COV_DIR)/merged.dat --info $(COV_DIR)/coverage.info \
-	  --exclusions $(COV_EXCLUSIONS) --minimum $(COV_MIN) $(COV_DIR)/tb/*.dat $(COV_DIR)/unit/*.dat \
-	  > $(COV_DIR)/report.txt; status=$$?; \
+	  --exclusions $(COV_EXCLUSIONS) --minimum $(COV_MIN) $(COV_FILES) > $(COV_DIR)/report.txt; \
+	status=$$?; \
 	grep -v "^  " $(COV_DIR)/report.txt; grep -E "NOT COVERED|excluded" $(COV_DIR)/report.txt; \
 	echo "coverage: every bin count is in $(COV_DIR)/report.txt"; \
 	exit $$status
