@@ -1,0 +1,22 @@
+[tasks]
+skew
+
+[options]
+mode bmc
+depth 72
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D FORMAL --top mh_align_harness mh_pkg.sv mh_ram_1r1w.sv mh_align_data.sv mh_align_sc.sv mh_align_harness.sv
+prep -top mh_align_harness
+memory_map
+opt_clean
+
+[files]
+rtl/mh_pkg.sv
+rtl/mh_ram_1r1w.sv
+rtl/mh_align_data.sv
+rtl/mh_align_sc.sv
+dv/formal/mh_align_harness.sv
