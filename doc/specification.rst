@@ -712,13 +712,23 @@ its new offset reaches the mh_wavg input only in clock B + 7. An excluded
 subcarrier therefore neither anchors nor enters the average, although its
 interval statistics go on.
 
-A subcarrier is noisy from the end of a clock n + 22 in which one of its
-usable lanes of word n has a block quality above VAR_THRESHOLD, until the end
-of the next decision clock in which its interval is not high. A noisy block
-in that decision clock sets the flag again, and the flag resets to zero. A
-subcarrier can anchor lane L of word n when its lane is ok, the block quality
-of that lane is at most VAR_THRESHOLD, it is not noisy, it is live and its
-failure count is zero. The anchor is the first of:
+A noisy block of a subcarrier is a usable lane of word n whose block quality
+is above VAR_THRESHOLD, seen in clock n + 22. The subcarrier is noisy from the
+end of a clock that has a noisy block until the end of a decision clock B + 3
+in which its interval is not high and none of clocks B - 5 to B + 3 has a
+noisy block of it. Clocks B - 5 to B + 3 hold the words that came after the
+interval's last word, so noise that starts after the window is not cleared by
+a decision on that window. The flag resets to zero.
+
+The high flag of a subcarrier is updated at the end of every decision clock.
+It is cleared when the failure count is zero after the decision. Otherwise it
+is set when the decision incremented the failure count and the interval is
+high, and kept in every other case. It resets to zero. A low interval alone,
+as from the invalid lanes of a skew change, never sets it.
+
+A subcarrier can anchor lane L of word n when its lane is ok, the block
+quality of that lane is at most VAR_THRESHOLD, it is not noisy, it is live
+and its high flag is clear. The anchor is the first of:
 
 #. v_r, the reference's own phase in that lane, if the reference can anchor
    the lane and its weight in use W_r is not zero,
@@ -727,16 +737,16 @@ failure count is zero. The anchor is the first of:
 #. v_r, if the reference can anchor the lane,
 #. Psi, the common phase of lane 3 of word n - 6.
 
-The reference number, the noisy and live flags, the failure counts and the
-weights in use are read in clock n + 22, and OUTLIER_QUALITY and
-VAR_THRESHOLD are the fields that word n uses at the input stage (the noisy
-flag is cleared with the VAR_THRESHOLD of the per-interval steps). A
-subcarrier anchor follows a residual frequency without the lag of Psi. A
+The reference number, the noisy, live and high flags and the weights in use
+are read in clock n + 22, and OUTLIER_QUALITY and VAR_THRESHOLD are the
+fields that word n uses at the input stage (the noisy flag is cleared with
+the VAR_THRESHOLD of the per-interval steps). A subcarrier anchor follows a residual frequency without the lag of Psi. A
 reference whose blocks turn to noise stops anchoring with its first block
 above VAR_THRESHOLD and stays out until an interval that is not high, and
-one whose last interval was bad anchors again only after a good interval. A
-reference that has just restored has no weight yet and yields to the
-weighted subcarriers until its weight is applied. The phase outlier test is
+one whose interval was high anchors again only after a good interval. A
+reference that lost valid lanes to its own skew change keeps anchoring on the
+lanes that remain. A reference that has just restored has no weight yet and
+yields to the weighted subcarriers until its weight is applied. The phase outlier test is
 made against every subcarrier anchor:
 
 .. code-block:: text
@@ -876,20 +886,38 @@ Restore requests
 
 A restore pulse from mh_eq_adapt in clock t, or a restart flag at the
 mh_wavg input in clock t, sets the subcarrier's restore request at the end of
-t and loads its wait with 31. The wait counts down by one at the end of every
-later clock until it is zero, and every new request loads it with 31 again.
+t. Each request has a load L:
+
+.. code-block:: text
+
+    L = 31 + ceil(d / 4)        restore pulse in clock t (with or without a restart flag)
+    L = 31                      restart flag alone
+
+where d (0 to 63) is the subcarrier's skew in the active configuration in
+clock t. The wait counts down by one at the end of every clock until it is
+zero, and a request in clock t raises it at the end of t to L when the
+counted-down value is below L, so a new request never shortens the wait.
 A decision clock clears a pending request when the request's wait is zero in
-that clock and leaves it pending otherwise. Requests and waits reset to zero.
+that clock and leaves it pending otherwise. A request in a decision clock
+survives that clock's clear, so the request is pending and its wait is L at
+the end of the clock, whatever the earlier request's wait was. This is the
+case at an automatic change to DD-LMS when a decision falls on the restore
+pulse that ends the alignment, so the offset is re-initialized from words
+after the rotation. Requests and waits reset to zero.
 
 The wait keeps words from before the change out of the interval that
-re-initializes the offset. The first word equalized after a load, re-seed,
-alignment or mode change reaches the interval stage 26 clocks after the
-pulse, and its blocks are free of older symbols from four words on, while a
-request is cleared only at a decision clock D at least 32 clocks after it was
-set. The subcarrier is RESTORING after D, and the interval that ends at the
-next boundary, from which its offset is re-initialized, holds only words
-after that. A change that comes while the subcarrier is RESTORING keeps it
-RESTORING at the next decision, so an offset is never re-initialized from an
+re-initializes the offset. The interval statistics use lane 0 of each output
+word of mh_align, which with skew d carries the block of input word
+n - ceil(d / 4). The first word equalized after a load, re-seed, alignment
+or mode change therefore reaches the interval stage 26 + ceil(d / 4) clocks
+after the pulse, and its blocks are free of older symbols from four words
+on, while the request is cleared only at a decision clock D at least
+32 + ceil(d / 4) clocks after the pulse. A restart flag is raised on the
+output word that holds the skew change, which is already in output-word
+time, so its load has no skew term. The subcarrier is RESTORING after D, and
+the interval that ends at the next boundary, from which its offset is
+re-initialized, holds only words after that. A change that comes while the
+subcarrier is RESTORING keeps it RESTORING at the next decision, so an offset is never re-initialized from an
 interval that holds a change.
 
 A commit can change the skew of every subcarrier that holds the common phase
