@@ -100,6 +100,7 @@ module mh_wavg
   logic [7:0] outlier_phase;
   logic [NUM_SC-1:0][NUM_LANES-1:0] can_anchor;
   logic [NUM_SC-1:0] restore_request;
+  logic [NUM_SC-1:0][RESTORE_WAIT_W-1:0] request_wait;
   logic [NUM_SC-1:0][NUM_LANES-1:0][AVG_PRODUCT_W-1:0] product;
   logic [NUM_SC-1:0][NUM_LANES-1:0] contributes;
   logic [NUM_SC-1:0] stage_pilot;
@@ -149,6 +150,7 @@ module mh_wavg
         .locked              (fo_locked),
         .acquiring           (adapt_if.acquiring[sc]),
         .request             (restore_request[sc]),
+        .request_wait        (request_wait[sc]),
         .enabled             (held.enable[sc]),
         .min_valid           (held.min_valid),
         .var_threshold       (held.var_threshold),
@@ -234,6 +236,22 @@ module mh_wavg
     for (int sc = 0; sc < NUM_SC; sc++) begin
       restore_request[sc] = adapt_if.restore[sc]
           || (in_if.restart[sc] && !(mass && mass_reference == REF_W'(sc)));
+    end
+  end
+
+  // lane 0 of a skewed subcarrier lags its input word by ceil(skew / 4) words, so the wait after an
+  // equalizer change grows by that lag, while a restart already comes in output-word time
+  logic [NUM_SC-1:0][  SKEW_W:0] skew_rounded;
+  logic [NUM_SC-1:0][SKEW_W-2:0] skew_quarters;
+
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      skew_rounded[sc]  = {1'b0, committed.skew[sc]} + (SKEW_W + 1)'(3);
+      skew_quarters[sc] = skew_rounded[sc][SKEW_W:2];
+      request_wait[sc]  = RESTORE_WAIT_W'(RESTORE_WAIT);
+      if (adapt_if.restore[sc]) begin
+        request_wait[sc] = RESTORE_WAIT_W'(RESTORE_WAIT) + RESTORE_WAIT_W'(skew_quarters[sc]);
+      end
     end
   end
 

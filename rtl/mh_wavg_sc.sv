@@ -36,6 +36,7 @@ module mh_wavg_sc
     input  logic                        locked,
     input  logic                        acquiring,
     input  logic                        request,
+    input  logic   [RESTORE_WAIT_W-1:0] request_wait,
     input  logic                        enabled,
     input  logic   [               4:0] min_valid,
     input  logic   [              15:0] var_threshold,
@@ -66,8 +67,6 @@ module mh_wavg_sc
   localparam int QUAL_MEAN_W = QUAL_PRODUCT_W - COUNT_RECIP_SHIFT;
   localparam int ROUND_HALF = 1 << (COUNT_RECIP_SHIFT - 1);
   localparam int STEP_W = DEV_W + 8;
-  localparam int RESTORE_WAIT = 31;
-  localparam int WAIT_W = $clog2(RESTORE_WAIT + 1);
 
   typedef enum logic [1:0] {
     TRACKING,
@@ -276,7 +275,9 @@ module mh_wavg_sc
   logic [HEALTH_COUNT_W-1:0] fail_run;
   logic [HEALTH_COUNT_W-1:0] restore_run;
   logic pending;
-  logic [WAIT_W-1:0] wait_left;
+  logic [RESTORE_WAIT_W-1:0] wait_left;
+  logic [RESTORE_WAIT_W-1:0] wait_down;
+  logic high_run;
   logic decided_enable;
   logic decided_acquiring;
   logic decided_low;
@@ -303,16 +304,19 @@ module mh_wavg_sc
   assign restore_run_up = restore_run + 1'b1;
 
   // a request is taken only once the words before its change have left the next window
+  assign wait_down = wait_left == '0 ? '0 : wait_left - 1'b1;
+
+  // a request in the decision clock outlives that clock's clear, and a new request never shortens the wait
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending   <= 1'b0;
       wait_left <= '0;
     end else begin
       pending <= (pending && !(decide && wait_left == '0)) || request;
-      if (request) begin
-        wait_left <= WAIT_W'(RESTORE_WAIT);
-      end else if (wait_left != '0) begin
-        wait_left <= wait_left - 1'b1;
+      if (request && wait_down < request_wait) begin
+        wait_left <= request_wait;
+      end else begin
+        wait_left <= wait_down;
       end
     end
   end
@@ -328,6 +332,7 @@ module mh_wavg_sc
       was_tracking <= 1'b0;
       became_tracking <= 1'b0;
       settling <= 1'b0;
+      high_run <= 1'b0;
     end else if (decide) begin
       decided_enable <= enabled;
       decided_acquiring <= acquiring;
@@ -338,6 +343,7 @@ module mh_wavg_sc
         state <= RESTORING;
         fail_run <= '0;
         restore_run <= '0;
+        high_run <= 1'b0;
       end else if (state == FAILED) begin
         if (good && restore_run_up >= restore_limit) begin
           state <= RESTORING;
@@ -352,16 +358,20 @@ module mh_wavg_sc
           state <= FAILED;
           fail_run <= '0;
           restore_run <= '0;
+          high_run <= 1'b0;
         end else begin
           fail_run <= fail_run_up;
+          high_run <= high_run || high;
         end
       end else if (state == RESTORING) begin
         state <= TRACKING;
         fail_run <= '0;
+        high_run <= 1'b0;
         became_tracking <= 1'b1;
         settling <= 1'b1;
       end else if (good) begin
         fail_run <= '0;
+        high_run <= 1'b0;
       end
     end else if (offset_applied) begin
       settling <= 1'b0;
@@ -379,20 +389,27 @@ module mh_wavg_sc
   // lanes that may anchor the average
   logic [NUM_LANES-1:0] quiet;
   logic noisy;
+  logic noisy_block;
+  logic [NOISY_LATE_CLOCKS-1:0] noisy_late;
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       quiet[lane] = in_quality[lane] <= QUAL_W'(anchor_quality);
-      can_anchor[lane] = lane_ok_now[lane] && quiet[lane] && !noisy && live && fail_run == '0;
+      can_anchor[lane] = lane_ok_now[lane] && quiet[lane] && !noisy && live && !high_run;
     end
   end
 
   // one block above the threshold keeps the subcarrier from anchoring until an interval that is not high
+  assign noisy_block = |(in_valid & ~quiet) && enable;
+
+  // blocks of the words after the window's last one must not be cleared by the decision on that window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       noisy <= 1'b0;
+      noisy_late <= '0;
     end else begin
-      noisy <= (noisy && !(decide && !high)) || (|(in_valid & ~quiet) && enable);
+      noisy <= (noisy && !(decide && !high && noisy_late == '0)) || noisy_block;
+      noisy_late <= {noisy_late[NOISY_LATE_CLOCKS-2:0], noisy_block};
     end
   end
 

@@ -4,16 +4,22 @@ module mh_wavg_sc_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                             decide,
-    input logic                             pending,
-    input logic                             waiting,
-    input logic                             failed,
-    input logic                             restoring,
-    input logic                             excluded,
-    input logic                             noisy,
-    input logic [NUM_LANES-1:0]             can_anchor,
-    input logic [NUM_LANES-1:0][QUAL_W-1:0] in_quality,
-    input logic [         15:0]             anchor_quality
+    input logic                                  decide,
+    input logic                                  pending,
+    input logic                                  waiting,
+    input logic                                  request,
+    input logic [RESTORE_WAIT_W-1:0]             request_wait,
+    input logic [RESTORE_WAIT_W-1:0]             wait_left,
+    input logic                                  high_run,
+    input logic [HEALTH_COUNT_W-1:0]             fail_run,
+    input logic                                  late_noise,
+    input logic                                  failed,
+    input logic                                  restoring,
+    input logic                                  excluded,
+    input logic                                  noisy,
+    input logic [     NUM_LANES-1:0]             can_anchor,
+    input logic [     NUM_LANES-1:0][QUAL_W-1:0] in_quality,
+    input logic [              15:0]             anchor_quality
 );
 
   default clocking cb @(posedge clk);
@@ -27,6 +33,18 @@ module mh_wavg_sc_checker
 
   a_request_restores :
   assert property (decide && pending && !failed |=> restoring);
+
+  // a new request survives the decision's clear and never shortens the wait
+  a_request_kept :
+  assert property (request |=> pending && wait_left >= $past(request_wait));
+
+  // only a high interval that counted as a failure holds anchoring back
+  a_high_needs_failure :
+  assert property (high_run |-> fail_run != '0);
+
+  // noise after the window's end outlives the decision on that window
+  a_late_noise_kept :
+  assert property (noisy && late_noise |=> noisy);
 
   // an excluded or noisy subcarrier, or a block above the variance threshold, never anchors
   a_excluded_no_anchor :
@@ -48,6 +66,12 @@ bind mh_wavg_sc mh_wavg_sc_checker u_mh_wavg_sc_checker (
     .decide        (decide),
     .pending       (pending),
     .waiting       (wait_left != '0),
+    .request       (request),
+    .request_wait  (request_wait),
+    .wait_left     (wait_left),
+    .high_run      (high_run),
+    .fail_run      (fail_run),
+    .late_noise    (noisy_late != '0),
     .failed        (state == FAILED),
     .restoring     (state == RESTORING),
     .excluded      (excluded),
