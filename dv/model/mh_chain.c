@@ -401,7 +401,14 @@ static int io_restore(void *context, int clock, int sc)
   return wavg_restore(clock, sc);
 }
 
-static const mh_wavg_io_t chain_io = {0, io_locked, io_acquiring, io_restore, io_failed};
+/* the active configuration in clock t is that of the commits up to input word t - 1 */
+static int io_skew(void *context, int clock, int sc)
+{
+  (void)context;
+  return clock >= 1 ? at(clock - 1)->cfg.skew[sc] : 0;
+}
+
+static const mh_wavg_io_t chain_io = {0, io_locked, io_acquiring, io_restore, io_failed, io_skew};
 
 /* mh_slice of output word w */
 static void slice_word(int w, int *out_valid, int *out_pilot, int *out_i, int *out_q, int *out_hard)

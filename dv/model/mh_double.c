@@ -223,7 +223,14 @@ static int io_restore(void *context, int clock, int sc)
   return mh_dadapt_restore(clock, sc);
 }
 
-static const mh_wavg_io_t double_io = {0, io_locked, io_acquiring, io_restore, 0};
+static int io_skew(void *context, int clock, int sc)
+{
+  (void)context;
+  (void)clock;
+  return cfg.skew[sc];
+}
+
+static const mh_wavg_io_t double_io = {0, io_locked, io_acquiring, io_restore, 0, io_skew};
 
 /* skew of output word a, which is fixed at its value when the model was started */
 static void align_word(int a)

@@ -122,6 +122,7 @@ typedef struct {
   int (*acquiring)(void *context, int clock, int sc);
   int (*restore)(void *context, int clock, int sc);
   void (*failed)(void *context, int clock, int sc, int failed);
+  int (*skew)(void *context, int clock, int sc); /* skew of the active configuration in a clock */
 } mh_wavg_io_t;
 
 typedef struct {
@@ -136,6 +137,7 @@ typedef struct {
   int reference, ref_live;
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC];
   int live[MH_NUM_SC], noisy[MH_NUM_SC], noisy_set[MH_NUM_SC], noisy_clear[MH_NUM_SC];
+  int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
   int restore_pending[MH_NUM_SC], restore_wait[MH_NUM_SC];
   int quiet_restart; /* subcarrier whose restart flags set no request after a mass skew change, or -1 */
   int settle_end[MH_NUM_SC];
@@ -200,6 +202,7 @@ typedef struct {
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC], restore_pending[MH_NUM_SC];
   int live[MH_NUM_SC], restore_wait[MH_NUM_SC];
   int noisy[MH_NUM_SC], noisy_set[MH_NUM_SC], noisy_clear[MH_NUM_SC];
+  int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
   int settle_end[MH_NUM_SC];
   int position, rephased;
   int count[MH_NUM_SC], quarter[MH_NUM_SC];

@@ -75,7 +75,21 @@ static int unit_restore(void *context, int clock, int sc)
   return clock >= 0 ? unit_clocks[clock % UNIT_RING].restore[sc] : 0;
 }
 
-static const mh_wavg_io_t unit_io = {0, unit_locked, unit_acquiring, unit_restore, 0};
+/* skew of the configuration of input word clock - 1, which a pending commit sets from its word on */
+static int unit_skew_at(void *context, int clock, int sc)
+{
+  int word = clock - 1;
+  (void)context;
+  if (word < 0)
+    return 0;
+  if (unit_commit_word >= 0 && word >= unit_commit_word)
+    return unit_commit_cfg.skew[sc];
+  if (word >= unit_next)
+    word = unit_next - 1;
+  return unit_blocks[word % UNIT_RING].cfg.skew[sc];
+}
+
+static const mh_wavg_io_t unit_io = {0, unit_locked, unit_acquiring, unit_restore, 0, unit_skew_at};
 
 void mh_unit_wavg_init(int num_sc)
 {

@@ -66,6 +66,7 @@ void mh_wavg_reset(mh_wavg_t *a, int num_sc)
   for (int sc = 0; sc < MH_NUM_SC; sc++) {
     a->state[sc] = RESTORING;
     a->settle_end[sc] = -1;
+    a->noisy_clock[sc] = -1000;
   }
   a->quiet_restart = -1;
   mh_wavg_snapshot(a, &a->status_now);
@@ -190,6 +191,7 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     int bad = low || (high && lock);
     int good = lock && !low && !high;
     int before = a->state[sc];
+    int count_before = a->fail_count[sc];
 
     if (!enable || acquiring || (before != FAILED && a->restore_pending[sc])) {
       a->state[sc] = RESTORING;
@@ -220,7 +222,11 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
     b->active[sc] = b->healthy[sc] && !low;
     a->live[sc] = b->live[sc];
-    a->noisy_clear[sc] = !high;
+    a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
+    if (a->fail_count[sc] == 0)
+      a->high[sc] = 0;
+    else if (a->fail_count[sc] == count_before + 1 && high)
+      a->high[sc] = 1;
     if (a->restore_wait[sc] == 0)
       a->restore_pending[sc] = 0;
   }
@@ -355,7 +361,10 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
-        a->noisy_set[sc] |= usable && w->quality[sc][lane] > w->cfg.var_threshold;
+        if (usable && w->quality[sc][lane] > w->cfg.var_threshold) {
+          a->noisy_set[sc] = 1;
+          a->noisy_clock[sc] = t;
+        }
         w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality && !excluded[sc];
       }
     }
@@ -378,7 +387,7 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
       int can[MH_NUM_SC] = {0};
       for (int sc = 0; sc < a->num_sc; sc++)
         can[sc] = w->ok[sc][lane] && w->quality[sc][lane] <= w->cfg.var_threshold && !a->noisy[sc] &&
-                  a->live[sc] && a->fail_count[sc] == 0;
+                  a->live[sc] && !a->high[sc];
       if (can[ref] && a->weight[ref] != 0)
         anchor = ref;
       for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
@@ -418,12 +427,14 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
   for (int sc = 0; sc < a->num_sc; sc++) {
     a->noisy[sc] = a->noisy_set[sc] || (a->noisy[sc] && !a->noisy_clear[sc]);
     a->noisy_set[sc] = a->noisy_clear[sc] = 0;
-    if (requests[sc] || io->restore(io->context, t, sc)) {
+    int pulse = io->restore(io->context, t, sc);
+    int wait = a->restore_wait[sc] > 0 ? a->restore_wait[sc] - 1 : 0;
+    if (pulse || requests[sc]) {
+      int load = RESTORE_WAIT + (pulse ? (io->skew(io->context, t, sc) + 3) / 4 : 0);
       a->restore_pending[sc] = 1;
-      a->restore_wait[sc] = RESTORE_WAIT;
-    } else if (a->restore_wait[sc] > 0) {
-      a->restore_wait[sc]--;
+      wait = wait > load ? wait : load;
     }
+    a->restore_wait[sc] = wait;
   }
 
   {

@@ -18,6 +18,7 @@ void mh_dwavg_reset(mh_dwavg_t *a, int num_sc)
   for (int sc = 0; sc < MH_NUM_SC; sc++) {
     a->state[sc] = RESTORING;
     a->settle_end[sc] = -1;
+    a->noisy_clock[sc] = -1000;
   }
 }
 
@@ -113,6 +114,7 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     int enable = cfg->enable[sc];
     int acquiring = io->acquiring(io->context, t, sc);
     int low, high, bad, good, before = a->state[sc];
+    int count_before = a->fail_count[sc];
 
     b->variance[sc] = n ? fmax(b->quality_sum[sc] / n, 16.0) : 131071.0;
     b->mean[sc] = n ? wrap_quarter(b->deviation_sum[sc] / n) : 0.0;
@@ -150,7 +152,11 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
     b->active[sc] = b->healthy[sc] && !low;
     a->live[sc] = b->live[sc];
-    a->noisy_clear[sc] = !high;
+    a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
+    if (a->fail_count[sc] == 0)
+      a->high[sc] = 0;
+    else if (a->fail_count[sc] == count_before + 1 && high)
+      a->high[sc] = 1;
     if (a->restore_wait[sc] == 0)
       a->restore_pending[sc] = 0;
   }
@@ -231,7 +237,10 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
                      t <= a->settle_end[sc];
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
-        a->noisy_set[sc] |= usable && w->quality[sc][lane] > w->cfg.var_threshold;
+        if (usable && w->quality[sc][lane] > w->cfg.var_threshold) {
+          a->noisy_set[sc] = 1;
+          a->noisy_clock[sc] = t;
+        }
         w->ok[sc][lane] = usable && w->quality[sc][lane] <= w->cfg.outlier_quality && !excluded;
       }
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
@@ -239,7 +248,7 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
       int can[MH_NUM_SC] = {0};
       for (int sc = 0; sc < a->num_sc; sc++)
         can[sc] = w->ok[sc][lane] && w->quality[sc][lane] <= w->cfg.var_threshold && !a->noisy[sc] &&
-                  a->live[sc] && a->fail_count[sc] == 0;
+                  a->live[sc] && !a->high[sc];
       if (can[ref] && a->weight[ref] != 0.0)
         anchor = ref;
       for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
@@ -293,12 +302,13 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
   for (int sc = 0; sc < a->num_sc; sc++) {
     a->noisy[sc] = a->noisy_set[sc] || (a->noisy[sc] && !a->noisy_clear[sc]);
     a->noisy_set[sc] = a->noisy_clear[sc] = 0;
+    int wait = a->restore_wait[sc] > 0 ? a->restore_wait[sc] - 1 : 0;
     if (io->restore(io->context, t, sc)) {
+      int load = 31 + (io->skew(io->context, t, sc) + 3) / 4;
       a->restore_pending[sc] = 1;
-      a->restore_wait[sc] = 31;
-    } else if (a->restore_wait[sc] > 0) {
-      a->restore_wait[sc]--;
+      wait = wait > load ? wait : load;
     }
+    a->restore_wait[sc] = wait;
   }
 
   {
