@@ -46,7 +46,9 @@ slip must cost exactly the symbols up to the next pilot and count once, also
 for two slips in one direction and for a slip and its reverse. Missed pilot
 positions (1, 2, 3 and 25 in sync, 2 with full and with partly filled
 histories in acquisition) from a source that paused its sequence and from
-one that ran on must fail no check and end in sync with the true correction. It checks the
+one that ran on must fail no check and end in sync with the true correction,
+and a slip of one to three quarter turns that comes with a gap in sync must be
+corrected and counted once. It checks the
 mh_align and mh_wavg entry point against the chain, and spot values of the
 phasor table, the CORDIC, the phase-search window, the pilot sequence, the
 pilot tracker under each quadrant hypothesis and on loss of sync, the
@@ -55,32 +57,55 @@ reciprocal unit and the normalized weight vector.
 Accuracy run
 ------------
 
-``make accuracy`` holds the accuracy and slip targets on the C model alone.
-It takes about two and a half minutes, so it is not part of ``make test``.
-The channel has 150 kHz linewidth per laser, a 40 MHz offset with a drift of
-2 Hz per symbol, a fixed polarization rotation, a 3 dB tilt and a
-transmit-laser skew of 3k symbols on subcarrier k, which skew registers of
-21 - 3k cancel. Taps are fixed and every register is at its reset value. The
-run searches for the Es/N0 at which the double-precision chain has a BER of
-1e-2 (bisection to 0.01 dB over 16,384 words), then runs both chains over
-2^20 words, which is 2^22 symbols per subcarrier and polarization, after
-9,000 words of acquisition.
+``make accuracy`` holds the accuracy and slip targets on the C model alone,
+once with fixed taps and once with adaptation. It takes about 7 minutes of
+processor time on one core (14 minutes on a loaded machine), so it is not
+part of ``make test``. The channel has 150 kHz linewidth per laser, a 40 MHz
+offset with a drift of 2 Hz per symbol, a fixed polarization rotation, a 3 dB
+tilt and a transmit-laser skew of 3k symbols on subcarrier k, which skew
+registers of 21 - 3k cancel. Every other register is at its reset value.
 
-Slips are counted against the channel's true phase less the NCO phase. The
+In the fixed-tap part the taps are the channel's. In the adaptation part both
+chains start from identity taps with ADAPT_MODE automatic on every
+subcarrier, so they acquire with CMA, switch to DD-LMS and adapt to the end of
+the run. The double-precision chain adapts by the rules and in the clocks of
+the fixed-point chain without rounding. Its errors, gradient, statistics,
+alignment angle and degenerate check are exact, it keeps only the saturation
+of the taps at plus and minus 2 and of the CMA error at plus and minus 4095,
+and its leak is h 2^-(LEAK_SHIFT + 4).
+
+Each part searches for the Es/N0 at which its own double-precision chain has
+a BER of 1e-2 (bisection to 0.01 dB over 16,384 words), then runs both chains
+over 2^20 words, which is 2^22 symbols per subcarrier and polarization. The
+search window and the run start after 9,000 words of acquisition with fixed
+taps and after 65,536 words with adaptation, because the adapted taps go on
+converging for tens of thousands of words after the switch to DD-LMS. Blind
+equalization may leave X and Y exchanged, which the pilots and the demapper
+accept, so the errors of each subcarrier are counted in both orders and the
+lower count is taken. No subcarrier was exchanged in the runs below.
+
+Slips are counted against the channel's true phase less the NCO phase. With
+adaptation the phase that the equalizer adds to each output belongs to it as
+well. It is taken for every symbol from the row sums of the fixed-point taps
+that equalized the symbol, multiplied by the channel's Jones matrix. The
 phase estimate slips when its error moves more than 67.5 degrees away from
 the quadrant it held. A slip of the output is a run of symbols whose
 derotation, pilot correction included, is off by more than 67.5 degrees. It
 is corrected when the output error is back within 45 degrees, and
 uncorrected when the run is still open at the end. Two slips that a pilot
-falls between therefore count as two.
+falls between therefore count as two. Slips are counted per subcarrier and
+polarization stream and summed over the 16 streams.
 
-The table gives three runs, seed 21 at the Es/N0 that its search found and
-seeds 22 and 23 at 14.59 dB (``make accuracy ACCURACY_ARGS="1048576 14.59 22"``
-for seed 22). Slips are counted per subcarrier and polarization stream and
-summed over the 16 streams.
+``make accuracy`` runs both parts with seed 21 and the Es/N0 that each search
+finds. The other seeds ran one part at a given Es/N0, for example
+``make accuracy ACCURACY_ARGS="1048576 14.59 22 0 1"`` for the fixed-tap part
+of seed 22 and ``make accuracy ACCURACY_ARGS="1048576 12.79 22 0 2"`` for
+the adaptation part. The fixed-tap figures of seeds 22 and 23 were taken
+before the double-precision chain could adapt. The fixed-tap chains are
+unchanged since.
 
 =============================================  ======================  =============================================
-Quantity                                       Target                  Measured (seeds 21, 22, 23)
+Fixed taps                                     Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
 Es/N0 for double-precision BER 1e-2            set by the search       14.58 dB (seed 21)
 BER, fixed point against double precision      within 10 %             1.0075e-2 / 1.0045e-2, 1.0045e-2 /
@@ -92,9 +117,27 @@ Uncorrected slips per subcarrier               at most 1 per 2^22      0 in ever
 Longest correction                             64 symbols              62, 55, 63 symbols
 =============================================  ======================  =============================================
 
+=============================================  ======================  =============================================
+Adaptation from identity taps                  Target                  Measured (seeds 21, 22, 23)
+=============================================  ======================  =============================================
+Es/N0 for double-precision BER 1e-2            set by the search       12.79 dB (seed 21)
+BER, fixed point against double precision      within 10 %             9.6956e-3 / 9.6947e-3, 9.6745e-3 /
+                                                                       9.7058e-3, 9.6850e-3 / 9.6880e-3
+                                                                       (+0.01 %, -0.3 %, -0.03 %)
+Slips of the phase estimate                    none given              128, 96, 112
+Output slips corrected                                                 123, 96, 108
+Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
+Longest correction                             64 symbols              63, 62, 60 symbols
+Crosstalk at the end, fixed and double         none given              at most 0.0003
+Re-seeds                                       none given              none
+=============================================  ======================  =============================================
+
 The slips of the estimate came in equal numbers on every subcarrier (2 per
-stream on seeds 21 and 22, 4 on seed 23 except 2 on subcarrier 0), which
-point to slips of the common phase, and the pilots of every subcarrier undid them.
+stream on seeds 21 and 22 with fixed taps, 4 on seed 23 except 2 on
+subcarrier 0, and 8, 6 and 7 per stream with adaptation on seeds 21 to 23),
+which point to slips of the common phase, and the pilots of every subcarrier
+undid them. The adapted equalizer reaches a BER of 1e-2 at 1.8 dB less Es/N0 than the
+channel's fixed taps, which are a single center tap per row.
 
 Testbench
 ---------
@@ -245,29 +288,60 @@ the one that the common phase step check measures.
 =================  ==========================================  =========================================
 Test               NUM_SC = 2                                  NUM_SC = 8
 =================  ==========================================  =========================================
-t_commit_skew      fails, both subcarriers change skew in      passes, largest step 46 LSB
-                   every commit, steps of 113 to 486 LSB and
-                   9 quadrant runs, no slip counted
-t_skew_reference   passes, largest step 44 LSB                 passes, largest step 9 LSB
-t_random           passes, largest step 14 LSB (seed 2         fails, step of 393 LSB after the second
-                   passes, seed 3 fails with 501 LSB after     configuration (seed 2 passes, seed 3
-                   the second configuration)                   fails with 127 LSB)
-t_apb              fails on the register map's reset value     fails only on the register map's reset
-                   of ADAPT_STEP and a step of 135 LSB at      value of ADAPT_STEP, largest step 1 LSB
-                   the tap load (seeds 2 to 4: 17 LSB at
-                   most)
-t_slip_one         fails, 4 slips counted on each subcarrier   passes, also on seeds 2, 3 and 4
-                   beyond the injected ones (seeds 2 and 4:
-                   6 and 3, seeds 3 and 5 pass)
+t_commit_skew      passes, largest step 6 LSB                  passes, largest step 56 LSB
+t_skew_reference   passes, largest step 17 LSB                 passes, largest step 6 LSB
+t_random           fails, step of 121 LSB after the second     fails, step of 382 LSB after the second
+                   configuration (against subcarrier 0)        configuration (against subcarrier 1)
+t_apb              passes, largest step 9 LSB                  passes, largest step 26 LSB
+t_slip_one         passes                                      passes
 =================  ==========================================  =========================================
 
-In t_slip_one at NUM_SC = 2 the extra slips come in equal numbers on both
-subcarriers in every failing seed, so they are quarter-turn steps of the
-common phase, which is averaged over only two subcarriers there. t_random
-changes the skew of every subcarrier in one commit, so every subcarrier
-restarts at once and none holds the common phase. With the loop gains drawn
-over their whole range (tracking loop up to 32 times faster than at reset),
-seed 2 also failed before the second configuration, with a step of 420 LSB.
+t_random changes the skew of every subcarrier in one commit. At NUM_SC = 8
+the reference keeps anchoring through that commit, as the mass skew change
+of the specification has it, and the common phase stays where it was until
+subcarrier 0, enabled by the same commit and restored, becomes the reference
+and takes over the anchor when its weight is applied (aligned word 8543).
+The common phase then steps by about 230 LSB in one word, and the offsets of
+the weighted subcarriers follow it over the next 150 words. At NUM_SC = 2
+t_fo_wander also fails on its run at 40 MHz (1.386 MHz rms, 0.472 MHz rms at
+-75 MHz), because the detector averages over two subcarriers only.
+
+Continuity, gap and frequency results
+-------------------------------------
+
+The table gives seed 1 at NUM_SC = 8 of the tests that hold the common phase
+through a noisy reference, a rotated load and a reset inside a ramp, carry
+pilots across valid gaps and measure the frequency loop after lock. Every run
+was bit exact with the model.
+
+=================  ==============================================  ==================================================
+Test               Check                                           Result
+=================  ==============================================  ==================================================
+t_reference_dies   common phase held while the reference carries   passes, at most 23 LSB over 2,901 words, no slip
+                   noise, no slip on the others                    counted, largest step at an event 8 LSB
+t_restore          offset after a load that turns the taps by 20   passes, the offset moves by 228 LSB 63 words
+                   degrees (228 LSB), within 64 LSB                after the load word, 0 LSB off
+t_resets           weight sum after a datapath reset five steps    passes
+                   into a ramp
+t_pilot_gap        no slip across gaps of 10, 17, 40 and 400       passes, no slip, largest step at an event 3 LSB
+                   words, paused and run-on sources
+t_fo_wander        rms error of FO_FREQ against the offset from    passes, 0.252 MHz (mean +0.161, spread 0.194) at
+                   word 4,000, at most 0.5 MHz                     +40 MHz, 0.193 MHz (mean +0.177, spread 0.075)
+                                                                   at -75 MHz
+t_fo_lock          lock within 9,000 words                         passes, 822, 594, 258, 754 and 646 words
+unit_align_wavg    phase to mh_slice held during the reference's   passes, at most 15.2 LSB
+                   gap under a 4 MHz ramp
+t_random           common phase step at most 64 LSB                fails, 382 LSB at aligned word 8687 after the
+                                                                   commit that changes every skew
+=================  ==============================================  ==================================================
+
+Each of these checks was also run against the RTL of the previous release
+with the model of that release, to see that it can fail. t_reference_dies
+moved the common phase by 456 LSB and counted slips on every other
+subcarrier, the rotated load of t_restore left the offset 226 LSB off,
+t_pilot_gap counted 32 slips on the subcarrier whose source ran on,
+unit_align_wavg lagged by 113.9 LSB, and t_fo_wander measured 2.98 and
+2.50 MHz rms. The reset inside a ramp of t_resets passed there as well.
 
 Unit testbenches
 ----------------
@@ -320,98 +394,87 @@ counted against the transmitted symbols with the polarizations taken in either
 order, because blind equalization may exchange them. The tests run with the
 reset value of ADAPT_STEP unless the table says otherwise.
 
-=================  ===============================================================================
-Test               Stimulus and checks
-=================  ===============================================================================
-t_regs             header against the register map and the model's reset values, reset values
-                   during ``rst_n``, each field alone, reserved bits, byte strobes, errors on
-                   every unmapped and misaligned address, COMMIT request and load mask,
-                   COUNT_CLEAR
-t_cma              CMA from identity taps at 30 MHz under a rotation drawn from the seed,
-                   crosstalk below 0.1
-t_auto_switch      automatic mode from identity taps with a 45 degree X/Y phase difference, a
-                   rotation from the seed at -20 MHz and 1.2 rad at 25 MHz, DD-LMS reached, BER
-                   below 1e-2 and crosstalk below 0.05
-t_dd_offset        DD-LMS from the channel taps with a turning polarization, at 50 and 90 MHz from
-                   the reset and at 90 MHz switched on after lock, BER below 1e-2
-t_degenerate       degenerate taps loaded in automatic mode, re-seed counted in SC_RESEEDS,
-                   recovery, COUNT_CLEAR, a degenerate load on one subcarrier mid-traffic
-t_leakage          taps shrink under LEAK_SHIFT 6 against MU_DD 15, then DD-LMS from the
-                   programmed taps with the reset steps, BER below 1e-2
-t_coef_load_adapt  DD-LMS converged after lock, an unrelated commit moves the taps by at most
-                   8 LSB per tap and keeps the BER, a commit with one load bit reloads only that
-                   subcarrier
-t_resets_adapt     each reset alone with automatic mode running, a tap read completing in the
-                   first clock after ``rst_n``, a read held over ``presetn``, re-convergence
-t_adapt_delay      one valid word after silence, loop delay on the update probe exactly 24 clocks
-t_reference_late   the preferred reference acquires from identity taps while the others run
-                   DD-LMS, then a load on it while it is the reference, both restored before it
-                   anchors the phase again
-unit_eq_adapt      mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), random words on every
-                   input at the clock the schedule of the specification gives for them, commits
-                   with random modes, steps, thresholds, loads and degenerate taps, a lock drop
-                   and a failure, every coefficient, ``acquiring``, ``restore`` and the status
-                   mode, ``acquiring`` and ``tracking`` compared in every clock after its inputs
-                   are applied
-=================  ===============================================================================
+===================  ===============================================================================
+Test                 Stimulus and checks
+===================  ===============================================================================
+t_regs               header against the register map and the model's reset values, reset values
+                     during ``rst_n``, each field alone, reserved bits, byte strobes, errors on
+                     every unmapped and misaligned address, COMMIT request and load mask,
+                     COUNT_CLEAR
+t_cma                CMA from identity taps at 30 MHz under a rotation drawn from the seed,
+                     crosstalk below 0.1
+t_auto_switch        automatic mode from identity taps with a 45 degree X/Y phase difference, a
+                     rotation from the seed at -20 MHz and 1.2 rad at 25 MHz, DD-LMS reached, BER
+                     below 1e-2 and crosstalk below 0.05
+t_dd_offset          DD-LMS from the channel taps with a turning polarization, at 50 and 90 MHz from
+                     the reset and at 90 MHz switched on after lock, BER below 1e-2
+t_degenerate         degenerate taps loaded in automatic mode, re-seed counted in SC_RESEEDS,
+                     recovery, COUNT_CLEAR, a degenerate load on one subcarrier mid-traffic
+t_leakage            taps shrink under LEAK_SHIFT 6 against MU_DD 15, then DD-LMS from the
+                     programmed taps with the reset steps, BER below 1e-2
+t_coef_load_adapt    DD-LMS converged after lock, an unrelated commit moves the taps by at most
+                     8 LSB per tap and keeps the BER, a commit with one load bit reloads only that
+                     subcarrier
+t_resets_adapt       each reset alone with automatic mode running, a tap read completing in the
+                     first clock after ``rst_n``, a read held over ``presetn``, re-convergence,
+                     degenerate taps loaded on subcarrier 1 just before ``presetn``, a re-seed
+                     counted after ``presetn`` for it and for every subcarrier seen degenerate in
+                     DD-LMS, none degenerate in DD-LMS for more than 8 intervals
+t_resets_degenerate  a converged degenerate solution (both rows on row X of the channel's
+                     inverse) loaded on subcarrier 1 in CMA before ``presetn`` alone and put into
+                     DD-LMS by a commit after it, re-seed counted, crosstalk below 0.05, the
+                     watch of t_resets_adapt
+t_adapt_delay        one valid word after silence, loop delay on the update probe exactly 24 clocks
+t_reference_late     the preferred reference acquires from identity taps while the others run
+                     DD-LMS, then a load on it while it is the reference, both restored before it
+                     anchors the phase again
+unit_eq_adapt        mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), random words on every
+                     input at the clock the schedule of the specification gives for them, commits
+                     with random modes, steps, thresholds, loads and degenerate taps, a lock drop
+                     and a failure, every coefficient, ``acquiring``, ``restore`` and the status
+                     mode, ``acquiring`` and ``tracking`` compared in every clock after its inputs
+                     are applied, then zero samples with taps loaded at +100 and -100 under
+                     LEAK_SHIFT 15 and 6, every mirrored pair of coefficients summing to 0 or -1
+                     in every clock and decayed to 15 to 35 after 1,500 updates at LEAK_SHIFT 6
+===================  ===============================================================================
 
-The adaptation tests at NUM_SC = 2 and seed 1 are bit exact to the model on
-every output symbol, on the coefficient state in every clock and on every
-status read, also at NUM_SC = 8. Their outcome is given below, with the
-result and run time of each at NUM_SC = 8. At NUM_SC = 8, t_auto_switch ends
-with BER 7.6e-2 to 1.3e-1 on four subcarriers, t_dd_offset with 1.01e-2 and
-1.11e-2 at 90 MHz from the reset, t_degenerate with BER 9.3e-2 to 1.5e-1 on
-four subcarriers after the second degenerate load, and t_resets_adapt leaves
-subcarrier 6 at crosstalk 0.997 after ``presetn``. The other failures there are
-common-phase steps.
+The adaptation tests at NUM_SC = 8 and seed 1, from random initial state, are
+bit exact to the model on every output symbol, on the coefficient state in
+every clock and on every status read. Their outcome is given below with the
+wall time of each on a shared machine. t_resets_adapt fails on three common-phase steps and on its
+re-seed check. Subcarrier 1, loaded with degenerate taps in automatic mode,
+stays in its CMA phase for about 2,500 words after ``presetn``, where no
+re-seed is made, and its rows separate there without one. It reaches DD-LMS
+separated (crosstalk 0.025), so no re-seed is counted.
 
-=================  ============================================================  =============
-Test               Result at NUM_SC = 2                                          NUM_SC = 8
-=================  ============================================================  =============
-t_regs             passes                                                        passes, 7 s
-t_cma              passes, crosstalk 0.002 on both subcarriers after 14,000      passes, 6 s
-                   words
-t_auto_switch      fails, DD-LMS reached with BER 2.4e-3 and 1.6e-3 on the       fails, 7 s
-                   first channel, but 8.7e-2 and 1.2e-1 on the second channel
-                   (1.2 rad at 25 MHz), crosstalk at most 0.005
-t_dd_offset        fails, BER 7.9e-4 and 5.3e-4 at 50 MHz, 3.1e-1 and 3.0e-1 at  fails, 7 s
-                   90 MHz from the reset, 9.0e-3 and 8.3e-3 at 90 MHz after
-                   lock
-t_degenerate       fails, one re-seed per subcarrier counted and recovered, but  fails, 7 s
-                   BER 1.25e-1 on subcarrier 1 after the second degenerate load,
-                   and a common-phase step of 157 LSB
-t_leakage          fails only on the common-phase step check while the taps      fails, 11 s
-                   decay (4 steps, 212 to 501 LSB), BER 1.1e-3 and 1.2e-3 with
-                   the reset steps
-t_coef_load_adapt  passes, an unrelated commit moves the taps by 26 and 24 LSB   passes, 7 s
-                   in all, a load leaves them 3 LSB at most from the programmed
-                   taps
-t_resets_adapt     passes, crosstalk 0.012 and 0.008 after ``presetn``           fails, 8 s
-t_adapt_delay      passes, loop delay 24 clocks on both subcarriers              passes, 7 s
-t_reference_late   fails only on the common-phase step check (133 LSB across     passes, 7 s
-                   the second restore of the reference)
-unit_eq_adapt      passes, 671,888 tap comparisons over 12,000 clocks, 128       at 2 only
-                   restore pulses
-=================  ============================================================  =============
+===================  ====================================================================  ======
+Test                 Result at NUM_SC = 8                                                  Time
+===================  ====================================================================  ======
+t_regs               passes                                                                11 s
+t_cma                passes, crosstalk 0.001 to 0.013 after CMA                            15 s
+t_auto_switch        passes, DD-LMS reached, BER 8.1e-4 to 1.05e-3 on the first channel    7 s
+                     and 1.08e-3 to 1.62e-3 on the second, crosstalk at most 0.002
+t_dd_offset          passes, BER at most 7.8e-4 at 50 MHz, 4.7e-3 at 90 MHz from the       8 s
+                     reset and 7.6e-4 at 90 MHz after lock
+t_degenerate         passes, one re-seed per subcarrier, crosstalk at most 0.001, BER at   8 s
+                     most 5.6e-4 after the second degenerate load, largest common-phase
+                     step 8 LSB
+t_leakage            passes, BER at most 1.0e-4 with the reset steps                       11 s
+t_coef_load_adapt    passes, an unrelated commit moves the taps of a subcarrier by 60 to   7 s
+                     89 LSB in all, largest common-phase step 2 LSB
+t_resets_adapt       fails, common-phase steps of 449 LSB during the re-acquisition after    10 s
+                     ``rst_n``, 490 LSB after the degenerate load and 265 LSB when
+                     subcarrier 1 reaches DD-LMS, no re-seed of subcarrier 1 (above)
+t_resets_degenerate  passes, subcarrier 1 re-seeded once, crosstalk 0.000, largest          7 s
+                     common-phase step 8 LSB
+t_adapt_delay        passes, loop delay 24 clocks                                          6 s
+t_reference_late     passes, largest common-phase step 9 LSB                               7 s
+unit_eq_adapt        passes at NUM_SC = 2, 832,048 tap comparisons over 14,860 clocks,     1 s
+                     170 restore pulses, 156,520 mirrored leak pairs
+===================  ====================================================================  ======
 
-The accuracy run was repeated with adaptation. ``make accuracy`` with the
-register overrides of identity taps and automatic mode on every subcarrier
-(Es/N0 14.59 dB, seed 21, 2^22 symbols per subcarrier) gives the
-fixed-point BER below. The double-precision chain does not adapt, so the ratio
-that the run prints does not apply, and the reference is the 1e-2 that the
-double-precision model reaches with the channel's fixed taps at that Es/N0.
-The slip figures of the run do not apply either, because the slips are counted
-against the channel's phase and each adapted row keeps a phase of its own.
-
-=============================  =================
-ADAPT_STEP                     Fixed-point BER
-=============================  =================
-0xB97 (LEAK_SHIFT 11)          4.46e-2
-0xE97 (reset, LEAK_SHIFT 14)   5.81e-3
-=============================  =================
-
-The unit test ``unit_eq_adapt`` runs at NUM_SC = 2 only and takes under one
-second.
+The accuracy and slip targets with adaptation are held by the adaptation part
+of `Accuracy run`_.
 
 Run time
 --------
