@@ -33,7 +33,8 @@ typedef struct {
 /* pilot state of one polarization, banks and candidates indexed 0 (paused) and 1 (run on) */
 typedef struct {
   int sync;
-  int kc, ku;
+  int kc, ks, ku;
+  int select, gap, pending; /* C, F and W of the specification */
   uint32_t s, u;
   int fill[2];
   uint32_t history[2][4];
@@ -45,7 +46,7 @@ typedef struct {
 int mh_pilot_quadrant(int re, int im);
 void mh_pilot_reset(mh_pilot_t *p);
 void mh_pilot_restart(mh_pilot_t *p);
-/* checked pilot of quadrant g, returns 1 when a polarization in sync fails its check */
+/* checked pilot of quadrant g, returns 1 when a polarization in sync counts a slip */
 int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count);
 /* missed pilot position */
 void mh_pilot_missed(mh_pilot_t *p);
@@ -121,6 +122,7 @@ typedef struct {
   int (*acquiring)(void *context, int clock, int sc);
   int (*restore)(void *context, int clock, int sc);
   void (*failed)(void *context, int clock, int sc, int failed);
+  int (*skew)(void *context, int clock, int sc); /* skew of the active configuration in a clock */
 } mh_wavg_io_t;
 
 typedef struct {
@@ -135,6 +137,7 @@ typedef struct {
   int reference, ref_live;
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC];
   int live[MH_NUM_SC], noisy[MH_NUM_SC], noisy_set[MH_NUM_SC], noisy_clear[MH_NUM_SC];
+  int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
   int restore_pending[MH_NUM_SC], restore_wait[MH_NUM_SC];
   int quiet_restart; /* subcarrier whose restart flags set no request after a mass skew change, or -1 */
   int settle_end[MH_NUM_SC];
@@ -199,6 +202,7 @@ typedef struct {
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC], restore_pending[MH_NUM_SC];
   int live[MH_NUM_SC], restore_wait[MH_NUM_SC];
   int noisy[MH_NUM_SC], noisy_set[MH_NUM_SC], noisy_clear[MH_NUM_SC];
+  int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
   int settle_end[MH_NUM_SC];
   int position, rephased;
   int count[MH_NUM_SC], quarter[MH_NUM_SC];
