@@ -355,10 +355,11 @@ Testbench          NUM_SC   Stimulus and checks
 =================  =======  ====================================================================
 unit_slice         2        symbols under each of the four quadrant hypotheses, one slip, two
                             slips in one direction, a slip and its reverse, corrupted pilots
-                            until sync is lost, a restart, a gap of 40 words over which the
-                            source runs on and one over which it pauses; outputs, k_c, sync and
-                            slip pulses bit exact, slip pulses equal the slips injected, none
-                            before word 1,000
+                            until sync is lost, a restart, gaps of 40 words over which the
+                            source runs on or pauses, four of them with a quarter-turn slip at
+                            the first pilot after the gap; outputs, k_c, sync and slip pulses
+                            bit exact, slip pulses equal the slips injected, none before word
+                            1,000
 unit_align_wavg    3        mh_align and mh_wavg together with skews 5, 0 and 13, a silent and
                             a noisy subcarrier, 400 words unlocked, a restore pulse, a handover
                             commit, a subcarrier disabled and enabled, then from word 16,384 a

@@ -28,10 +28,14 @@ module tb_slice
   localparam int CORRUPT_LAST = 10_000;
   localparam int RESTART_WORD = 11_000;
 
-  // valid gaps on sc 0, over which its source first runs on and then pauses
-  localparam int RUN_ON_FIRST = 12_000;
-  localparam int PAUSE_FIRST = 13_000;
+  // valid gaps on sc 0, over which its source runs on or pauses, the last four with a slip at the
+  // first pilot after the gap
+  localparam int NUM_GAPS = 6;
+  localparam int GAP_FIRST[NUM_GAPS] = '{12_000, 13_000, 14_000, 14_500, 15_000, 15_500};
+  localparam bit GAP_RUNS_ON[NUM_GAPS] = '{1, 0, 1, 0, 1, 0};
+  localparam int GAP_TURNS[NUM_GAPS] = '{0, 0, 1, 1, -1, -1};
   localparam int GAP_WORDS = 40;
+  localparam int GAP_SLIPS = 4;
   localparam int SETTLE_WORD = 1000;
 
   logic clk = 0;
@@ -168,6 +172,7 @@ module tb_slice
     int im;
     int bits;
     int index;
+    bit gap;
     bit run_on;
     int slot = word % RING;
     for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
@@ -185,18 +190,29 @@ module tb_slice
       end
     end
     if (word == RESTART_WORD) restart[0] = 1;
+    gap = 0;
+    run_on = 0;
+    for (int k = 0; k < NUM_GAPS; k++) begin
+      if (word >= GAP_FIRST[k] && word < GAP_FIRST[k] + GAP_WORDS) begin
+        gap = 1;
+        run_on = GAP_RUNS_ON[k];
+      end
+      if (word == GAP_FIRST[k] + GAP_WORDS) begin
+        quadrant[0][0] += GAP_TURNS[k];
+        quadrant[0][1] += GAP_TURNS[k];
+      end
+    end
 
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      run_on = sc == 0 && word >= RUN_ON_FIRST && word < RUN_ON_FIRST + GAP_WORDS;
       phase[sc] = (phase[sc] + random_range(-3, 3) + 4096) % 4096;
       lane_valid[sc] = (sc == 1 && $urandom % 32 == 0) ? 0 : 'hF;
-      if (run_on || (sc == 0 && word >= PAUSE_FIRST && word < PAUSE_FIRST + GAP_WORDS)) lane_valid[sc] = 0;
+      if (sc == 0 && gap) lane_valid[sc] = 0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         phases[sc*4+lane] = phase[sc];
         for (int pol = 0; pol < NUM_POL; pol++) begin
           index = sc * 8 + pol * 4 + lane;
           if (lane_valid[sc] == 0) begin
-            if (run_on && (stream[sc] + lane) % PILOT_SPACING == pilot_offset[sc]) void'(next_pilot(sc, pol));
+            if (sc == 0 && run_on && (stream[sc] + lane) % PILOT_SPACING == pilot_offset[sc]) void'(next_pilot(sc, pol));
             sym_re[index] = random_range(-2048, 2047);
             sym_im[index] = random_range(-2048, 2047);
             continue;
@@ -214,7 +230,7 @@ module tb_slice
           make_symbol(sc, pol, re, im, sym_re[index], sym_im[index]);
         end
       end
-      if (lane_valid[sc] != 0 || run_on) stream[sc] += NUM_LANES;
+      if (lane_valid[sc] != 0 || (sc == 0 && run_on)) stream[sc] += NUM_LANES;
     end
 
     // ports, with the commit marker of the end of reset on word 0
@@ -350,7 +366,8 @@ module tb_slice
     end
 
     // slips, loss and restart
-    if (slip_pulses[0] != NUM_SLIPS) error($sformatf("sc 0 counted %0d slips, %0d injected", slip_pulses[0], NUM_SLIPS));
+    if (slip_pulses[0] != NUM_SLIPS + GAP_SLIPS)
+      error($sformatf("sc 0 counted %0d slips, %0d injected", slip_pulses[0], NUM_SLIPS + GAP_SLIPS));
     for (int sc = 0; sc < NUM_SC; sc++)
       if (startup_pulses[sc] != 0)
         error($sformatf("sc %0d counted %0d slips before word %0d, none injected", sc, startup_pulses[sc], SETTLE_WORD));
