@@ -46,7 +46,9 @@ slip must cost exactly the symbols up to the next pilot and count once, also
 for two slips in one direction and for a slip and its reverse. Missed pilot
 positions (1, 2, 3 and 25 in sync, 2 with full and with partly filled
 histories in acquisition) from a source that paused its sequence and from
-one that ran on must fail no check and end in sync with the true correction. It checks the
+one that ran on must fail no check and end in sync with the true correction,
+and a slip of one to three quarter turns that comes with a gap in sync must be
+corrected and counted once. It checks the
 mh_align and mh_wavg entry point against the chain, and spot values of the
 phasor table, the CORDIC, the phase-search window, the pilot sequence, the
 pilot tracker under each quadrant hypothesis and on loss of sync, the
@@ -353,10 +355,11 @@ Testbench          NUM_SC   Stimulus and checks
 =================  =======  ====================================================================
 unit_slice         2        symbols under each of the four quadrant hypotheses, one slip, two
                             slips in one direction, a slip and its reverse, corrupted pilots
-                            until sync is lost, a restart, a gap of 40 words over which the
-                            source runs on and one over which it pauses; outputs, k_c, sync and
-                            slip pulses bit exact, slip pulses equal the slips injected, none
-                            before word 1,000
+                            until sync is lost, a restart, gaps of 40 words over which the
+                            source runs on or pauses, four of them with a quarter-turn slip at
+                            the first pilot after the gap; outputs, k_c, sync and slip pulses
+                            bit exact, slip pulses equal the slips injected, none before word
+                            1,000
 unit_align_wavg    3        mh_align and mh_wavg together with skews 5, 0 and 13, a silent and
                             a noisy subcarrier, 400 words unlocked, a restore pulse, a handover
                             commit, a subcarrier disabled and enabled, then from word 16,384 a
