@@ -551,3 +551,66 @@ exclusion needs a written reason from the designer of the unit. The figures
 were taken while 17 of the 33 tests failed on their own checks (none of them
 on a formal checker), so these tests stopped early and covered less than they
 will once they pass.
+
+Layout
+------
+
+``make pnr`` takes every unit through the stock OpenROAD flow on ASAP7, from
+synthesis to the routed and extracted database. The whole block is far
+above the 30,000 cells that route in about an hour on these machines, so
+each unit is synthesized as its own top with its own parameters and laid
+out at a reduced size. Every unit shares ``syn/config.mk`` and
+``syn/constraint.sdc``. A unit with interface ports gets a thin wrapper in
+``syn/units`` that instantiates its interfaces at its own NUM_SC and brings
+every signal out to a flat port, because the top of a layout cannot carry an
+interface port and an interface at the top would keep its default width.
+
+====================  ======  ========  =============================================
+Top                   NUM_SC  Cells     Contents
+====================  ======  ========  =============================================
+mh_csr_layout         1       6,777     mh_csr whole
+mh_eq_mult                    2,866     one complex multiply of the equalizer
+mh_eq_sum                               the tap sum of one butterfly output
+mh_bps_lane                             the window sum of one test phase
+mh_fo_loop                    4,722     the loop filter and NCO of mh_fo
+mh_fo_angle                   5,133     the angle of the summed detector output
+mh_eq_adapt_sc                          one subcarrier of the adaptation
+mh_fo_derotator               35,063    the derotation of one subcarrier
+mh_wavg_layout        2       35,755    mh_wavg whole, the smallest size with a
+                                        reference handover
+mh_slice_sc                             one subcarrier of the slicer
+mh_align_sc                             one subcarrier of the alignment
+====================  ======  ========  =============================================
+
+Cells are counted after synthesis. The equalizer, the phase search and the
+frequency loop are laid out as their parts. One butterfly output of mh_eq_sc
+is 14 complex multiplies and their sum, and one subcarrier of mh_bps_sc is
+16 window sums with 64 rotators and the arg-min. mh_fo at NUM_SC = 1 is
+102,420 cells, of which the fourth-power detector of one subcarrier alone
+is 48,495, so the detector is not laid out.
+
+The constraints hold for every unit. The clock ``clk`` has a period of
+2,222 ps (450 MHz). Every input except the clock has an input delay of at
+most 555 ps and at least 50 ps, and every output an output delay of at most
+555 ps and at least 0 ps. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and
+outputs load 4 fF. The resets are not buffered before placement, so their
+paths are excluded until the floorplan is written and are timed like data
+from placement on. Timing is checked at the slow corner (``WC``) and the fast
+corner (``BC``) on the extracted parasitics of the routed design.
+
+A unit passes when every net with two or more pins is routed, the detailed
+router reports no violation, the worst setup and hold slack at both corners
+is zero or more, and its gate-level check passes. ``syn/signoff.tcl`` writes
+these figures for each unit, and ``syn/pnr_summary.py`` reads them into one
+table and fails on a missing report, a line it cannot parse or a failing
+unit.
+
+Gate-level check
+~~~~~~~~~~~~~~~~
+
+Each routed netlist is simulated in Icarus Verilog with the ASAP7 RVT cell
+models against its own RTL, which Yosys reads, flattens and writes out under
+another name. Both start from x. The testbench holds the resets low for
+16 clocks with random inputs, then drives random inputs for 2,000 clocks and
+compares every output of the netlist with the RTL after every clock. An
+output bit that is x, or that differs from the RTL, fails the check.
