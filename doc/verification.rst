@@ -570,8 +570,8 @@ Top                   NUM_SC  Cells     Contents
 ====================  ======  ========  =============================================
 mh_csr_layout         1       6,777     mh_csr whole
 mh_eq_mult                    2,866     one complex multiply of the equalizer
-mh_eq_sum                               the tap sum of one butterfly output
-mh_bps_lane                             the window sum of one test phase
+mh_eq_sum                     7,367     the tap sum of one butterfly output
+mh_bps_lane                   5,413     the window sum of one test phase
 mh_fo_loop                    4,722     the loop filter and NCO of mh_fo
 mh_fo_angle                   5,133     the angle of the summed detector output
 mh_eq_adapt_sc                          one subcarrier of the adaptation
@@ -614,3 +614,24 @@ another name. Both start from x. The testbench holds the resets low for
 16 clocks with random inputs, then drives random inputs for 2,000 clocks and
 compares every output of the netlist with the RTL after every clock. An
 output bit that is x, or that differs from the RTL, fails the check.
+
+A copy of the synthesized mh_csr netlist in which one ``AND2x2`` cell was
+replaced by an ``OR2x2`` failed the check at four of six positions tried.
+The other two were not reached by random APB traffic within 2,000 clocks,
+because random addresses seldom decode to a register.
+
+Results
+~~~~~~~
+
+Slack is in ps after detailed routing on the extracted parasitics. TNS is
+the worse of the two corners. Cells count every placed instance except
+fillers, and utilization is their area over the core area.
+
+=================  ========  =======  ========  =======  =========  ========  ========  =====  ======  ===  ==========
+Unit               Setup WC  Hold WC  Setup BC  Hold BC  Setup TNS  Hold TNS  Area um2  Util   Cells   DRC  Gate check
+=================  ========  =======  ========  =======  =========  ========  ========  =====  ======  ===  ==========
+mh_csr_layout      391.8     31.8     793.2     27.5     0.0        0.0       1,139     47.6   9,039   0    pass
+mh_eq_mult         665.3     51.3     1,215.1   45.2     0.0        0.0       358       41.8   3,176   0    pass
+=================  ========  =======  ========  =======  =========  ========  ========  =====  ======  ===  ==========
+
+Every net of these units is routed.
