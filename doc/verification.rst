@@ -332,7 +332,14 @@ t_fo_lock          lock within 9,000 words                         passes, 822, 
 unit_align_wavg    phase to mh_slice held during the reference's   passes, at most 15.2 LSB
                    gap under a 4 MHz ramp
 t_random           common phase step at most 64 LSB                fails, 382 LSB at aligned word 8687 after the
-                                                                   commit that changes every skew
+                                                                   commit that changes every skew with the
+                                                                   anchor rules of 688eb40, and with the pilot
+                                                                   rule of the two kept candidates the run stops
+                                                                   at clock 4,816 on the bound assertion that a
+                                                                   slip moves the correction
+unit_slice         one slip pulse per slip, also for a slip at     fails, 11 pulses for 9 slips, because after a
+                   the first pilot after a gap                     run-on gap the two polarizations count the
+                                                                   same slip at two different pilots
 =================  ==============================================  ==================================================
 
 Each of these checks was also run against the RTL of the previous release
@@ -342,6 +349,9 @@ subcarrier, the rotated load of t_restore left the offset 226 LSB off,
 t_pilot_gap counted 32 slips on the subcarrier whose source ran on,
 unit_align_wavg lagged by 113.9 LSB, and t_fo_wander measured 2.98 and
 2.50 MHz rms. The reset inside a ramp of t_resets passed there as well.
+The figures are the same with the later rules for the restore wait, the
+high flag and the noisy flag, which were run with this table's tests as
+well.
 
 Unit testbenches
 ----------------
