@@ -349,9 +349,8 @@ subcarrier, the rotated load of t_restore left the offset 226 LSB off,
 t_pilot_gap counted 32 slips on the subcarrier whose source ran on,
 unit_align_wavg lagged by 113.9 LSB, and t_fo_wander measured 2.98 and
 2.50 MHz rms. The reset inside a ramp of t_resets passed there as well.
-The figures are the same with the later rules for the restore wait, the
-high flag and the noisy flag, which were run with this table's tests as
-well.
+The same figures were measured again after the later rules for the restore
+wait, the high flag and the noisy flag were merged.
 
 Unit testbenches
 ----------------
