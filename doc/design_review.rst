@@ -258,3 +258,49 @@ Review of the changes
        vector after the reset is applied whole.
      - ``t_resets`` with the reset inside a ramp, and the weight-sum
        assertion of mh_wavg's checker.
+   * - 23
+     - The restore wait of 31 clocks holds only at zero skew. Lane 0 of a
+       subcarrier at skew 63 carries blocks 16 words older, so the interval
+       that re-initializes its offset after a load held words from before
+       the change, and a 228 LSB rotation moved the offset by only 47 to
+       243 LSB.
+     - High
+     - A restore pulse from mh_eq_adapt loads the wait with
+       31 + ceil(d / 4), with d the subcarrier's skew in the active
+       configuration. A restart flag keeps 31, because it is raised in
+       output-word time. A new request never shortens a wait that is
+       running.
+     - The bound assertions of mh_wavg_sc's checker on the request and its
+       wait, and every chain test bit exact with the model. No test yet
+       measures a rotated load at skew 63.
+   * - 24
+     - In a mass skew increase of 33 symbols or more the reference's own
+       invalid lanes make one interval low, its failure count becomes 1 and
+       it stops anchoring for 16 words while every other subcarrier is
+       excluded, so the anchor falls to Psi and the common phase moved by
+       up to 168 LSB.
+     - High
+     - A subcarrier is held back from anchoring by its high flag, which only
+       a decision that counts a high interval as a failure sets and which
+       clears with the failure count. A low interval no longer stops it.
+     - ``t_commit_skew``, ``t_random`` and ``t_skew_reference`` bit exact
+       with the model, and the high-flag assertion of mh_wavg_sc's checker.
+   * - 25
+     - A new restore request and a decision's clear in the same clock had no
+       stated order, and the automatic change to DD-LMS meets it at the end
+       of the alignment.
+     - Medium
+     - The new request wins. It stays pending with its own wait, so the
+       offset is re-initialized from words after the rotation.
+     - ``t_degenerate`` and ``t_resets_adapt`` bit exact with the model, and
+       the request assertion of mh_wavg_sc's checker.
+   * - 26
+     - The noisy flag could be cleared by a decision whose interval ended
+       before the noise, so a reference turning to noise anchored again for
+       a few words.
+     - Low
+     - A decision clears the noisy flag only when no noisy block of the
+       subcarrier came in the nine clocks from the word after the window's
+       last one to the decision clock.
+     - ``t_reference_dies`` bit exact with the model, and the noisy-flag
+       assertion of mh_wavg_sc's checker.
