@@ -258,3 +258,31 @@ Review of the changes
        vector after the reset is applied whole.
      - ``t_resets`` with the reset inside a ramp, and the weight-sum
        assertion of mh_wavg's checker.
+   * - 23
+     - A quarter-turn slip at the first pilot after a gap in sync, with the
+       false candidate's residual zero by chance (one case in four), makes
+       the tracker keep the false candidate with the old correction. The
+       slip is neither corrected nor counted, and the later failed checks
+       end sync, so the output stays rotated for about 1,000 symbols.
+     - Medium
+     - The first pilot after missed positions drops no candidate. Each
+       candidate absorbs its own residual into its own correction, the one
+       with residual zero is put in force, and the choice is made at the
+       following pilots, where the true candidate predicts with residual
+       zero. The slip is counted once. When the candidate left out of force
+       is the true one, the correction is right from the first later pilot
+       where the false one mismatches (three in four per pilot).
+     - Model self-test (slips of one to three quarter turns with a gap of
+       one and three positions, both kinds of source, corrected and counted
+       once), and ``unit_slice`` for the tracker against the model across
+       gaps.
+   * - 24
+     - The gap table says that a gap over no pilot position has no effect,
+       but a source that pauses over it misses the position 16 words after
+       its last pilot, which clears F_A during acquisition and restarts it.
+     - Low
+     - The table and the rule of pilot positions say that only a source
+       that ran on is unaffected by such a gap, and that a paused source
+       always misses a position.
+     - ``t_pilot_gap`` (10-word gap of a paused source in sync). No test
+       has such a gap during acquisition.
