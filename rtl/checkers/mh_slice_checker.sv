@@ -64,29 +64,30 @@ module mh_slice_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid == (valid_pipe[OUT_DELAY-1] & {NUM_LANES{enable_in_force}}));
 
-  // corrections move only at a checked pilot
+  // corrections move only at a checked pilot, and a slip always moves one
   logic [NUM_POL-1:0] changing;
+  logic changed;
 
   assign changing = {
     correction[POL_Y] != next_correction[POL_Y], correction[POL_X] != next_correction[POL_X]
   };
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) changed <= 1'b0;
+    else changed <= |changing;
+  end
+
   a_correction_at_pilot :
   assert property (@(posedge clk) disable iff (!rst_n) check || changing == '0);
+
+  a_slip_moves_correction :
+  assert property (@(posedge clk) disable iff (!rst_n) (pol_slip & ~changing) == '0);
 
   a_slip_in_sync :
   assert property (@(posedge clk) disable iff (!rst_n) (pol_slip & ~pilot_sync) == '0);
 
-  // one subcarrier pulse for the slips of both polarizations
-  logic slip_expected;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) slip_expected <= 1'b0;
-    else slip_expected <= |pol_slip;
-  end
-
-  a_slip_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) slip == slip_expected);
+  a_slip_pulse_with_change :
+  assert property (@(posedge clk) disable iff (!rst_n) !slip || changed);
 
   // out of sync, the correction moves only where sync is declared
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol

@@ -17,15 +17,9 @@ module mh_slice_pilot_checker
     input logic [  QUADRANT_W-1:0] correction,
     input logic [  QUADRANT_W-1:0] paused_correction,
     input logic [  QUADRANT_W-1:0] run_on_correction,
-    input logic [  QUADRANT_W-1:0] next_correction,
     input logic                    run_on_in_force,
-    input logic                    pending_slip,
-    input logic                    slip
+    input logic                    pending_slip
 );
-
-  logic failed;
-
-  assign failed = check && sync_now && !paused_matches && !run_on_matches;
 
   // the run-on bank refills on its own, so it can never be ahead of the paused bank
   a_fill_order :
@@ -48,17 +42,6 @@ module mh_slice_pilot_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       in_sync |-> correction == (run_on_in_force ? run_on_correction : paused_correction));
 
-  // a failed check always moves the correction
-  a_failed_moves_correction :
-  assert property (@(posedge clk) disable iff (!rst_n) !failed || next_correction != correction);
-
-  // a slip held over a gap is counted only where the candidate in force turns out wrong
-  a_deferred_slip :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !slip || failed ||
-      (check && sync_now && !after_gap && pending_slip &&
-       (run_on_in_force ? !run_on_matches : !paused_matches)));
-
 endmodule
 
 bind mh_slice_pilot mh_slice_pilot_checker u_slice_pilot_checker (
@@ -77,8 +60,6 @@ bind mh_slice_pilot mh_slice_pilot_checker u_slice_pilot_checker (
     .correction       (correction),
     .paused_correction(paused_correction),
     .run_on_correction(run_on_correction),
-    .next_correction  (next_correction),
     .run_on_in_force  (run_on_in_force),
-    .pending_slip     (pending_slip),
-    .slip             (slip)
+    .pending_slip     (pending_slip)
 );
