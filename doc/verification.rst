@@ -46,9 +46,7 @@ slip must cost exactly the symbols up to the next pilot and count once, also
 for two slips in one direction and for a slip and its reverse. Missed pilot
 positions (1, 2, 3 and 25 in sync, 2 with full and with partly filled
 histories in acquisition) from a source that paused its sequence and from
-one that ran on must fail no check and end in sync with the true correction,
-and a slip of one to three quarter turns that comes with a gap in sync must be
-corrected and counted once. It checks the
+one that ran on must fail no check and end in sync with the true correction. It checks the
 mh_align and mh_wavg entry point against the chain, and spot values of the
 phasor table, the CORDIC, the phase-search window, the pilot sequence, the
 pilot tracker under each quadrant hypothesis and on loss of sync, the

@@ -33,8 +33,7 @@ typedef struct {
 /* pilot state of one polarization, banks and candidates indexed 0 (paused) and 1 (run on) */
 typedef struct {
   int sync;
-  int kc, ks, ku;
-  int select, gap, pending; /* C, F and W of the specification */
+  int kc, ku;
   uint32_t s, u;
   int fill[2];
   uint32_t history[2][4];
@@ -46,7 +45,7 @@ typedef struct {
 int mh_pilot_quadrant(int re, int im);
 void mh_pilot_reset(mh_pilot_t *p);
 void mh_pilot_restart(mh_pilot_t *p);
-/* checked pilot of quadrant g, returns 1 when a polarization in sync counts a slip */
+/* checked pilot of quadrant g, returns 1 when a polarization in sync fails its check */
 int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count);
 /* missed pilot position */
 void mh_pilot_missed(mh_pilot_t *p);

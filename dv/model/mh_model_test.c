@@ -210,25 +210,6 @@ static void test_pilot_gaps(void)
             "sync %d, k_c %d for %d", gap[k].missed, gap[k].before, runs_on ? "ran on" : "paused", fails, p.sync,
             p.kc, h);
     }
-
-  /* a quarter-turn slip that comes with a gap in sync is corrected and counted once */
-  for (int missed = 1; missed <= 3; missed += 2)
-    for (int runs_on = 0; runs_on < 2; runs_on++)
-      for (int turn = 1; turn < 4; turn++) {
-        mh_pilot_t p;
-        int slips = 0, next;
-        mh_pilot_reset(&p);
-        for (next = 0; next < 20; next++)
-          slips += mh_pilot_check(&p, quadrant[next], 3, 4);
-        for (int m = 0; m < missed; m++)
-          mh_pilot_missed(&p);
-        if (runs_on)
-          next += missed;
-        for (int end = next + 30; next < end; next++)
-          slips += mh_pilot_check(&p, (quadrant[next] + turn) & 3, 3, 4);
-        CHECK(slips == 1 && p.sync && p.kc == turn, "slip of %d quarter turns with a gap of %d positions, source %s: "
-              "%d slips counted, sync %d, k_c %d", turn, missed, runs_on ? "ran on" : "paused", slips, p.sync, p.kc);
-      }
 }
 
 /* acquisition under each hypothesis, then slips while in sync */

@@ -37,49 +37,32 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
 
   /* tracking with the paused and the run-on candidate */
   if (p->sync) {
-    int r_s = (int)mh_mod(g - p->ks - quadrant_of(p->s), 4);
+    int r_s = (int)mh_mod(g - p->kc - quadrant_of(p->s), 4);
     int r_u = (int)mh_mod(g - p->ku - quadrant_of(p->u), 4);
-    int select_before = p->select;
-    int one_zero = (r_s == 0) != (r_u == 0);
-    int slip = 0;
+    int k_s = (int)mh_mod(g - quadrant_of(p->s), 4);
+    int k_u = (int)mh_mod(g - quadrant_of(p->u), 4);
+    int fail = r_s && r_u;
 
-    p->ks = (int)mh_mod(g - quadrant_of(p->s), 4);
-    p->ku = (int)mh_mod(g - quadrant_of(p->u), 4);
     p->s = step(p->s);
     p->u = step(p->u);
-    if (p->gap) {
-      p->gap = 0;
-      if (one_zero) {
-        p->select = r_s != 0;
-        p->pending = 1;
-      }
-    } else if (one_zero) {
-      int kept = r_s != 0;
-      if (kept) {
-        p->s = p->u;
-        p->ks = p->ku;
-      } else {
-        p->u = p->s;
-        p->ku = p->ks;
-      }
-      slip = p->pending && kept != select_before;
-      p->select = 0;
-      p->pending = 0;
+    if (!r_s && r_u) {
+      p->u = p->s;
+      p->ku = p->kc;
+    } else if (r_s && !r_u) {
+      p->s = p->u;
+      p->kc = p->ku;
+    } else if (fail) {
+      p->kc = k_s;
+      p->ku = k_u;
     }
-    if (r_s && r_u) {
-      slip = 1;
-      p->fails = p->fails < 15 ? p->fails + 1 : 15;
-    } else {
-      p->fails = 0;
-    }
-    p->kc = p->select ? p->ku : p->ks;
+    p->fails = fail ? (p->fails < 15 ? p->fails + 1 : 15) : 0;
     if (p->fails >= loss_need) {
       p->sync = 0;
       p->fails = 0;
       memset(p->fill, 0, sizeof p->fill);
       memset(p->hits, 0, sizeof p->hits);
     }
-    return slip;
+    return fail;
   }
 
   /* acquisition in both banks under the four hypotheses */
@@ -108,8 +91,7 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
         qualified++;
       }
     if (qualified == 1) {
-      p->kc = p->ks = p->ku = found;
-      p->select = p->gap = p->pending = 0;
+      p->kc = p->ku = found;
       p->s = p->history[ready[0][found] ? 0 : 1][found];
       p->u = p->history[ready[1][found] ? 1 : 0][found];
       p->sync = 1;
@@ -122,7 +104,6 @@ void mh_pilot_missed(mh_pilot_t *p)
 {
   if (p->sync) {
     p->u = step(p->u);
-    p->gap = 1;
     return;
   }
   if (p->fill[1] == 8)
