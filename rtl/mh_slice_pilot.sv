@@ -63,11 +63,7 @@ module mh_slice_pilot
   count_t failures;
   sequence_t lfsr;
   sequence_t run_on_lfsr;
-  quadrant_t paused_correction;
   quadrant_t run_on_correction;
-  logic run_on_in_force;
-  logic after_gap;
-  logic pending_slip;
 
   // a restart clears acquisition ahead of the pilot of its own word
   logic sync_now;
@@ -136,10 +132,6 @@ module mh_slice_pilot
   quadrant_t run_on_tracked;
   logic paused_matches;
   logic run_on_matches;
-  logic one_matches;
-  logic choose;
-  logic drop;
-  logic pending_taken;
   logic failed;
   logic lost;
 
@@ -147,26 +139,29 @@ module mh_slice_pilot
   assign run_on_predicted = predict(run_on_lfsr);
   assign tracked = quadrant - to_quadrant(predicted);
   assign run_on_tracked = quadrant - to_quadrant(run_on_predicted);
-  assign paused_matches = tracked == paused_correction;
+  assign paused_matches = tracked == correction;
   assign run_on_matches = run_on_tracked == run_on_correction;
-  assign one_matches = paused_matches != run_on_matches;
   assign failed = check && sync_now && !paused_matches && !run_on_matches;
+  assign slip = failed;
   assign lost = failed && reaches(failures_now, loss_count);
 
-  // the first pilot after a gap cannot tell a slip from the candidate choice, so it drops nothing
-  assign choose = check && sync_now && after_gap && one_matches;
-  assign drop = check && sync_now && !after_gap && one_matches;
-  assign pending_taken = drop && pending_slip && run_on_matches != run_on_in_force;
-  assign slip = failed || pending_taken;
+  always_comb begin
+    next_correction = correction;
+    if (check && sync_now) begin
+      if (paused_matches) next_correction = correction;
+      else if (run_on_matches) next_correction = run_on_correction;
+      else next_correction = tracked;
+    end else if (check && declare) begin
+      next_correction = winner;
+    end
+  end
 
-  // each candidate absorbs its own residual, a candidate that mismatches alone takes the other's state
+  // a candidate that mismatches alone takes the other's state
   sequence_t paused_stepped;
   sequence_t run_on_stepped;
   sequence_t paused_next;
   sequence_t run_on_next;
-  quadrant_t paused_correction_next;
   quadrant_t run_on_correction_next;
-  logic run_on_in_force_next;
 
   assign paused_stepped = advance(lfsr, predicted);
   assign run_on_stepped = advance(run_on_lfsr, run_on_predicted);
@@ -174,29 +169,14 @@ module mh_slice_pilot
   always_comb begin
     paused_next = paused_stepped;
     run_on_next = run_on_stepped;
-    paused_correction_next = tracked;
-    run_on_correction_next = run_on_tracked;
-    if (drop && paused_matches) begin
+    run_on_correction_next = run_on_correction;
+    if (paused_matches && !run_on_matches) begin
       run_on_next = paused_stepped;
-      run_on_correction_next = tracked;
-    end else if (drop) begin
+      run_on_correction_next = correction;
+    end else if (run_on_matches && !paused_matches) begin
       paused_next = run_on_stepped;
-      paused_correction_next = run_on_tracked;
-    end
-  end
-
-  always_comb begin
-    run_on_in_force_next = run_on_in_force;
-    if (choose) run_on_in_force_next = run_on_matches;
-    else if (drop) run_on_in_force_next = 1'b0;
-  end
-
-  always_comb begin
-    next_correction = correction;
-    if (check && sync_now) begin
-      next_correction = run_on_in_force_next ? run_on_correction_next : paused_correction_next;
-    end else if (check && declare) begin
-      next_correction = winner;
+    end else if (!paused_matches && !run_on_matches) begin
+      run_on_correction_next = run_on_tracked;
     end
   end
 
@@ -205,11 +185,7 @@ module mh_slice_pilot
     if (!rst_n) begin
       in_sync <= 1'b0;
       correction <= '0;
-      paused_correction <= '0;
       run_on_correction <= '0;
-      run_on_in_force <= 1'b0;
-      after_gap <= 1'b0;
-      pending_slip <= 1'b0;
       fill <= '0;
       history <= '0;
       hits <= '0;
@@ -224,12 +200,7 @@ module mh_slice_pilot
       if (check && sync_now) begin
         lfsr <= paused_next;
         run_on_lfsr <= run_on_next;
-        paused_correction <= paused_correction_next;
         run_on_correction <= run_on_correction_next;
-        run_on_in_force <= run_on_in_force_next;
-        after_gap <= 1'b0;
-        if (choose) pending_slip <= 1'b1;
-        else if (drop) pending_slip <= 1'b0;
         failures <= failed ? increment(failures_now) : '0;
         if (lost) begin
           in_sync <= 1'b0;
@@ -249,15 +220,10 @@ module mh_slice_pilot
           in_sync <= 1'b1;
           lfsr <= acquired_paused;
           run_on_lfsr <= acquired_run_on;
-          paused_correction <= winner;
           run_on_correction <= winner;
-          run_on_in_force <= 1'b0;
-          after_gap <= 1'b0;
-          pending_slip <= 1'b0;
         end
       end else if (missed && sync_now) begin
         run_on_lfsr <= step(run_on_lfsr);
-        after_gap   <= 1'b1;
       end else if (missed && fill_done) begin
         for (int h = 0; h < NUM_HYPOTHESES; h++) begin
           history[RUN_ON][h] <= step(history[RUN_ON][h]);
