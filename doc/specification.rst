@@ -1127,10 +1127,7 @@ subcarrier counts the output words since its last pilot position in D (0 to
 A pilot that falls in an invalid word, or on a disabled subcarrier, is
 therefore missed exactly 16 words after the previous position, and a gap
 longer than a pilot interval misses one position per 16 words. A gap that
-covers no pilot position has no effect on the pilot state when the source ran
-on over it. A source that pauses its symbol count over a gap of any length
-delays its later pilots, so the position 16 words after its last pilot is
-missed and the gap acts as one that covers a pilot position. The datapath reset
+covers no pilot position has no effect on the pilot state. The datapath reset
 clears D. Its value before the first checked pilot has no effect, because a
 missed position then changes nothing (see below), and a restart leaves it
 unchanged.
@@ -1189,10 +1186,10 @@ pilot. F_P is never below F_A, so F_A of 8 means that both banks are full.
 Hypothesis h is ready in bank b at a pilot where F_A was 8, d_h matched and
 ``N_b,h + 1 >= max(SYNC_COUNT, 1)``, with N_b,h taken before the pilot. Sync
 is declared at a pilot where exactly one hypothesis is ready, in either bank
-or in both. That h becomes k_c, k_s and k_u, and C, F and W are cleared. The
-paused state s is the new H_P,h if h is ready in bank P and the new H_A,h
-otherwise, the run-on state u is the new H_A,h if h is ready in bank A and
-the new H_P,h otherwise, and the polarization is in sync from this pilot on.
+or in both. That h becomes k_c and k_u. The paused state s is the new H_P,h
+if h is ready in bank P and the new H_A,h otherwise, the run-on state u is
+the new H_A,h if h is ready in bank A and the new H_P,h otherwise, and the
+polarization is in sync from this pilot on.
 
 When two or more hypotheses are ready at one pilot, none is taken and their
 counts go on, because a hypothesis a quarter turn off, or a history that
@@ -1208,101 +1205,72 @@ changes k_c only at the sync pilot and counts no slip. The banks play no part
 in sync, and F_P and F_A restart from zero when sync ends, so their values in
 sync do not matter.
 
-Tracking. In sync, a polarization holds the paused candidate (s, k_s) and the
-run-on candidate (u, k_u), each a sequence state with its own correction. The
-select bit C names the candidate in force (0 paused, 1 run-on), and k_c is
-always the correction of that candidate, k_s when C is 0 and k_u when C is 1.
-Two more bits are held. F is set from a missed position up to the next
-checked pilot. W marks that the candidate not in force has absorbed a nonzero
-residual at the first pilot after a gap, which is a slip if that candidate
-is the one finally kept. At a missed position, u takes one step and F is set,
-and s, k_s, k_u, C and W are unchanged. At each checked pilot, with the
-residuals ``r_s = (g - k_s - q(s)) mod 4`` and ``r_u = (g - k_u - q(u)) mod 4``
-and every other value taken before the pilot:
+Tracking. In sync, a polarization holds the paused candidate (s, k_c) and the
+run-on candidate (u, k_u). k_c is the correction in force, and k_u is used
+only by the check below. At a missed position, u takes one step, and s, k_c
+and k_u are unchanged. At each checked pilot, with the residuals
+``r_s = (g - k_c - q(s)) mod 4`` and ``r_u = (g - k_u - q(u)) mod 4`` taken
+before the pilot:
 
-1. s and u each take one step, whatever was received. Each candidate absorbs
-   its own residual: k_s becomes ``(g - q(s)) mod 4`` and k_u becomes
-   ``(g - q(u)) mod 4``.
-2. If F is set, this is the first pilot after missed positions and no
-   candidate is dropped. F is cleared. If exactly one residual is zero, C is
-   set to that candidate and W is set. Otherwise C and W are unchanged.
-3. If F is clear and exactly one residual is zero, the other candidate is
-   dropped. It takes the sequence state and correction of the kept one after
-   step 1. A slip is counted when W is set and the kept candidate is not the
-   one C named before the pilot. C and W are then cleared.
-4. If both residuals are nonzero, the check fails, the failure count E (0 to
-   15) increments, saturating, and a slip is counted. Otherwise E is cleared.
-5. When E reaches ``max(LOSS_COUNT, 1)`` the polarization leaves sync at this
-   pilot: F_P, F_A, every N_b,h and E are cleared, k_c keeps the value after
-   steps 1 to 3, and acquisition starts with the next pilot.
+1. s and u each take one step, whatever was received.
+2. If r_s is zero and r_u is not, u becomes s and k_u becomes k_c. If r_u is
+   zero and r_s is not, s becomes u and k_c becomes k_u. If both are zero,
+   both candidates are kept.
+3. If neither is zero, the check fails. k_c becomes ``(g - q(s)) mod 4`` and
+   k_u becomes ``(g - q(u)) mod 4``, with q taken before step 1, so each
+   candidate absorbs its own residual, and the failure count E (0 to 15)
+   increments, saturating. Otherwise E is cleared.
+4. When E reaches ``max(LOSS_COUNT, 1)`` the polarization leaves sync at this
+   pilot: F_P, F_A, every N_b,h and E are cleared, k_c keeps the value from
+   steps 2 and 3, and acquisition starts with the next pilot.
 
-The new k_c, taken with C after step 3, is in force from the pilot's own lane.
-A pilot counts at most one slip, because a dropped candidate needs one zero
-residual and a failed check needs none.
-
-With equal candidates the residuals are equal, F is clear and C and W are
-zero, so the check reduces to the single-sequence check: every residual is
-absorbed into k_c, so r also equals the quadrant step from the previous pilot
-to this one minus the predicted step, which a constant quarter-turn rotation
-of the symbols cannot change. This is the quadrant-invariant check of loss of
-sync. A single slip fails it once, so it is corrected without loss of sync
-when LOSS_COUNT is at least 2, and two slips at consecutive pilots are both
-undone.
-
-At the first pilot after a gap a slip cannot be told from the choice between
-the candidates, because the pilot is consistent with either candidate and
-some slip. Both candidates are therefore kept there, and the one whose
-residual is zero is put in force, which is right whenever no slip came with
-the gap. The true candidate has absorbed any slip into its own correction, so
-it goes on predicting with residual zero, and the false one mismatches three
-pilots in four and is then dropped. A slip that comes with a gap is counted
-once, at the first pilot after the gap when both residuals are nonzero, or
-otherwise when the candidate left out of force is kept.
+Steps 2 and 3 give the new k_c that is in force from the pilot's own lane.
+With equal candidates the residuals are equal and the check reduces to the
+single-sequence check: every residual is absorbed into k_c, so r also equals
+the quadrant step from the previous pilot to this one minus the predicted
+step, which a constant quarter-turn rotation of the symbols cannot change.
+This is the quadrant-invariant check of loss of sync. A single slip fails it
+once, so it is corrected without loss of sync when LOSS_COUNT is at least 2,
+and two slips at consecutive pilots are both undone.
 
 The cases of a gap resolve as follows.
 
 ==============================================  ==================================================
 Case                                            Outcome
 ==============================================  ==================================================
-Gap over no pilot position, source ran on       No effect
-Gap of a source that paused                     The position 16 words after the previous pilot is
-                                                missed, whatever the length of the gap, and the
-                                                rows below apply
-Gap in sync, source paused                      r_s is zero at the first pilot and s stays in
-                                                force. u is dropped at the first later pilot
-                                                where it mismatches (three in four), and no slip
-                                                is counted
-Gap in sync, source ran on                      The same with the roles swapped. k_c takes k_u at
-                                                the first pilot, or keeps k_s when q(s) equals
-                                                q(u), in which case the two are equal
+Gap that covers no pilot position               No effect, whether the source paused or ran on
+Gap in sync, source paused                      r_s is zero at the next pilot. The run-on candidate
+                                                is dropped at the first pilot where it mismatches
+                                                (three in four), and no slip is counted
+Gap in sync, source ran on                      r_u is zero, the paused candidate is dropped in the
+                                                same way and k_c takes k_u, and no slip is counted
 Gap longer than a pilot interval                u takes one step per missed position, so the
                                                 outcome is as above for any length
-Slip with a gap, candidate in force is true     Corrected at the first pilot after the gap and
-                                                counted once
-Slip with a gap, other candidate is true        The true candidate absorbs the slip at the first
-                                                pilot after the gap. k_c takes its correction at
-                                                the first later pilot where the false one
-                                                mismatches (three in four), and the slip is
-                                                counted there unless it already was
-Slip after the first pilot, both kept           The false candidate matches by chance one time in
-                                                four and is kept alone. Its later checks fail, and
-                                                sync is lost after LOSS_COUNT failures
 Gap while acquiring with F_A of 8               Bank A steps over the gap and bank P does not. The
                                                 bank that matches the source goes on counting, and
                                                 the other gives chance matches that can only tie
-Gap while acquiring with F_A below 8            F_A is cleared, bank A fills again, and neither
-                                                bank counts until it is full. A short gap of a
-                                                paused source therefore restarts the earliest
-                                                sync
+Gap while acquiring with F_A below 8            Bank A fills again, and neither bank counts until
+                                                it is full
+Slip at the first pilot after a gap             Both residuals are nonzero, one slip is counted,
+                                                each candidate absorbs its residual, and the next
+                                                pilot picks the candidate. Until then k_c is the
+                                                paused candidate's, so a source that ran on has
+                                                the slip corrected at that next pilot
+Slip while both candidates are kept             The wrong candidate matches by chance one time in
+                                                four and is kept alone. Its later checks fail, and
+                                                sync is lost after LOSS_COUNT failures
 Subcarrier disabled and enabled again           No pilot is checked while disabled, so u runs on
-                                                and the first pilot after re-enabling is the first
-                                                pilot after missed positions
+                                                and the first pilot after re-enabling decides
+Pilot later than 16 words after the last        A source whose symbol count pauses over invalid
+                                                words gives a missed position 16 words after the
+                                                previous pilot, and the late pilot sets D to 0,
+                                                so it is treated as a paused source
 ==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
-checked pilot at which at least one polarization in sync counts a slip. A
-slip that hits both polarizations therefore counts once. SC_SLIPS counts the
-pulses and saturates at 65535.
+checked pilot at which at least one polarization is in sync and its check
+fails. A slip that hits both polarizations therefore counts once. SC_SLIPS
+counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
 reaches mh_slice with that word's phase. It takes both polarizations of the
@@ -1322,8 +1290,8 @@ the slip pulse are new in clock T - B - 2. Through the status register of
 mh_csr, a read that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS
 as they stand after the pilots of output words up to t - 34 (output word o is
 at the output ports in clock o + 40). The datapath reset takes every
-polarization out of sync and clears k_c, k_s, k_u, s, u, C, F, W, every
-H_b,h, F_P, F_A, every N_b,h, E, D and the slip pulse.
+polarization out of sync and clears k_c, k_u, s, u, every H_b,h, F_P, F_A,
+every N_b,h, E, D and the slip pulse.
 
 Pilot sequence
 --------------
