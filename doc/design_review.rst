@@ -311,24 +311,27 @@ Review of the changes
        slip is neither corrected nor counted, and the later failed checks
        end sync, so the output stays rotated for about 1,000 symbols.
      - Medium
-     - The first pilot after missed positions drops no candidate. Each
-       candidate absorbs its own residual into its own correction, the one
-       with residual zero is put in force, and the choice is made at the
-       following pilots, where the true candidate predicts with residual
-       zero. The slip is counted once. When the candidate left out of force
-       is the true one, the correction is right from the first later pilot
-       where the false one mismatches (three in four per pilot).
-     - Model self-test (slips of one to three quarter turns with a gap of
-       one and three positions, both kinds of source, corrected and counted
-       once), and ``unit_slice`` for the tracker against the model across
-       gaps.
+     - Not fixed. A rule that keeps both candidates at the first pilot after
+       missed positions, each with its own correction, and chooses at the
+       following pilots was built and matched the model, but it counted one
+       slip after a run-on gap once per polarization at different pilots and
+       broke the pilot properties of the formal harness, so it was not
+       taken. The case stands in the known issues.
+     - ``unit_slice`` (slips at the first pilot after a run-on and a paused
+       gap) fails on the slip count and is listed as a known failure.
    * - 28
      - The gap table says that a gap over no pilot position has no effect,
        but a source that pauses over it misses the position 16 words after
        its last pilot, which clears F_A during acquisition and restarts it.
      - Low
-     - The table and the rule of pilot positions say that only a source
-       that ran on is unaffected by such a gap, and that a paused source
-       always misses a position.
-     - ``t_pilot_gap`` (10-word gap of a paused source in sync). No test
-       has such a gap during acquisition.
+     - Not fixed. The text of the gap table is left as it stands and the
+       case stands in the known issues.
+     - No test has a short gap of a paused source during acquisition.
+   * - 29
+     - With CMA_INTERVALS at 0 or 1, an automatic change to DD-LMS inside
+       the wait after a re-seed starts the row alignment early, on cross
+       sums that still hold words of the degenerate rows.
+     - Low
+     - Not fixed. The reset value of CMA_INTERVALS is well above 1, and the
+       case stands in the known issues.
+     - No test programs CMA_INTERVALS below 2 with a re-seed.
