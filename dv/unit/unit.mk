@@ -1,4 +1,4 @@
-UNIT_TESTS := unit_slice unit_align_wavg unit_csr unit_ram
+UNIT_TESTS := unit_slice unit_slice_gap unit_align_wavg unit_csr unit_ram
 # modules are not inlined, as in the top-level testbench, to keep the generated C++ small
 UNIT_FLAGS := --binary --timing --assert -O3 -fno-inline --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
               --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm -MAKEFLAGS OPT_FAST=$(OPT_FAST)
@@ -6,6 +6,10 @@ UNIT_FLAGS := --binary --timing --assert -O3 -fno-inline --timescale 1ns/1ps -Wn
 unit_slice_TOP := tb_slice
 unit_slice_F := dv/unit/slice/slice.f
 unit_slice_NUM_SC := 2
+unit_slice_gap_TOP := tb_slice
+unit_slice_gap_F := dv/unit/slice/slice.f
+unit_slice_gap_NUM_SC := 2
+unit_slice_gap_ARGS := -GGAP_SLIP_CASE=1
 unit_align_wavg_TOP := tb_align_wavg
 unit_align_wavg_F := dv/unit/align_wavg/align_wavg.f
 unit_align_wavg_NUM_SC := 3
@@ -21,7 +25,7 @@ unit_ram_F := dv/unit/ram/ram.f
 $(UNIT_DIR)/%/Vtb: $(RTL_SRCS) $$(shell cat $$($$*_F)) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	@mkdir -p $(dir $@)
 	@rm -f $@
-	verilator $(UNIT_FLAGS) $(TB_COV_FLAGS) --top-module $($*_TOP) $(if $($*_NUM_SC),-GNUM_SC=$($*_NUM_SC)) -f $(RTL_F) $(TB_CHECKERS) \
+	verilator $(UNIT_FLAGS) $(TB_COV_FLAGS) --top-module $($*_TOP) $(if $($*_NUM_SC),-GNUM_SC=$($*_NUM_SC)) $($*_ARGS) -f $(RTL_F) $(TB_CHECKERS) \
 	  -f $($*_F) $(abspath $(TB_MODEL_LIB)) -Mdir $(dir $@)obj -o $(abspath $@)
 
 $(UNIT_DIR)/%.result: $(UNIT_DIR)/%/Vtb tb-always

@@ -1,7 +1,8 @@
 module tb_slice
   import mh_pkg::*;
 #(
-    parameter int NUM_SC = 2
+    parameter int NUM_SC = 2,
+    parameter bit GAP_SLIP_CASE = 1'b0
 );
 
   import "DPI-C" function void mh_unit_slice_init(input int num_sc);
@@ -28,14 +29,17 @@ module tb_slice
   localparam int CORRUPT_LAST = 10_000;
   localparam int RESTART_WORD = 11_000;
 
-  // valid gaps on sc 0, over which its source runs on or pauses, the last four with a slip at the
-  // first pilot after the gap
-  localparam int NUM_GAPS = 6;
-  localparam int GAP_FIRST[NUM_GAPS] = '{12_000, 13_000, 14_000, 14_500, 15_000, 15_500};
-  localparam bit GAP_RUNS_ON[NUM_GAPS] = '{1, 0, 1, 0, 1, 0};
-  localparam int GAP_TURNS[NUM_GAPS] = '{0, 0, 1, 1, -1, -1};
+  localparam string NAME = GAP_SLIP_CASE ? "unit_slice_gap" : "unit_slice";
+
+  // valid gaps on sc 0, over which its source runs on or pauses, and in the gap-slip case four more
+  // with a slip at the first pilot after the gap
+  localparam int MAX_GAPS = 6;
+  localparam int NUM_GAPS = GAP_SLIP_CASE ? MAX_GAPS : 2;
+  localparam int GAP_FIRST[MAX_GAPS] = '{12_000, 13_000, 14_000, 14_500, 15_000, 15_500};
+  localparam bit GAP_RUNS_ON[MAX_GAPS] = '{1, 0, 1, 0, 1, 0};
+  localparam int GAP_TURNS[MAX_GAPS] = '{0, 0, 1, 1, -1, -1};
   localparam int GAP_WORDS = 40;
-  localparam int GAP_SLIPS = 4;
+  localparam int GAP_SLIPS = GAP_SLIP_CASE ? 4 : 0;
   localparam int SETTLE_WORD = 1000;
 
   logic clk = 0;
@@ -126,8 +130,8 @@ module tb_slice
 
   function void finish();
     $display("tb_slice: %0d symbols compared, %0d slip pulses on sc 0", compared, slip_pulses[0]);
-    if (errors == 0) $display("unit_slice PASSED");
-    else $display("unit_slice FAILED with %0d errors", errors);
+    if (errors == 0) $display("%s PASSED", NAME);
+    else $display("%s FAILED with %0d errors", NAME, errors);
     $finish;
   endfunction
 
