@@ -51,7 +51,7 @@ FORMAL_PROPERTIES := csr:idle csr:wait csr:marker wavg_weights:sum wavg_weights:
                      slice_pilot:residual slice_pilot:slip slice_pilot:hold align:skew
 
 formal:
-	@sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROPERTIES)
+	@JOBS=$(JOBS) sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROPERTIES)
 
 # The coverage build runs every test of make test and the unit testbenches, with the same
 # verdicts. Bound checkers are left out of the figure because they are verification code that

@@ -1,25 +1,36 @@
 #!/bin/sh
 # Every property gets its own line. The run fails unless every task ends in
-# PASS, so an undecided or timed-out proof counts as a failure.
+# PASS, so an undecided or timed-out proof counts as a failure. The proofs
+# run JOBS at a time, each in a call of this script with --one.
 
-out=$1
-shift
-mkdir -p "$out"
-failed=0
-
-for property in "$@"; do
+if [ "$1" = --one ]; then
+    out=$2
+    property=$3
     file=${property%%:*}
     task=${property#*:}
     dir=$out/${file}_$task
+    rm -rf "$dir" "$dir.status"
     start=$(date +%s)
     timeout 600 sby -f -d "$dir" "dv/formal/$file.sby" "$task" > "$dir.log" 2>&1
     seconds=$(( $(date +%s) - start ))
-    status=$(cat "$dir/status" 2>/dev/null | cut -d' ' -f1)
+    status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
     kind=$(sed -n 's/^mode *//p' "dv/formal/$file.sby")
     depth=$(sed -n 's/^depth *//p' "dv/formal/$file.sby")
     [ "$kind" = bmc ] && kind="bmc depth $depth"
     printf 'formal: %-24s %-16s %-5s %4d s\n' "$file.$task" "$kind" "${status:-ERROR}" "$seconds"
-    [ "$status" = PASS ] || failed=1
-done
+    echo "${status:-ERROR}" > "$dir.status"
+    exit 0
+fi
 
+out=$1
+shift
+mkdir -p "$out"
+printf '%s\n' "$@" | xargs -P "${JOBS:-2}" -n 1 sh "$0" --one "$out"
+
+failed=0
+for property in "$@"; do
+    file=${property%%:*}
+    task=${property#*:}
+    [ "$(cat "$out/${file}_$task.status" 2>/dev/null)" = PASS ] || failed=1
+done
 exit $failed
