@@ -193,8 +193,8 @@ Review of the changes
      - High
      - A subcarrier anchors a lane only while its block quality is at most
        VAR_THRESHOLD, no block of it has exceeded VAR_THRESHOLD since its
-       last interval that was not high, and its failure count is zero. A
-       noisy reference therefore stops anchoring with its first noisy block
+       last interval that was not high, and no high interval holds it back
+       (see 24). A noisy reference therefore stops anchoring with its first noisy block
        and the next weighted subcarrier anchors instead.
      - ``t_reference_dies`` with the reference turned to noise, no slip
        counted on the others.

@@ -329,15 +329,11 @@ t_fo_wander        rms error of FO_FREQ against the offset from    passes, 0.252
 t_fo_lock          lock within 9,000 words                         passes, 822, 594, 258, 754 and 646 words
 unit_align_wavg    phase to mh_slice held during the reference's   passes, at most 15.2 LSB
                    gap under a 4 MHz ramp
-t_random           common phase step at most 64 LSB                fails, 382 LSB at aligned word 8687 after the
-                                                                   commit that changes every skew with the
-                                                                   anchor rules of 688eb40, and with the pilot
-                                                                   rule of the two kept candidates the run stops
-                                                                   at clock 4,816 on the bound assertion that a
-                                                                   slip moves the correction
-unit_slice         one slip pulse per slip, also for a slip at     fails, 11 pulses for 9 slips, because after a
-                   the first pilot after a gap                     run-on gap the two polarizations count the
-                                                                   same slip at two different pilots
+t_random           common phase step at most 64 LSB                fails, 370 LSB at aligned word 8687 after the
+                                                                   commit that changes every skew
+unit_slice_gap     one slip pulse per slip, also for a slip at     fails, 22 pulses for 9 slips, because a slip at
+                   the first pilot after a gap                     the first pilot after a gap can be taken for the
+                                                                   choice of candidate (design review 27)
 =================  ==============================================  ==================================================
 
 Each of these checks was also run against the RTL of the previous release
@@ -353,9 +349,12 @@ wait, the high flag and the noisy flag were merged.
 Unit testbenches
 ----------------
 
-Two units have testbenches of their own in ``dv/unit``. Each drives the unit
-through its interfaces, compares every output in every clock with the model's
-unit entry point and runs in ``make test`` at its own size.
+Five testbenches in ``dv/unit`` drive a unit through its interfaces or
+ports. The unit testbenches of mh_slice, mh_align with mh_wavg and
+mh_eq_adapt compare every output in every clock with the model's unit entry
+point. unit_csr checks mh_csr against its own model of the register port
+rules, and unit_ram checks the RAM wrapper against a behavioural array in the
+testbench. Each runs in ``make test`` at its own size.
 
 =================  =======  ====================================================================
 Testbench          NUM_SC   Stimulus and checks
@@ -363,10 +362,11 @@ Testbench          NUM_SC   Stimulus and checks
 unit_slice         2        symbols under each of the four quadrant hypotheses, one slip, two
                             slips in one direction, a slip and its reverse, corrupted pilots
                             until sync is lost, a restart, gaps of 40 words over which the
-                            source runs on or pauses, four of them with a quarter-turn slip at
-                            the first pilot after the gap; outputs, k_c, sync and slip pulses
-                            bit exact, slip pulses equal the slips injected, none before word
-                            1,000
+                            source runs on or pauses; outputs, k_c, sync and slip pulses bit
+                            exact, slip pulses equal the slips injected, none before word 1,000
+unit_slice_gap     2        the stimulus of unit_slice and four more gaps of 40 words, run-on
+                            and paused, each with a quarter-turn slip at the first pilot after
+                            the gap, the same checks
 unit_align_wavg    3        mh_align and mh_wavg together with skews 5, 0 and 13, a silent and
                             a noisy subcarrier, 400 words unlocked, a restore pulse, a handover
                             commit, a subcarrier disabled and enabled, then from word 16,384 a
@@ -376,6 +376,13 @@ unit_align_wavg    3        mh_align and mh_wavg together with skews 5, 0 and 13
                             exact, delayed data exact, and the phase sent to mh_slice for the
                             other subcarriers, as a 16-word mean against the ramp, within 64 LSB
                             of its value before the gap until 400 words after it
+unit_csr           1        a commit request in every superframe position that accepts a write
+                            and one during ``rst_n``, the marker at every boundary, writes in
+                            positions 0 and 1 held until position 2, an error response as the
+                            first access after each reset alone
+unit_ram                    random writes and reads with read pauses at two sizes kept in flops
+                            and three tiled over macros, the form chosen by each size, read data
+                            against a behavioural array
 =================  =======  ====================================================================
 
 Adaptation tests
@@ -470,8 +477,8 @@ t_degenerate         passes, one re-seed per subcarrier, crosstalk at most 0.001
 t_leakage            passes, BER at most 1.0e-4 with the reset steps                       11 s
 t_coef_load_adapt    passes, an unrelated commit moves the taps of a subcarrier by 60 to   7 s
                      89 LSB in all, largest common-phase step 2 LSB
-t_resets_adapt       fails, common-phase steps of 449 LSB during the re-acquisition after    10 s
-                     ``rst_n``, 490 LSB after the degenerate load and 265 LSB when
+t_resets_adapt       fails, common-phase steps of 498 LSB during the re-acquisition after    10 s
+                     ``rst_n``, 456 LSB after the degenerate load and 313 LSB when
                      subcarrier 1 reaches DD-LMS, no re-seed of subcarrier 1 (above)
 t_resets_degenerate  passes, subcarrier 1 re-seeded once, crosstalk 0.000, largest          7 s
                      common-phase step 8 LSB
@@ -504,17 +511,6 @@ Every other top-level test             5 to 9 s
 ``make test``, builds included         503 to 533 s
 ``make elab``                          107 to 159 s
 =====================================  ==================
-
-Planned tests
--------------
-
-The following tests wait for the adaptation. The rules they check are
-already in the specification.
-
-=====================  ==========================================================================
-Test                   Stimulus and checks
-=====================  ==========================================================================
-=====================  ==========================================================================
 
 Bound checkers
 --------------
