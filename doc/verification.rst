@@ -634,6 +634,7 @@ mh_csr_layout      391.8     31.8     793.2     27.5     0.0        0.0       1,
 mh_eq_mult         665.3     51.3     1,215.1   45.2     0.0        0.0       358       41.8   3,176   0    pass
 mh_eq_sum          671.8     30.6     1,220.3   29.9     0.0        0.0       1,119     44.5   8,905   0    pass
 mh_bps_lane        1,073.2   26.3     1,435.7   32.0     0.0        0.0       747       43.1   6,172   0    pass
+mh_fo_loop         500.5     19.2     1,147.9   27.5     0.0        0.0       570       40.9   4,795   0    pass
 =================  ========  =======  ========  =======  =========  ========  ========  =====  ======  ===  ==========
 
 Every net of these units is routed.
