@@ -635,6 +635,12 @@ mh_eq_mult         665.3     51.3     1,215.1   45.2     0.0        0.0       35
 mh_eq_sum          671.8     30.6     1,220.3   29.9     0.0        0.0       1,119     44.5   8,905   0    pass
 mh_bps_lane        1,073.2   26.3     1,435.7   32.0     0.0        0.0       747       43.1   6,172   0    pass
 mh_fo_loop         500.5     19.2     1,147.9   27.5     0.0        0.0       570       40.9   4,795   0    pass
+mh_fo_angle        310.0     37.2     1,054.5   40.0     0.0        0.0       583       40.4   5,073   0    pass
 =================  ========  =======  ========  =======  =========  ========  ========  =====  ======  ===  ==========
 
-Every net of these units is routed.
+Every net of these units is routed. The other units have no routed result
+yet. mh_wavg_layout reached global routing with a worst setup slack of
++97.5 ps at the slow corner and no negative slack, and its detailed routing
+was stopped before it finished. mh_eq_adapt_sc, mh_fo_derotator,
+mh_slice_sc and mh_align_sc have not been laid out. Until mh_ram_1r1w maps
+its arrays to the register-file macros, mh_align_sc is laid out with flops.
