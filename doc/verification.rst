@@ -95,47 +95,43 @@ falls between therefore count as two. Slips are counted per subcarrier and
 polarization stream and summed over the 16 streams.
 
 ``make accuracy`` runs both parts with seed 21 and the Es/N0 that each search
-finds. The other seeds ran one part at a given Es/N0, for example
-``make accuracy ACCURACY_ARGS="1048576 14.59 22 0 1"`` for the fixed-tap part
-of seed 22 and ``make accuracy ACCURACY_ARGS="1048576 12.79 22 0 2"`` for
-the adaptation part. The fixed-tap figures of seeds 22 and 23 were taken
-before the double-precision chain could adapt. The fixed-tap chains are
-unchanged since.
+finds. Seeds 22 and 23 ran at the Es/N0 of seed 21, for example
+``make accuracy ACCURACY_ARGS="1048576 14.58 22"`` for both parts of seed 22
+and ``make accuracy ACCURACY_ARGS="1048576 12.78 22 0 2"`` for its adaptation
+part at the Es/N0 of that part. Every run below was made on the final model.
 
 =============================================  ======================  =============================================
 Fixed taps                                     Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
 Es/N0 for double-precision BER 1e-2            set by the search       14.58 dB (seed 21)
-BER, fixed point against double precision      within 10 %             1.0075e-2 / 1.0045e-2, 1.0045e-2 /
-                                                                       1.0006e-2, 1.0054e-2 / 1.0003e-2
-                                                                       (+0.3 %, +0.4 %, +0.5 %)
-Slips of the phase estimate                    none given              32, 32, 60
-Output slips corrected                                                 33, 32, 47
+BER, fixed point against double precision      within 10 %             1.0088e-2 / 1.0061e-2, 1.0046e-2 /
+                                                                       1.0019e-2, 1.0042e-2 / 1.0022e-2
+                                                                       (+0.27 %, +0.27 %, +0.19 %)
+Slips of the phase estimate                    none given              16, 32, 0
+Output slips corrected                                                 16, 32, 0
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
-Longest correction                             64 symbols              62, 55, 63 symbols
+Longest correction                             64 symbols              46, 57, 0 symbols
 =============================================  ======================  =============================================
 
 =============================================  ======================  =============================================
 Adaptation from identity taps                  Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
-Es/N0 for double-precision BER 1e-2            set by the search       12.79 dB (seed 21)
-BER, fixed point against double precision      within 10 %             9.6956e-3 / 9.6947e-3, 9.6745e-3 /
-                                                                       9.7058e-3, 9.6850e-3 / 9.6880e-3
-                                                                       (+0.01 %, -0.3 %, -0.03 %)
-Slips of the phase estimate                    none given              128, 96, 112
-Output slips corrected                                                 123, 96, 108
+Es/N0 for double-precision BER 1e-2            set by the search       12.78 dB (seed 21)
+BER, fixed point against double precision      within 10 %             9.6684e-3 / 9.6910e-3, 9.6538e-3 /
+                                                                       9.6809e-3, 9.6363e-3 / 9.6691e-3
+                                                                       (-0.23 %, -0.28 %, -0.34 %)
+Slips of the phase estimate                    none given              48, 32, 16
+Output slips corrected                                                 41, 32, 20
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
-Longest correction                             64 symbols              63, 62, 60 symbols
-Crosstalk at the end, fixed and double         none given              at most 0.0003
-Re-seeds                                       none given              none
+Longest correction                             64 symbols              62, 63, 59 symbols
+Crosstalk at the end, fixed and double         none given              at most 0.0002 (seed 21)
+Re-seeds                                       none given              none (seed 21)
 =============================================  ======================  =============================================
 
-The slips of the estimate came in equal numbers on every subcarrier (2 per
-stream on seeds 21 and 22 with fixed taps, 4 on seed 23 except 2 on
-subcarrier 0, and 8, 6 and 7 per stream with adaptation on seeds 21 to 23),
-which point to slips of the common phase, and the pilots of every subcarrier
-undid them. The adapted equalizer reaches a BER of 1e-2 at 1.8 dB less Es/N0 than the
-channel's fixed taps, which are a single center tap per row.
+The adapted equalizer reaches a BER of 1e-2 at 1.8 dB less Es/N0 than the
+channel's fixed taps, which are a single center tap per row. With the
+adaptation at 14.58 dB, seeds 22 and 23 gave a fixed-point BER of 3.11e-3
+against 3.12e-3 and 3.11e-3 in double precision, with no slip.
 
 Testbench
 ---------

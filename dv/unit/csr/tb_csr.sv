@@ -8,6 +8,10 @@ module tb_csr
   localparam logic [APB_ADDR_W-1:0] STATUS_ADDR = APB_ADDR_W'('h008);
   localparam logic [APB_ADDR_W-1:0] MISALIGNED_ADDR = APB_ADDR_W'('h00E);
   localparam logic [APB_ADDR_W-1:0] REF_CFG_ADDR = APB_ADDR_W'('h010);
+  localparam logic [APB_ADDR_W-1:0] SC_BASE_ADDR = APB_ADDR_W'('h100);
+  localparam int SC_STRIDE = 'h20;
+  localparam int SC_UNMAPPED_OFFSET = 'h1C;
+  localparam logic [APB_DATA_W-1:0] STATUS_FIELDS = APB_DATA_W'('h77);
 
   logic clk = 1'b0;
   logic rst_n;
@@ -121,6 +125,8 @@ module tb_csr
     end
   end
 
+  logic [APB_DATA_W-1:0] read_data;
+
   task automatic access (input logic write, input logic [APB_ADDR_W-1:0] address,
                          input logic [APB_DATA_W-1:0] data, input logic expect_error);
     paddr <= address;
@@ -132,6 +138,7 @@ module tb_csr
     @(posedge clk);
     penable <= 1'b1;
     do @(posedge clk); while (!pready);
+    read_data = prdata;
     if (pslverr !== expect_error) begin
       $display("unit_csr: pslverr %b at 0x%03h, expected %b", pslverr, address, expect_error);
       errors++;
@@ -190,6 +197,23 @@ module tb_csr
     access (1'b1, REF_CFG_ADDR, 32'h1, 1'b0);
     if (frame != 2) begin
       $display("unit_csr: write in the hold window completed in position %0d", frame);
+      errors++;
+    end
+
+    // every offset of a subcarrier at or above NUM_SC, and the unused offset of each present one
+    for (int sc = 0; sc < 8; sc++) begin
+      for (int offset = 0; offset < SC_STRIDE; offset += 4) begin
+        access (1'b0, SC_BASE_ADDR + APB_ADDR_W'(sc * SC_STRIDE + offset), '0,
+                sc >= NUM_SC || offset == SC_UNMAPPED_OFFSET);
+        @(posedge clk);
+      end
+    end
+
+    // bits of STATUS outside its fields read zero
+    access (1'b0, STATUS_ADDR, '0, 1'b0);
+    @(posedge clk);
+    if ((read_data & ~STATUS_FIELDS) != '0) begin
+      $display("unit_csr: STATUS 0x%08h has bits set outside its fields", read_data);
       errors++;
     end
 

@@ -23,34 +23,35 @@ demapper with a fixed latency of 40 clocks at 450 MHz.
 | Unit | Function |
 |---|---|
 | mh_eq | eight 2x2 butterflies, 7 T/2-spaced taps, 12-bit coefficients, three real multiplies per complex product, every product registered |
-| mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0, leakage, frozen, CMA, DD-LMS and automatic modes, row alignment, degenerate-solution check with re-seed, per-subcarrier loads, adaptation loop delay of 24 clocks |
-| mh_fo | fourth-power differential detector over every included subcarrier, second-order loop with acquisition and tracking gains, lock detector, one NCO with four lane phasors |
+| mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0 with one rounded gradient per component, DD-LMS steps only while the frequency loop is locked, sign-and-magnitude leakage, frozen, CMA, DD-LMS and automatic modes, row alignment from word-by-word fourth-power cross sums over two intervals, degenerate-solution check with re-seed and a wait of two intervals before the alignment, per-subcarrier loads, adaptation loop delay of 24 clocks |
+| mh_fo | fourth-power differential detector over every included subcarrier, one symbol apart while acquiring and four symbols apart in lock, second-order loop with acquisition and tracking gains and a gear shift of the proportional gain after lock, integral cleared when lock sets, lock detector, one NCO with four lane phasors |
 | mh_bps | 16 test phases over a quarter turn, joint over both polarizations, centered 32-symbol window, arg-min and quality, +t and -t rotations from shared products |
-| mh_align | unwrap, symbol-granular skew of 0 to 63 symbols with restart on a skew change, per-lane phases, valids and pilot flags, offset removal |
-| mh_wavg | per-lane weighted average of the resolved phases, reciprocal weights from the decision-error variance, 16-step ramp with an exact sum, failure and restore, offset trackers, reference selection and handover, SNR estimate |
-| mh_slice | phasor derotation, per-polarization pilot acquisition and cycle-slip correction, 16QAM Gray decisions, soft scaling, output balance to 40 clocks |
+| mh_align | unwrap, symbol-granular skew of 0 to 63 symbols with restart on a skew change, per-lane phases, valids and pilot flags, offset removal, data delay in register-file macros |
+| mh_wavg | per-lane weighted average of the resolved phases against an anchor chain (reference, else the lowest weighted subcarrier that can anchor, else the common phase six words before), noisy and high flags that stop a subcarrier anchoring, restore requests with a wait that covers the skew, the reference kept through a mass skew change, reciprocal weights from the decision-error variance, 16-step ramp with an exact sum, failure and restore, offset trackers, reference selection and handover, SNR estimate |
+| mh_slice | phasor derotation, per-polarization pilot acquisition and cycle-slip correction with a paused and a run-on candidate across valid gaps, 16QAM Gray decisions, soft scaling, output balance to 40 clocks |
 | mh_csr | complete register map, shadow and active configuration, commit at superframe boundaries, both resets, status, slip and re-seed counters, adapted-tap readback |
+| mh_ram_1r1w | arrays of at most 4,096 bits in flops, larger ones tiled over the ASAP7 register-file macros, with simulation models of the macros |
 
 ## Layout of the repository
 
 | Folder | Contents |
 |---|---|
-| rtl | the design, its file lists and the checker modules in `rtl/checkers` |
-| dv | the C reference model, the top-level testbench, the unit testbenches, the formal harnesses and the mutant table |
-| doc | specification, interface, verification plan and design review |
+| rtl | the design, its file lists, the macro models in `rtl/macros` and the checker modules in `rtl/checkers` |
+| dv | the C reference model, the top-level testbench with its cover points, the unit testbenches, the formal harnesses and the mutant table |
+| doc | specification, interface, verification plan, implementation and design review |
 | sw | the register header |
-| syn | synthesis and layout flow configuration |
-| scripts | the generators of the two constant tables and the mutant script |
+| syn | synthesis and layout flow configuration and the layout wrappers |
+| scripts | the generators of the two constant tables, the mutant script and the coverage report |
 
 ## Testing
 
-The CI command runs lint, the tests, the elaboration check, the mutants and
-the formal proofs:
+The CI command runs lint, the elaboration check, the tests in a build with
+coverage, the coverage report, the mutants and the formal proofs:
 
     make ci
 
-Single targets are `make lint`, `make test`, `make elab`, `make mutants`
-and `make formal`. `make coverage`, `make accuracy`, `make synth` and
+Single targets are `make lint`, `make test`, `make elab`, `make coverage`,
+`make mutants` and `make formal`. `make accuracy`, `make synth` and
 `make pnr` run outside CI. The tools are Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, eqy, ccache for the mutant builds, and the OpenROAD
 flow scripts with ASAP7 for synthesis and layout.
@@ -69,71 +70,70 @@ in every clock.
 | Frequency loop delay | at most 16 clocks | 14 clocks | `make test` (t_fo_delay) |
 | Adaptation loop delay | at most 24 clocks | 24 clocks | `make test` (t_adapt_delay) |
 | Frequency lock from -100, -50, 0, +50, +100 MHz | within 9,000 clocks | 822, 594, 258, 754, 646 clocks | `make test` (t_fo_lock) |
-| Relock after all subcarriers lost valid for 2,000 clocks and the offset moved by 30 MHz | within 9,000 clocks | 395 clocks | `make test` (t_reacquire) |
+| Relock after all subcarriers lost valid for 2,000 clocks and the offset moved by 30 MHz | within 9,000 clocks | 385 clocks | `make test` (t_reacquire) |
+| Frequency wander after lock, words 4,000 to 16,384 at +40 and -75 MHz | at most 0.5 MHz rms (the test's own limit) | 0.252 and 0.193 MHz rms, against 2.98 and 2.50 MHz rms with the loop of the previous release | `make test` (t_fo_wander) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
-| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 64 LSB in every passing test, up to 393 LSB in t_random (known issue) | `make test` |
-| Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB | `make accuracy` |
-| Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.3 %, +0.4 %, +0.5 % (seeds 21, 22, 23) | `make accuracy` |
-| Uncorrected cycle slips per 2^22 symbols per subcarrier | at most 1 | 0 in each of the three runs | `make accuracy` |
-| Longest slip correction | within 64 symbols | 62, 55, 63 symbols | `make accuracy` |
-| Fixed-point BER with adaptation converged from identity taps (automatic mode, same channel and Es/N0, seed 21) | within 10 % of the double-precision model | 5.81e-3 against 1e-2 with the channel's fixed taps in double precision (the double-precision model does not adapt) | `make accuracy` with the register overrides of doc/verification.rst |
-| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 6 proved equivalent, 2 waived with reasons | `make mutants` |
-| Formal properties of mh_csr and the weight ramp | proved | 3 unbounded (abc pdr), 2 bounded to 52 clocks | `make formal` |
-| Line and branch coverage of the RTL, NUM_SC = 2 | 90 % | lines 96.4 %, branches 73.9 % | `make coverage` |
+| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 64 LSB in every passing test, 370 LSB in t_random and up to 498 LSB in t_resets_adapt (known issues) | `make test` |
+| Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB (seed 21) | `make accuracy` |
+| Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.27 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
+| Uncorrected cycle slips per 2^22 symbols per subcarrier, fixed taps | at most 1 | 0 in each of the three runs (16, 32 and 0 output slips, all corrected) | `make accuracy` |
+| Longest slip correction, fixed taps | within 64 symbols | 46, 57 and 0 symbols | `make accuracy` |
+| Es/N0 for a double-precision BER of 1e-2 with adaptation from identity taps (automatic mode on every subcarrier, both models adapting, 65,536 warm-up words) | set by the search | 12.78 dB (seed 21) | `make accuracy` |
+| Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.23 %, -0.28 %, -0.34 % (seeds 21, 22, 23 at 12.78 dB) | `make accuracy` |
+| Uncorrected cycle slips with adaptation | at most 1 | 0 in each of the three runs (41, 32 and 20 output slips, all corrected) | `make accuracy` |
+| Longest slip correction with adaptation | within 64 symbols | 62, 63 and 59 symbols | `make accuracy` |
+| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | MUTANT_FIGURE | `make mutants` |
+| Formal properties | proved | FORMAL_FIGURE | `make formal` |
+| Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.7 % (2,085 of 2,133), branches 96.7 % (908 of 939), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
 
-`make accuracy` runs the C model alone for about two and a half minutes and
-is not part of CI. `make coverage` takes about ten minutes and is not part
-of CI either.
+`make accuracy` runs the C model alone, the fixed-tap and the adaptation
+parts after each other, for about 15 minutes on one core, and is not part of
+CI. Seeds 22 and 23 were run with `ACCURACY_ARGS="1048576 14.58 22"` and,
+for the adaptation part alone, `ACCURACY_ARGS="1048576 12.78 22 0 2"`.
 
-Synthesis runs outside CI. The figures are before placement, from the
-synthesized netlist timed by hierarchy at the slow corner at 450 MHz with
-data pins only: each per-subcarrier module is timed alone and written as a
-timing model, and the top at NUM_SC = 8 is timed with those models.
+### Synthesis
 
-| Run | Cells | Area | Worst setup slack | Make target |
-|---|---|---|---|---|
-| Full size, NUM_SC = 8, RTL of the first release | 7,576,279 | 928,305 um2 | +263.8 ps (mh_fo detector sum over the eight subcarriers), no failing path | `make synth` |
+`make synth` synthesizes every large module as its own top with the flow
+scripts on ASAP7, times it alone at the slow corner at 450 MHz and writes
+its timing model, then synthesizes the top at NUM_SC = 8 with those modules
+as black boxes and times it against their models. The figures are before
+placement, with ideal clocks and data pins only. A module timed alone
+gets a budget of 555 ps at each port.
 
-| Unit of the first-release run | Cells |
-|---|---|
-| mh_eq | 3,858,252 (896 complex multiplies of 3,760 cells) |
-| mh_bps | about 1.98 million |
-| mh_fo | 713,446 |
-| mh_slice_sc | 58,309 per subcarrier |
-| mh_align_sc | 49,021 per subcarrier |
-| mh_eq_adapt_sc | 12,965 per subcarrier |
-| mh_csr | 48,843 |
+| Unit | Cells, first release | Cells, this release | Worst setup slack of its modules timed alone |
+|---|---|---|---|
+| mh_eq | 3,858,252 | 3,066,205 | +621.8 ps (mh_eq_sum) |
+| mh_eq_adapt | 103,720 (8 x 12,965) | 2,469,320 | -88.4 ps (mh_eq_adapt_coef against its input budget, see known issues), +103.9 ps otherwise |
+| mh_bps | about 1.98 million | 1,544,855 | +230.9 ps (mh_bps_sc) |
+| mh_fo | 713,446 | 695,421 | +140.0 ps (mh_fo_detector) |
+| mh_slice | 466,472 (8 x 58,309) | 454,448 | +500.8 ps (mh_slice_sc) |
+| mh_wavg | not given | 112,786 | +293.9 ps (mh_wavg_sc) |
+| mh_align | 392,168 (8 x 49,021) | 95,202 | +1,217.4 ps (mh_align_sc, data delay in 80 register-file macros) |
+| mh_csr | 48,843 | 50,188 | timed in the top |
+| mh_cpr, NUM_SC = 8 | 7,576,279 | 8,492,236 cells, 1,053,509 um2 | +83.6 ps at the top (alignment phase to the anchor choice in mh_wavg_sc) |
 
-| Full-size path, first-release run | Worst setup slack |
-|---|---|
-| register read multiplexer (psel to prdata) | +789.2 ps |
-| configuration fan-out (mh_csr to soft scale in mh_slice_sc) | +923.0 ps |
-| register write | +1,000.6 ps |
-| mh_eq to mh_fo | +970.3 ps |
-
-The three-multiply equalizer and the shared phase-search products were
-measured on single stages only, outside a make target: the equalizer's
-complex multiply shrank from 252.9 to 204.2 um2 of logic and the +t and -t
-rotations of the phase search by about 14 %.
+The full run took 66 minutes on a loaded machine with three flows at a
+time, and the rerun of the modules that changed afterwards took 31 minutes
+with the timing models of the others reused. The rerun was made on a merge
+of the final RTL with an earlier pilot rule of mh_slice, so the mh_slice row
+gives the rerun of the final mh_slice with the earlier anchor rules of
+mh_wavg, where the top had +2.4 ps on the same anchor path. The register
+read multiplexer (psel to prdata) has +756.0 ps.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `t_random` fails | After a configuration that changes nearly every subcarrier's skew in one commit, every subcarrier restarts at once and the common phase moves 393 LSB against the pi/32 limit of 64 (seed 1). |
-| `t_auto_switch` fails | After the automatic switch to DD-LMS on the second channel (a 1.2 rad polarization angle after a datapath reset) the BER of four subcarriers is 1.4e-2 to 1.3e-1 against the test's limit of 1e-2, with the outputs well separated, which points at a phase offset between the rows after the alignment. |
-| `t_dd_offset` fails | DD-LMS at 90 MHz from reset ends at BER 1.01e-2 and 1.11e-2 on two subcarriers against the limit of 1e-2 with the reset steps. At 50 MHz and at 90 MHz after lock it passes. |
-| `t_degenerate` fails | The first forced degenerate solution is detected, re-seeded, counted and recovered, but after the second the BER of four subcarriers is 9.3e-2 to 1.5e-1, and two restores move the common phase by 84 and 118 LSB. Review finding 20 can explain the first part and finding 18 the second. |
-| `t_resets_adapt` fails | After `presetn` in mid-traffic one subcarrier stays in a degenerate solution (crosstalk 0.997) and is never re-seeded, and restores move the common phase by up to 429 LSB. |
-| `t_leakage` fails | While the taps decay, the restores that follow move the common phase by up to 446 LSB. The error rates meet their limits. |
-| Review findings 17 to 22 are not fixed | A review of this release's changes found a noisy reference that stays the anchor, a restore whose offset is re-initialized from words before the change, a fallback anchor that lags under a frequency residual, a row alignment after a re-seed measured on degenerate rows, a floored leak that drifts positive, and a datapath reset that is not said to clear the weights. Each has its proposed fix and test in the design review. |
-| Adaptation reset steps trade one case for another | ADAPT_STEP resets to 0xE97 because it meets the accuracy target with adaptation (5.81e-3 against 4.46e-2 at 0xB97), but DD-LMS at 90 MHz from reset and the automatic switch on a rotated second channel then miss their error limits. |
-| Frequency loop wander | The loop wanders by 1 to 2 MHz rms after lock in both the fixed-point and double-precision chains, and the 14 MHz lock band lets it switch to the tracking gains far from zero. The tests judge decisions only from word 3,000. |
-| The pi/32 invariant at one and two subcarriers | With one or two subcarriers a restart or a tap load moves the common phase by half the difference of two noisy estimates or more, so t_commit_skew, t_slip_one and t_apb fail at NUM_SC = 2 (t_apb also at NUM_SC = 1) while they pass at NUM_SC = 8, the size CI runs. The mutant rows of mh_csr therefore use t_regs at NUM_SC = 1. |
-| Coverage below target and outside CI | Branch coverage is 73.9 % against 90 %, because 417 of the missed branches are the constant digit branches of the phase-search rotator, for which no exclusion is written yet. The run takes about ten minutes, so it is not in CI. |
-| Skew-restart proof not written | `make formal` proves mh_csr and the weight ramp only. The proof that a skew change delivers no symbol twice is not written. |
-| Synthesis of this release not finished | `make synth` on the RTL of this release, with the equalizer and phase-search changes and every new unit, needs over an hour for synthesis alone and had not finished when this release was cut, so the cells per unit after the changes and the full-size slack of this release are not measured. A first attempt stopped on the flow's memory limit (below). |
-| mh_ram_1r1w has no macro mapping | Arrays become flops. The flow refuses an array over 4,096 bits, so the synthesis of this release runs with SYNTH_MEMORY_MAX_BITS raised to 9,000 for the 6,912-bit alignment delay banks. |
-| Layout has run only on the phasor lookup | The unit cut that `make pnr` uses fails for every unit: the front end rejects the escaped instance names that the cut writes, and identical modules are not merged after it. |
-| Cell count far above plan | 7.6 million cells at full size against about 2 million planned in the first-release run. |
-| Pilots lost in a valid gap | A valid gap is taken as a pause of the pilot sequence. If the transmitter runs on during the gap, the missed pilots count as slips until sync is lost and reacquired. |
+| `t_random` fails | After the commit that changes nearly every skew, the preferred reference, newly enabled by the same commit, is restored and takes over the anchor when its weight is applied, and the common phase steps by 370 LSB against the pi/32 limit of 64 (seed 1). Two rounds of the anchor and restore rules took it from 393 to 381 and 370 LSB. |
+| `t_resets_adapt` fails | After each reset the restores that follow move the common phase by 498, 456 and 313 LSB. Subcarrier 1, left at a degenerate solution by `presetn`, goes back to CMA in automatic mode and separates there (crosstalk 0.025) without a re-seed, while the test asks for one; the specification re-seeds only in DD-LMS. |
+| `unit_slice_gap` fails (design review 27) | A slip at the first pilot after a valid gap can be taken for the choice between the paused and the run-on candidate (one case in four), so the slip is neither corrected nor counted until sync is lost and reacquired, about 1,000 symbols later. The unit testbench counts 22 slip pulses for 9 slips. A rule that kept both candidates until the following pilots was built and matched the model, but it counted a slip after a run-on gap once per polarization and broke the pilot properties, so it was not taken. |
+| Design review 28 and 29 are not fixed | The gap table of the specification says that a gap over no pilot position has no effect, which does not hold for a paused source during acquisition. With CMA_INTERVALS below 2 an automatic change to DD-LMS inside the wait after a re-seed starts the row alignment early. |
+| Cases without a test | No test loads rotated taps at skew 63 or raises the reference's skew by 63 in a mass skew change, which design review 23 and 24 fix. No test has a short gap of a paused source during acquisition. With FAIL_COUNT at 1 a low interval of the reference's own skew gap still fails it in a mass skew change. |
+| Small sizes | At NUM_SC = 2 t_random moves the common phase by 121 LSB and t_fo_wander measures 1.386 MHz rms at 40 MHz, because the averages run over two subcarriers only. t_regs moves it by 147 LSB at NUM_SC = 1 and 132 LSB at NUM_SC = 2, because a lone subcarrier that restores leaves the common phase held until its offset is in use. CI runs NUM_SC = 8, and the mutant rows of mh_csr are caught by unit_csr. |
+| Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT pilot positions without a miss, which takes thousands of words when a large share of the words is invalid. |
+| Latency proof not written | A whole-block harness at NUM_SC = 1 for the latency invariant did not finish converting the design within 15 minutes. The latency is checked by the scoreboard and the bound latency checker in every test. |
+| Weight-sum proof bounded | `wavg_weights.sum` is bounded at 52 clocks. Unbounded and deeper runs gave no result within 15 minutes. |
+| mh_eq_adapt_coef misses its input budget | Timed alone with the budget of 555 ps at its ports, the gradient register behind the `window` input misses by 88.4 ps (total -12,978 ps), since each gradient component now sums two products and a rounding constant in one clock. The same path timed inside mh_eq_adapt_sc against the module's timing model meets, and mh_eq_adapt_sc has +132.0 ps. No attempt was made on it in this release. `make synth` reports it in its summary and does not fail on it. |
+| Layout incomplete | `make pnr` laid out mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, and the loop filter and angle of mh_fo, each routed with no DRC violation, positive setup and hold slack at both corners and a passing gate-level check. mh_wavg (NUM_SC = 2) reached global route with +97.5 ps, and mh_eq_adapt_sc, mh_fo_derotator, mh_slice_sc, mh_align_sc with its macros and the fourth-power detector of mh_fo (48,495 cells for one subcarrier) were not laid out. No top-level test was run on a netlist, only the gate-level check of each laid-out unit against its RTL. |
+| Cell count far above plan | 8.49 million cells at full size against about 2 million planned. |
+| Release 1.0 not cut | The known failures above break the pi/32 invariant and the 64-symbol slip correction in corner cases, so the block is not tagged as a release. |
