@@ -348,7 +348,8 @@ phase, and it counts good intervals. At every boundary:
 * In the CMA phase, a good interval increments the count and any other
   interval clears it. When the count reaches CMA_INTERVALS (a value of 0
   acts as 1), the subcarrier changes to the DD-LMS phase, clears the count and
-  starts a row alignment at this boundary.
+  starts a row alignment at this boundary, except after a re-seed as
+  `Row alignment`_ describes.
 * In the DD-LMS phase, the subcarrier returns to the CMA phase when mh_wavg
   reports it failed in the boundary clock.
 
@@ -361,9 +362,13 @@ Row alignment
 
 An alignment starts at a boundary, either at the automatic change to DD-LMS
 or at the end of the wait that follows a re-seed (see `Degenerate
-solution`_). A start that falls while an alignment runs is dropped, and the
-running one completes. With j the interval that ends at the boundary, the
-angle comes from the cross sums of interval j and of interval j - 1:
+solution`_). An automatic change to DD-LMS at the boundary of a re-seed or
+while an alignment waits starts no alignment of its own, because the cross
+sums of those intervals still hold words of the degenerate rows. The
+alignment then starts at the end of the wait, whatever CMA_INTERVALS is. A
+start that falls while an alignment runs is dropped, and the running one
+completes. With j the interval that ends at the boundary, the angle comes
+from the cross sums of interval j and of interval j - 1:
 
 .. code-block:: text
 
@@ -407,14 +412,22 @@ interval. It reads the 12-bit coefficients c of that clock and forms
     degenerate = |det|^2 2^24 < T^2 n_X n_Y,       T = DEGEN_THRESHOLD
 
 all in exact integer arithmetic. A degenerate subcarrier is re-seeded at the
-boundary of the same interval if the mode in use in that clock is DD-LMS, no
-alignment is waiting or running in that clock, and the subcarrier has had no
-load from the checked clock to the boundary. The re-seed writes rows YX and YY
-from the state of rows XY and XX in that clock,
+boundary of the same interval if its configured mode in that clock is
+automatic, in either phase, or DD-LMS, no alignment is waiting or running in
+that clock, and the subcarrier has had no load from the checked clock to the
+boundary. The re-seed writes rows YX and YY from the state of rows XY and XX
+in that clock,
 ``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
 ``h_YY[i] = sat_20(conj(h_XX[6 - i]))``, while rows XX and XY take their
 ordinary update. A re-seed raises the subcarrier's re-seed pulse for one
 clock after the boundary, and mh_csr counts it.
+
+The CMA phase is checked as well, because a degenerate solution is stable
+under CMA. Two identical rows give the same output and error, take the same
+update and stay identical, so a subcarrier loaded or left degenerate in the
+CMA phase would otherwise carry its degenerate rows into DD-LMS. A subcarrier
+configured to frozen or CMA is not re-seeded, and its taps change only by its
+own update and by loads.
 
 After a re-seed at boundary B an alignment waits and starts at boundary
 B + 48, the third after the re-seed. The re-seeded rows are used from word
@@ -422,8 +435,8 @@ B - 1 on, so the interval that ends at B + 16 still holds 10 words of the
 degenerate rows, and the two intervals that end at B + 32 and B + 48 hold
 only words of the re-seeded rows. The alignment then measures exactly these
 two intervals. The wait counts boundaries whatever the mode in use, so the
-alignment also starts at B + 48 after a return to the CMA phase in the wait,
-unless a load cancels it.
+alignment also starts at B + 48 after a change of phase in either direction
+at B or in the wait, unless a load cancels it.
 
 Loads and meeting points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -443,8 +456,10 @@ Load and re-seed                         The load wins, the re-seed is not made 
 Load and a waiting or running alignment  The alignment is cancelled
 Load in automatic mode                   The subcarrier returns to the CMA phase with a
                                          count of zero
-Automatic change to DD-LMS while an      The alignment starts at that boundary and the
-alignment waits                          wait ends
+Automatic change to DD-LMS while an      The alignment goes on waiting and starts at
+alignment waits                          the end of the wait
+Re-seed and automatic change to DD-LMS   Both are made, and the alignment waits as after
+at one boundary                          every re-seed
 Re-seed and update                       Rows YX and YY take the re-seed, rows XX and XY
                                          the update
 Re-seed and failure at one boundary      The re-seed is made, then the subcarrier returns
@@ -467,10 +482,10 @@ in clock t + 1 when one of these took effect at the end of clock t:
 
 mh_eq equalizes word t - 1 and every later word with the changed
 coefficients (see `mh_eq`_), and word t - 1 reaches the mh_wavg input in
-clock t + 21, 20 clocks after the ``restore`` pulse. The automatic change to
-DD-LMS is followed 32 clocks later by the restore of its alignment, and a
-re-seed 80 clocks later by the restore of its alignment, unless a load
-cancels the alignment first. mh_wavg treats a restored subcarrier as its own
+clock t + 21, 20 clocks after the ``restore`` pulse. A re-seed is followed
+80 clocks later by the restore of its alignment, and an automatic change to
+DD-LMS outside a re-seed wait 32 clocks later, unless a load cancels the
+alignment first. mh_wavg treats a restored subcarrier as its own
 section describes (weight zero, offset re-initialized, not eligible as
 reference until that is done).
 
