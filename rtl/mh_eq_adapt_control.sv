@@ -48,6 +48,8 @@ module mh_eq_adapt_control
   logic [ADAPT_COUNT_W-1:0] count_target;
   logic switch_to_dd;
   logic fall_back;
+  logic reseed_mode;
+  logic wait_done;
 
   // mode in use
   always_comb begin
@@ -70,9 +72,14 @@ module mh_eq_adapt_control
   // alignment and re-seed requests
   assign hold = align_state == ALIGN_RUN;
   assign align_write = hold && align_timer == TIMER_W'(ADAPT_ALIGN_CLOCKS - 1);
-  assign align_start = boundary && !load && !hold &&
-      (switch_to_dd || (align_state == ALIGN_WAIT && align_wait == '0));
-  assign reseed = boundary && !load && reseed_pending && mode == MODE_DD && align_state == ALIGN_IDLE;
+  assign reseed_mode = cfg_mode == MODE_DD || automatic_mode;
+  assign reseed = boundary && !load && reseed_pending && reseed_mode && align_state == ALIGN_IDLE;
+
+  // A change to DD-LMS at a re-seed or during its wait leaves the alignment to the end of the wait,
+  // because the cross sums until then still hold words of the degenerate rows.
+  assign wait_done = align_state == ALIGN_WAIT && align_wait == '0;
+  assign align_start = boundary && !load &&
+      (wait_done || (switch_to_dd && align_state == ALIGN_IDLE && !reseed));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -79,10 +79,10 @@ module mh_eq_adapt_checker
       was_running && hold_q && !load_q && !align_write_q |->
       coef[ROW_YX] == coef_q[ROW_YX] && coef[ROW_YY] == coef_q[ROW_YY]);
 
-  // re-seeds only in decision-directed operation
-  a_reseed_in_dd :
+  // re-seeds only in automatic mode and DD-LMS
+  a_reseed_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reseed |-> mode == MODE_DD && (cfg_mode == MODE_DD || cfg_mode == MODE_AUTO));
+      reseed |-> cfg_mode == MODE_DD || cfg_mode == MODE_AUTO);
 
   a_reseed_not_with_load :
   assert property (@(posedge clk) disable iff (!rst_n) reseed |-> !load);
@@ -123,7 +123,7 @@ module mh_eq_adapt_checker
 
   a_no_alignment_in_reseed_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      align_start && boundaries_since_reseed < 2'd2 |-> mode == MODE_CMA);
+      align_start |-> !reseed && boundaries_since_reseed >= 2'd2);
 
 endmodule
 
