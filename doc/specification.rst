@@ -363,8 +363,8 @@ Row alignment
 An alignment starts at a boundary, either at the automatic change to DD-LMS
 or at the end of the wait that follows a re-seed (see `Degenerate
 solution`_). An automatic change to DD-LMS at the boundary of a re-seed or
-while an alignment waits starts no alignment of its own, because the cross
-sums of those intervals still hold words of the degenerate rows. The
+while an alignment waits starts no alignment of its own, because the two
+intervals that it would measure still hold words of the degenerate rows. The
 alignment then starts at the end of the wait, whatever CMA_INTERVALS is. A
 start that falls while an alignment runs is dropped, and the running one
 completes. With j the interval that ends at the boundary, the angle comes
@@ -484,7 +484,7 @@ mh_eq equalizes word t - 1 and every later word with the changed
 coefficients (see `mh_eq`_), and word t - 1 reaches the mh_wavg input in
 clock t + 21, 20 clocks after the ``restore`` pulse. A re-seed is followed
 80 clocks later by the restore of its alignment, and an automatic change to
-DD-LMS outside a re-seed wait 32 clocks later, unless a load cancels the
+DD-LMS that starts an alignment 32 clocks later, unless a load cancels the
 alignment first. mh_wavg treats a restored subcarrier as its own
 section describes (weight zero, offset re-initialized, not eligible as
 reference until that is done).
