@@ -152,7 +152,7 @@ static void accept_word(int n, const int *valid, const int *pilot, const int *in
 
   for (int sc = 0; sc < num_sc; sc++) {
     w->valid[sc] = valid[sc] ? 1 : 0;
-    w->pilot[sc] = w->valid[sc] ? (pilot[sc] & 0xF) : 0;
+    w->pilot[sc] = pilot[sc] & 0xF;
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       for (int k = 0; k < MH_SAMPLES; k++) {
         int idx = sc * 16 + pol * 8 + k;
@@ -486,13 +486,14 @@ static void align_word(int w)
       src = at((int)(symbol >> 2));
       aw->u[sc][lane] = src->u[sc];
       aw->quality[sc][lane] = src->bps_quality[sc];
-      if (symbol >= skew_first_symbol[sc] && src->valid[sc]) {
+      if (symbol < skew_first_symbol[sc])
+        continue;
+      aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      if (src->valid[sc])
         aw->lane_valid[sc] |= 1 << lane;
-        aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
-      }
     }
     ow->out_lane_valid[sc] = ow->cfg.enable[sc] ? aw->lane_valid[sc] : 0;
-    ow->out_lane_pilot[sc] = ow->cfg.enable[sc] ? aw->pilot[sc] : 0;
+    ow->out_lane_pilot[sc] = aw->pilot[sc];
     aw->restart[sc] = ow->out_restart[sc];
   }
 }

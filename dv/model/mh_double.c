@@ -249,10 +249,9 @@ static void align_word(int a)
       src = at(symbol >> 2);
       aw->u[sc][lane] = src->u[sc];
       aw->quality[sc][lane] = src->quality[sc];
-      if (src->valid[sc]) {
+      aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      if (src->valid[sc])
         aw->lane_valid[sc] |= 1 << lane;
-        aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
-      }
     }
 }
 
@@ -266,28 +265,27 @@ static void slice_word(int word, int *out_valid, int *out_pilot, int *out_i, int
     int kc_before[MH_NUM_POL], pilot_lane = -1;
 
     out_valid[sc] = cfg.enable[sc] ? aw->lane_valid[sc] : 0;
-    out_pilot[sc] = cfg.enable[sc] ? aw->pilot[sc] : 0;
+    out_pilot[sc] = aw->pilot[sc];
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
       int symbol = at(word)->out_symbol[sc][lane];
       for (int pol = 0; pol < MH_NUM_POL; pol++)
         v[pol][lane] = symbol < 0 ? 0.0
                                   : at(symbol >> 2)->z[sc][pol][symbol & 3] *
                                         cexp(-2.0 * M_PI * I * aw->phase[sc][lane] / 4096.0);
-      if (pilot_lane < 0 && ((out_valid[sc] & out_pilot[sc]) >> lane & 1))
+      if (pilot_lane < 0 && ((out_pilot[sc] >> lane) & 1))
         pilot_lane = lane;
     }
 
     for (int pol = 0; pol < MH_NUM_POL; pol++) {
       kc_before[pol] = pilots[sc][pol].kc;
-      if (pilot_lane >= 0) {
+      if (pilot_lane >= 0 && ((out_valid[sc] >> pilot_lane) & 1)) {
         double complex p = v[pol][pilot_lane];
         int g = creal(p) >= 0.0 ? (cimag(p) >= 0.0 ? 0 : 3) : (cimag(p) >= 0.0 ? 1 : 2);
         mh_pilot_check(&pilots[sc][pol], g, cfg.sync_count, cfg.loss_count);
-      } else if (pilots[sc][0].since == 15) {
-        mh_pilot_missed(&pilots[sc][pol]);
+      } else if (pilot_lane >= 0) {
+        mh_pilot_skip(&pilots[sc][pol]);
       }
     }
-    pilots[sc][0].since = pilot_lane >= 0 || pilots[sc][0].since == 15 ? 0 : pilots[sc][0].since + 1;
 
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
       if (!((out_valid[sc] >> lane) & 1))
@@ -329,7 +327,7 @@ void mh_double_step(const int *valid, const int *pilot, const int *in_i, const i
   memset(w, 0, sizeof *w);
   for (int sc = 0; sc < num_sc; sc++) {
     w->valid[sc] = valid[sc] ? 1 : 0;
-    w->pilot[sc] = w->valid[sc] ? pilot[sc] & 0xF : 0;
+    w->pilot[sc] = pilot[sc] & 0xF;
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       for (int k = 0; k < MH_SAMPLES; k++)
         if (w->valid[sc])

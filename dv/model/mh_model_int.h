@@ -30,16 +30,15 @@ typedef struct {
   int coef_im[MH_NUM_SC][MH_NUM_COEF];
 } mh_cfg_t;
 
-/* pilot state of one polarization, banks and candidates indexed 0 (paused) and 1 (run on) */
+/* pilot state of one polarization */
 typedef struct {
   int sync;
-  int kc, ku;
-  uint32_t s, u;
-  int fill[2];
-  uint32_t history[2][4];
-  int hits[2][4];
+  int kc;
+  uint32_t s;
+  int fill;
+  uint32_t history[4];
+  int hits[4];
   int fails;
-  int since; /* words since the last pilot position, kept in the state of polarization X only */
 } mh_pilot_t;
 
 int mh_pilot_quadrant(int re, int im);
@@ -47,8 +46,8 @@ void mh_pilot_reset(mh_pilot_t *p);
 void mh_pilot_restart(mh_pilot_t *p);
 /* checked pilot of quadrant g, returns 1 when a polarization in sync fails its check */
 int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count);
-/* missed pilot position */
-void mh_pilot_missed(mh_pilot_t *p);
+/* pilot strobe on a lane that is not valid at the output */
+void mh_pilot_skip(mh_pilot_t *p);
 void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im);
 
 /* one output word of one subcarrier, symbols and outputs indexed pol * 4 + lane; returns the slip pulse */

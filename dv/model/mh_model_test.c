@@ -182,34 +182,49 @@ static void test_lfsr(void)
 }
 
 /*
- * Missed pilot positions in sync and while acquiring, from a source that paused its sequence and
- * from one that ran on. No check may fail, and every case ends in sync with the true correction.
+ * Gaps in sync and while acquiring, from a source that lost the symbols of the gap and
+ * strobed its pilots there (skipped pilots) and from one that paused (no strobe). No check
+ * may fail, sync comes at the eleventh checked pilot unless skipped pilots cleared a partly
+ * filled history, and every case ends in sync with the true correction. A slip at the
+ * first pilot after a gap in sync fails one check and is corrected there.
  */
 static void test_pilot_gaps(void)
 {
   static const struct {
-    int before, missed;
+    int before, lost;
   } gap[] = {{20, 1}, {20, 3}, {20, 25}, {9, 2}, {4, 2}, {14, 1}};
   int quadrant[120];
 
   pilot_quadrants(0x2C51, 120, quadrant);
   for (int k = 0; k < (int)(sizeof gap / sizeof gap[0]); k++)
-    for (int runs_on = 0; runs_on < 2; runs_on++) {
-      mh_pilot_t p;
-      int h = (k + runs_on) & 3, fails = 0, next;
-      mh_pilot_reset(&p);
-      for (next = 0; next < gap[k].before; next++)
-        fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
-      for (int m = 0; m < gap[k].missed; m++)
-        mh_pilot_missed(&p);
-      if (runs_on)
-        next += gap[k].missed;
-      for (int end = next + 30; next < end; next++)
-        fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
-      CHECK(fails == 0 && p.sync && p.kc == h, "gap of %d positions after %d pilots, source %s: %d failed checks, "
-            "sync %d, k_c %d for %d", gap[k].missed, gap[k].before, runs_on ? "ran on" : "paused", fails, p.sync,
-            p.kc, h);
-    }
+    for (int lost = 0; lost < 2; lost++)
+      for (int slip = 0; slip < (gap[k].before > 10 ? 2 : 1); slip++) {
+        mh_pilot_t p;
+        int h = (k + lost) & 3, fails = 0, checked = 0, sync_at = -1, next;
+        int expect_sync = lost && gap[k].before < 8 ? gap[k].before + 10 : 10;
+        mh_pilot_reset(&p);
+        for (next = 0; next < gap[k].before; next++, checked++) {
+          fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
+          if (p.sync && sync_at < 0)
+            sync_at = checked;
+        }
+        if (lost) {
+          for (int m = 0; m < gap[k].lost; m++)
+            mh_pilot_skip(&p);
+          next += gap[k].lost;
+        }
+        h = (h + slip) & 3;
+        for (int end = next + 30; next < end; next++, checked++) {
+          fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
+          if (p.sync && sync_at < 0)
+            sync_at = checked;
+        }
+        CHECK(fails == slip && p.sync && p.kc == h && sync_at == expect_sync,
+              "gap of %d pilots after %d, source %s%s: %d failed checks, sync %d from checked pilot %d "
+              "(%d expected), k_c %d for %d",
+              gap[k].lost, gap[k].before, lost ? "lost them" : "paused", slip ? ", slip after the gap" : "", fails,
+              p.sync, sync_at, expect_sync, p.kc, h);
+      }
 }
 
 /* acquisition under each hypothesis, then slips while in sync */

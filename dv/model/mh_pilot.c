@@ -22,7 +22,7 @@ void mh_pilot_restart(mh_pilot_t *p)
 {
   p->sync = 0;
   p->fails = 0;
-  memset(p->fill, 0, sizeof p->fill);
+  p->fill = 0;
   memset(p->hits, 0, sizeof p->hits);
 }
 
@@ -35,82 +35,65 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
   int sync_need = sync_count > 1 ? sync_count : 1;
   int loss_need = loss_count > 1 ? loss_count : 1;
 
-  /* tracking with the paused and the run-on candidate */
+  /* tracking */
   if (p->sync) {
-    int r_s = (int)mh_mod(g - p->kc - quadrant_of(p->s), 4);
-    int r_u = (int)mh_mod(g - p->ku - quadrant_of(p->u), 4);
-    int k_s = (int)mh_mod(g - quadrant_of(p->s), 4);
-    int k_u = (int)mh_mod(g - quadrant_of(p->u), 4);
-    int fail = r_s && r_u;
+    int residual = (int)mh_mod(g - p->kc - quadrant_of(p->s), 4);
+    int absorbed = (int)mh_mod(g - quadrant_of(p->s), 4);
 
     p->s = step(p->s);
-    p->u = step(p->u);
-    if (!r_s && r_u) {
-      p->u = p->s;
-      p->ku = p->kc;
-    } else if (r_s && !r_u) {
-      p->s = p->u;
-      p->kc = p->ku;
-    } else if (fail) {
-      p->kc = k_s;
-      p->ku = k_u;
-    }
-    p->fails = fail ? (p->fails < 15 ? p->fails + 1 : 15) : 0;
-    if (p->fails >= loss_need) {
-      p->sync = 0;
+    if (residual) {
+      p->kc = absorbed;
+      p->fails = p->fails < 15 ? p->fails + 1 : 15;
+    } else {
       p->fails = 0;
-      memset(p->fill, 0, sizeof p->fill);
-      memset(p->hits, 0, sizeof p->hits);
     }
-    return fail;
+    if (p->fails >= loss_need)
+      mh_pilot_restart(p);
+    return residual != 0;
   }
 
-  /* acquisition in both banks under the four hypotheses */
+  /* acquisition under the four hypotheses */
   {
-    int full = p->fill[1] == 8;
-    int ready[2][4] = {{0}};
+    int full = p->fill == 8;
+    int ready[4] = {0};
     int found = -1, qualified = 0;
 
-    for (int bank = 0; bank < 2; bank++)
-      for (int h = 0; h < 4; h++) {
-        int decode = quadrant_bits[mh_mod(g - h, 4)];
-        if (full && decode == predict(p->history[bank][h])) {
-          ready[bank][h] = p->hits[bank][h] + 1 >= sync_need;
-          p->hits[bank][h] = p->hits[bank][h] < 15 ? p->hits[bank][h] + 1 : 15;
-        } else {
-          p->hits[bank][h] = 0;
-        }
-        p->history[bank][h] = advance(p->history[bank][h], decode);
+    for (int h = 0; h < 4; h++) {
+      int decode = quadrant_bits[mh_mod(g - h, 4)];
+      if (full && decode == predict(p->history[h])) {
+        ready[h] = p->hits[h] + 1 >= sync_need;
+        p->hits[h] = p->hits[h] < 15 ? p->hits[h] + 1 : 15;
+      } else {
+        p->hits[h] = 0;
       }
-    for (int bank = 0; bank < 2; bank++)
-      if (p->fill[bank] < 8)
-        p->fill[bank]++;
-    for (int h = 0; h < 4; h++)
-      if (ready[0][h] || ready[1][h]) {
+      p->history[h] = advance(p->history[h], decode);
+      if (ready[h]) {
         found = h;
         qualified++;
       }
+    }
+    if (p->fill < 8)
+      p->fill++;
     if (qualified == 1) {
-      p->kc = p->ku = found;
-      p->s = p->history[ready[0][found] ? 0 : 1][found];
-      p->u = p->history[ready[1][found] ? 1 : 0][found];
+      p->kc = found;
+      p->s = p->history[found];
       p->sync = 1;
     }
   }
   return 0;
 }
 
-void mh_pilot_missed(mh_pilot_t *p)
+void mh_pilot_skip(mh_pilot_t *p)
 {
   if (p->sync) {
-    p->u = step(p->u);
+    p->s = step(p->s);
     return;
   }
-  if (p->fill[1] == 8)
+  if (p->fill == 8)
     for (int h = 0; h < 4; h++)
-      p->history[1][h] = step(p->history[1][h]);
+      p->history[h] = step(p->history[h]);
   else
-    p->fill[1] = 0;
+    p->fill = 0;
 }
 
 void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im)
@@ -139,20 +122,19 @@ int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pil
       int k = pol * MH_NUM_LANES + lane;
       mh_model_derotate(sym_re[k], sym_im[k], phase[lane], &rot_re[k], &rot_im[k]);
     }
-    if (pilot_lane < 0 && ((lane_valid & lane_pilot) >> lane & 1))
+    if (pilot_lane < 0 && ((lane_pilot >> lane) & 1))
       pilot_lane = lane;
   }
 
   for (int pol = 0; pol < MH_NUM_POL; pol++) {
     kc_before[pol] = pol_state[pol].kc;
-    if (pilot_lane >= 0) {
+    if (pilot_lane >= 0 && ((lane_valid >> pilot_lane) & 1)) {
       int k = pol * MH_NUM_LANES + pilot_lane;
       slip |= mh_pilot_check(&pol_state[pol], mh_pilot_quadrant(rot_re[k], rot_im[k]), sync_count, loss_count);
-    } else if (pol_state[0].since == 15) {
-      mh_pilot_missed(&pol_state[pol]);
+    } else if (pilot_lane >= 0) {
+      mh_pilot_skip(&pol_state[pol]);
     }
   }
-  pol_state[0].since = pilot_lane >= 0 || pol_state[0].since == 15 ? 0 : pol_state[0].since + 1;
 
   for (int lane = 0; lane < MH_NUM_LANES; lane++)
     for (int pol = 0; pol < MH_NUM_POL; pol++) {

@@ -138,7 +138,7 @@ void mh_unit_wavg_step(const int *valid, const int *index, const int *quality, c
   /* unwrap */
   for (int sc = 0; sc < unit_num_sc; sc++) {
     b->valid[sc] = valid[sc] & 1;
-    b->pilot[sc] = b->valid[sc] ? pilot[sc] & 0xF : 0;
+    b->pilot[sc] = pilot[sc] & 0xF;
     b->quality[sc] = quality[sc];
     if (b->valid[sc])
       unit_u[sc] = mh_model_unwrap(unit_u[sc], index[sc]);
@@ -175,10 +175,11 @@ void mh_unit_wavg_step(const int *valid, const int *index, const int *quality, c
       src = &unit_blocks[(symbol >> 2) % UNIT_RING];
       aw->u[sc][lane] = src->u[sc];
       aw->quality[sc][lane] = src->quality[sc];
-      if (symbol >= unit_first[sc] && src->valid[sc]) {
+      if (symbol < unit_first[sc])
+        continue;
+      aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
+      if (src->valid[sc])
         aw->lane_valid[sc] |= 1 << lane;
-        aw->pilot[sc] |= ((src->pilot[sc] >> (symbol & 3)) & 1) << lane;
-      }
     }
   }
 
