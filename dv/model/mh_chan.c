@@ -26,10 +26,12 @@ typedef struct {
   rng_t rng;
   int word;
   int symbols_made;
+  int schedule_position;
   int pilot_phase;
   uint32_t lfsr[MH_NUM_POL];
   signed char tx_i[MH_NUM_POL][TX_RING];
   signed char tx_q[MH_NUM_POL][TX_RING];
+  unsigned char tx_pilot[TX_RING];
   int skew;
   int valid;
   unsigned char word_valid[TX_RING / 4];
@@ -122,15 +124,18 @@ static int lfsr_bit(uint32_t *s)
 }
 
 /*
- * Word validity is drawn with the word's first symbol, so that a pilot in a word
- * that will be invalid does not advance the sequence, which pauses over gaps.
- * A transmitter that runs on through the gap advances it anyway.
+ * Word validity is drawn with the word's first symbol. A source that pauses over a
+ * gap takes the symbols of invalid words off its schedule, so it sends no pilot
+ * there and its later pilots come correspondingly later. A source that runs on
+ * loses the symbols of the gap and keeps its schedule, so its pilots in the gap
+ * are strobed with valid low and step the sequence.
  */
 static void make_symbol(chan_sc_t *c)
 {
   int s = c->symbols_made++;
   int slot = s % TX_RING;
   int word_slot = (s / 4) % (TX_RING / 4);
+  int on_schedule, pilot;
 
   if (s % 4 == 0) {
     for (int e = 0; e < c->num_events; e++)
@@ -139,13 +144,16 @@ static void make_symbol(chan_sc_t *c)
     c->word_valid[word_slot] = c->valid && !(c->gap_prob > 0.0 && rng_uniform(&c->rng) < c->gap_prob);
   }
 
+  on_schedule = c->pilot_runs_on || c->word_valid[word_slot];
+  pilot = on_schedule && c->schedule_position % 64 == c->pilot_phase;
+  if (on_schedule)
+    c->schedule_position++;
+  c->tx_pilot[slot] = (unsigned char)pilot;
+
   for (int pol = 0; pol < MH_NUM_POL; pol++) {
-    if (s % 64 == c->pilot_phase) {
-      uint32_t state = c->lfsr[pol];
+    if (pilot) {
       c->tx_i[pol][slot] = lfsr_bit(&c->lfsr[pol]) ? -3 : 3;
       c->tx_q[pol][slot] = lfsr_bit(&c->lfsr[pol]) ? -3 : 3;
-      if (!c->word_valid[word_slot] && !c->pilot_runs_on)
-        c->lfsr[pol] = state;
     } else {
       uint64_t bits = rng_next(&c->rng) >> 60;
       c->tx_i[pol][slot] = (signed char)(2 * (int)(bits & 3) - 3);
@@ -346,7 +354,7 @@ void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q)
 
   *pilot = 0;
   for (int lane = 0; lane < MH_NUM_LANES; lane++)
-    if ((4 * word + lane) % 64 == c->pilot_phase)
+    if (c->tx_pilot[(4 * word + lane) % TX_RING])
       *pilot |= 1 << lane;
 
   for (int k = 0; k < MH_SAMPLES; k++) {

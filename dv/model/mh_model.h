@@ -27,11 +27,12 @@ double mh_chan_true_phase(int sc, int pol);
  * common timeline (sc -1): "slip" in quarter turns and "phase_step_rad" for either,
  * "valid" and "noise_only" (0 or 1, at a word) per subcarrier, "phase_ramp_rad" (per
  * symbol) and "freq_offset_hz" for the common timeline. An event takes effect only
- * if it is scheduled at least 8 words ahead of the word that holds it. A gap in
- * valid pauses the pilot sequence, which an immediate "valid" of mh_chan_set_sc
- * cannot do for the few words the channel has already drawn, unless "pilot_runs_on"
- * of mh_chan_set_sc is 1, in which case the transmitter's sequence runs on through
- * every gap of that subcarrier.
+ * if it is scheduled at least 8 words ahead of the word that holds it. Over a gap in
+ * valid the source pauses, so it sends no pilot strobe and its pilot schedule and
+ * sequence wait for the gap to end. With "pilot_runs_on" of mh_chan_set_sc at 1 the
+ * source loses the symbols of its gaps instead, and strobes the pilot positions of
+ * the gap with valid low. An immediate "valid" of mh_chan_set_sc cannot move the
+ * pilots of the few words the channel has already drawn, which then act as lost.
  */
 void mh_chan_schedule(int sc, const char *name, int at, double value);
 

@@ -332,9 +332,9 @@ package mh_tb_pkg;
       return lane < 4 ? (1 << lane) : 0;
     endfunction
 
-    function void junk(mh_word word, int sc, bit valid);
+    function void junk(mh_word word, int sc, bit valid, bit strobe);
       word.valid[sc] = int'(valid);
-      word.pilot[sc] = junk_pilot();
+      word.pilot[sc] = strobe ? junk_pilot() : 0;
       for (int s = 0; s < 16; s++) begin
         word.in_i[sc*16+s] = rng.range(-512, 511);
         word.in_q[sc*16+s] = rng.range(-512, 511);
@@ -343,6 +343,8 @@ package mh_tb_pkg;
 
     // Words outside datapath reset come from the channel unless the subcarrier is silent. Silent
     // and in-reset words carry random samples so that the zeroing of invalid input is exercised.
+    // A silent source has paused, so it sends no pilot strobe, while the datapath ignores the
+    // random strobes of words in reset.
     function void next(bit running, mh_word word);
       int valid;
       int pilot;
@@ -355,9 +357,9 @@ package mh_tb_pkg;
             word.in_q[sc*16+s] = 0;
           end
         end else if (!running) begin
-          junk(word, sc, rng.next() % 2 == 1);
+          junk(word, sc, rng.next() % 2 == 1, 1);
         end else if (silent[sc] && !probe[sc]) begin
-          junk(word, sc, 0);
+          junk(word, sc, 0, 0);
         end else begin
           mh_chan_word(sc, valid, pilot, chan_i, chan_q);
           word.valid[sc] = probe[sc] ? 1 : valid;
