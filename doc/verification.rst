@@ -21,9 +21,9 @@ Channel              16QAM with pilots, raised-cosine pulse at 2 samples per sym
                      10-bit quantization, fixed taps from the channel, and events scheduled at
                      a symbol or word (phase steps and quarter-turn slips on one subcarrier or
                      all, loss and return of valid, noise in place of the signal, a common
-                     phase ramp or frequency step), start quadrants, pilot phases and a pilot
-                     sequence that pauses or runs on over valid gaps per subcarrier, and the
-                     true channel phase of every symbol
+                     phase ramp or frequency step), start quadrants, pilot phases, a source
+                     that pauses over valid gaps or loses their symbols per subcarrier, and
+                     the true channel phase of every symbol
 Fixed-point chain    the bit-exact form of every unit and of the chain, stepped one clock at a
                      time with the exact feedback delays of the specification, with unit entry
                      points for mh_align with mh_wavg and for mh_slice
@@ -33,9 +33,14 @@ Double precision     the same algorithms and delays without quantization, for th
 
 The fixed-point chain returns output word T - 28 when it takes input word T,
 because mh_wavg in a clock depends on the adaptation state of that clock,
-which depends on every commit up to it. The pilot sequence of a subcarrier
-pauses over its gaps in valid unless the test lets it run on, which is what a
-transmitter that does not see the gap would do.
+which depends on every commit up to it.
+
+A source pauses over its gaps in valid unless the test lets it lose their
+symbols. A paused source takes the words of the gap off its schedule, so it
+sends no pilot strobe there and its later pilots come as many words later. A
+source that loses symbols keeps its schedule and strobes the pilot positions
+of the gap with valid low, which is what a transmitter that does not see the
+gap would do. A subcarrier that the testbench silences has paused.
 
 The model's own self-test (part of ``make test``) checks error-free
 decisions without impairments at the register reset values, frequency lock
@@ -43,10 +48,13 @@ from every offset of the test plan, agreement of the fixed-point and
 double-precision BER over a short run, and quarter and half-turn slips on
 single subcarriers with three subcarriers starting in other quadrants. Each
 slip must cost exactly the symbols up to the next pilot and count once, also
-for two slips in one direction and for a slip and its reverse. Missed pilot
-positions (1, 2, 3 and 25 in sync, 2 with full and with partly filled
-histories in acquisition) from a source that paused its sequence and from
-one that ran on must fail no check and end in sync with the true correction. It checks the
+for two slips in one direction and for a slip and its reverse. Gaps over 1,
+2, 3 and 25 pilots in sync and over 2 pilots with full and with partly
+filled histories in acquisition, from a source that paused and from one
+that lost the symbols, must fail no check and end in sync with the true
+correction. Sync must come at the eleventh checked pilot, or eleven checked
+pilots after skipped ones that cleared a partly filled history, and a slip at
+the first pilot after a gap in sync must fail exactly one check. It checks the
 mh_align and mh_wavg entry point against the chain, and spot values of the
 phasor table, the CORDIC, the phase-search window, the pilot sequence, the
 pilot tracker under each quadrant hypothesis and on loss of sync, the
@@ -229,6 +237,24 @@ t_fo_wander            at the Es/N0 of the accuracy target (14.6 dB) and 150 kHz
                        channel's offset at most 0.5 MHz, and lock within 9,000 words
 t_skew_reference       four skew changes on the reference, with the channel skew changed at the
                        marker word, pilot sync restarts, no slip counted
+t_load_max_skew        a subcarrier at skew 63 beside others at smaller skews (minimum 2) loads
+                       taps turned by 20 degrees and then the channel's taps again, and the first
+                       change of its offset after each load must be the turn within pi/32 modulo
+                       a quarter turn
+t_mass_skew            one commit raises every skew from 0 to 63, the reference's included, and
+                       a later one lowers them back to 0 (minimum 2), with the reference's
+                       windows phased so that its gap makes one interval low; the common phase
+                       within pi/32 of the reference's channel phase in every word for 1,500
+                       words, the reference never failed or handed over, pilot sync restarts,
+                       every subcarrier weighted at the end, no slip counted
+t_mass_skew_fail       the first change of t_mass_skew with FAIL_COUNT 1 and other subcarriers
+                       taking skews between 11 and 61 (minimum 2), the same checks, so the
+                       reference's low interval must not take it out of the mass skew change
+t_pilot_pause_acquire  a skew change restarts pilot acquisition on subcarrier 1 (minimum 2),
+                       whose source pauses for 3, 7 and 12 words with 3, 8 and 9 pilots
+                       collected, and from NUM_SC = 3 on subcarrier 2, whose source loses the
+                       20 words that hold its tenth pilot; each polarization syncs at the
+                       eleventh checked pilot after the restart, no slip counted
 model_selftest         the model's own checks, run as one more result of ``make test``
 =====================  ===========================================================================
 

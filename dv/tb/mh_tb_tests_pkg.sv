@@ -1321,6 +1321,308 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  class t_load_max_skew extends mh_test;
+    localparam real LOAD_ROTATION = 20.0 / 360.0 * TWO_PI;
+
+    function new(mh_env env);
+      super.new(env, "t_load_max_skew");
+      min_sc = 2;
+    endfunction
+
+    // Loads the channel's taps turned by `angle` on the victim, which turns its taps in use by
+    // `turn`, and takes its offset at its first change after the load. That change must be the
+    // turn within pi/32 modulo a quarter turn.
+    task rotated_load(int victim, real angle, real turn);
+      int coef_re[NUM_COEF];
+      int coef_im[NUM_COEF];
+      real rotated_re;
+      real rotated_im;
+      bit [PHASE_W-1:0] offset_before;
+      bit [PHASE_W-1:0] offset_after;
+      int load_word;
+      int reinit_word = -1;
+      int miss;
+      mh_chan_taps(victim, coef_re, coef_im);
+      for (int c = 0; c < NUM_COEF; c++) begin
+        rotated_re = $floor(coef_re[c] * $cos(angle) - coef_im[c] * $sin(angle) + 0.5);
+        rotated_im = $floor(coef_re[c] * $sin(angle) + coef_im[c] * $cos(angle) + 0.5);
+        coef_re[c] = int'(rotated_re);
+        coef_im[c] = int'(rotated_im);
+      end
+      write_taps(victim, coef_re, coef_im);
+      commit(8'(1 << victim));
+      load_word = env.last_commit_word;
+
+      // a tracker step at a decision before the restore pulse moves the offset no later than M + 5
+      while (env.word < load_word + 300) begin
+        watch(1);
+        if (env.word <= load_word + 6) begin
+          offset_before = env.vif.offset[victim];
+          offset_after = offset_before;
+        end else if (reinit_word < 0 && env.vif.offset[victim] != offset_after) begin
+          reinit_word = env.word;
+          offset_after = env.vif.offset[victim];
+        end
+      end
+      if (reinit_word < 0) env.error($sformatf("the offset of sc %0d did not change after the load of word %0d", victim, load_word));
+      miss = quarter_distance(int'(offset_after) - int'(offset_before) - phase_word(turn));
+      env.note($sformatf("taps loaded on word %0d turned by %0.0f degrees at skew 63, offset %0d before and %0d from word %0d, %0d LSB off",
+                         load_word, turn / TWO_PI * 360.0, offset_before, offset_after, reinit_word, miss));
+      if (miss > PHASE_STEP_LIMIT || miss < -PHASE_STEP_LIMIT)
+        env.error($sformatf("offset after the load on word %0d %0d LSB off the turn modulo a quarter turn", load_word, miss));
+    endtask
+
+    // The victim sits at skew 63 and the others at smaller skews. Only the transmit laser has
+    // phase noise, which the matching channel skews cancel, because an oscillator walk over a
+    // skew difference of 63 symbols would move the victim against the others by about 120 LSB.
+    task body();
+      int victim = 1;
+      int skews[8] = '{0, 63, 20, 5, 40, 0, 11, 33};
+      mh_chan_set("tx_linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 18.0);
+      env.channel_follows_skew = 1;
+      power_up();
+      for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, skews[sc], 'h20);
+      release_datapath();
+      acquire();
+      watch_to(5000);
+      rotated_load(victim, LOAD_ROTATION, LOAD_ROTATION);
+      watch_to(9000);
+      rotated_load(victim, 0.0, -LOAD_ROTATION);
+      watch_to(words);
+    endtask
+  endclass
+
+  // One commit changes the skew of every subcarrier. The reference raises its skew from 0 to 63, so
+  // its own lanes are invalid for 63 symbols while every other subcarrier restarts.
+  class mh_mass_skew_test extends mh_test;
+    int reference = 0;
+    int window_valid;
+    int fewest_valid;
+
+    function new(mh_env env, string name);
+      super.new(env, name);
+      min_sc = 2;
+    endfunction
+
+    // Commits the skews and checks the common phase in every word of the change against the
+    // reference's channel phase, the reference and its health, pilot sync and the lane-0 counts
+    // of the reference's windows, which come from the interval positions of the model.
+    task mass_change(int skews[8], int hold_words);
+      int previous[8];
+      bit [7:0] changed = '0;
+      bit [7:0] dropped = '0;
+      bit [7:0] back = '0;
+      int commit_word;
+      int aligned;
+      int position;
+      bit valid;
+      bit pilot;
+      bit failed_seen = 0;
+      bit handed_over = 0;
+      for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, skews[sc], 'h20);
+      previous = env.active_skew;
+      commit(8'h0);
+      commit_word = env.last_commit_word;
+      for (int sc = 0; sc < env.num_sc; sc++) changed[sc] = previous[sc] != env.active_skew[sc];
+      if (changed != all_sc()) env.error($sformatf("the commit of word %0d changed skews 0x%0h only", commit_word, changed));
+      env.note($sformatf("skew of the reference from %0d to %0d on word %0d", previous[reference], skews[reference],
+                         commit_word));
+      env.invariants.hold_phase(commit_word - 1, commit_word + hold_words);
+
+      fewest_valid = PILOT_PERIOD_WORDS;
+      window_valid = 0;
+      while (env.word < commit_word + hold_words + PROBE_PHASE_CLOCK) begin
+        watch(1);
+        if (env.vif.failed[reference] && !failed_seen)
+          env.note($sformatf("the reference failed in clock %0d (word %0d after the commit)", env.word, env.word - commit_word));
+        if (env.vif.reference_sc != reference && !handed_over)
+          env.note($sformatf("reference %0d from clock %0d (word %0d after the commit)", env.vif.reference_sc, env.word,
+                             env.word - commit_word));
+        if (env.vif.failed[reference]) failed_seen = 1;
+        if (env.vif.reference_sc != reference) handed_over = 1;
+
+        // pilot sync drops at the restart and returns
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          if (env.vif.pilot_sync[sc] != '1 && env.word <= commit_word + LAT_TOTAL + MAX_SKEW_WORDS + 2) dropped[sc] = 1;
+          if (dropped[sc] && env.vif.pilot_sync[sc] == '1) back[sc] = 1;
+        end
+
+        aligned = env.word - PROBE_PHASE_CLOCK - 2;
+        if (aligned < commit_word - PILOT_PERIOD_WORDS || aligned > commit_word + 3 * PILOT_PERIOD_WORDS) continue;
+        position = mh_model_probe("position", aligned, 0, 0, 0);
+        if (position == 0) window_valid = 0;
+        env.predictor.predict(aligned, reference, 0, valid, pilot);
+        window_valid += int'(valid);
+        if (position == PILOT_PERIOD_WORDS - 1 && aligned >= commit_word && window_valid < fewest_valid)
+          fewest_valid = window_valid;
+      end
+      end_hold($sformatf("across the skew change of word %0d", commit_word));
+      env.note($sformatf("fewest valid lane-0 words of the reference in a window after the change: %0d", fewest_valid));
+      if (failed_seen) env.error($sformatf("the reference failed in the skew change of word %0d", commit_word));
+      if (handed_over) env.error($sformatf("the reference was handed over in the skew change of word %0d", commit_word));
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (!dropped[sc]) env.error($sformatf("sc %0d: pilot sync did not restart at the skew change of word %0d", sc, commit_word));
+        else if (!back[sc]) env.error($sformatf("sc %0d: no pilot sync after the skew change of word %0d", sc, commit_word));
+      end
+    endtask
+
+    task final_checks();
+      int none[8] = '{default: 0};
+      watch_to(words - 100);
+      for (int sc = 0; sc < env.num_sc; sc++)
+        if (env.vif.failed[sc] || env.vif.weight[sc] == 0)
+          env.error($sformatf("sc %0d %s at the end", sc, env.vif.failed[sc] ? "failed" : "without weight"));
+      watch_to(words);
+      check_slips(none, "across the skew changes");
+    endtask
+  endclass
+
+  class t_mass_skew extends mh_mass_skew_test;
+    function new(mh_env env);
+      super.new(env, "t_mass_skew");
+    endfunction
+
+    // Every skew from 0 to 63 and back to 0, with both lasers at 150 kHz. The reference's pilot at
+    // symbol 5 of each period phases its windows so that one of them holds 15 words of its gap,
+    // which is a low interval.
+    task body();
+      int raised[8] = '{default: 63};
+      int lowered[8] = '{default: 0};
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      mh_chan_set_sc(reference, "pilot_phase", 5.0);
+      env.channel_follows_skew = 1;
+      power_up();
+      release_datapath();
+      acquire();
+      watch_to(4000);
+      mass_change(raised, 1500);
+      if (fewest_valid >= 8)
+        env.error($sformatf("the skew gap left at least %0d valid lane-0 words in every window", fewest_valid));
+      watch_to(9000);
+      mass_change(lowered, 1500);
+      final_checks();
+    endtask
+  endclass
+
+  class t_mass_skew_fail extends mh_mass_skew_test;
+    function new(mh_env env);
+      super.new(env, "t_mass_skew_fail");
+    endfunction
+
+    // FAIL_COUNT 1, so that one bad interval fails a tracking subcarrier. The reference's pilot at
+    // symbol 5 of each period phases its windows so that one of them holds 15 words of its gap,
+    // which is a low interval. The other subcarriers take different skews, and only the transmit
+    // laser has phase noise, which the matching channel skews cancel.
+    task body();
+      int skews[8] = '{63, 50, 37, 24, 11, 61, 48, 35};
+      mh_chan_set("tx_linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      mh_chan_set_sc(reference, "pilot_phase", 5.0);
+      env.channel_follows_skew = 1;
+      power_up();
+      release_datapath();
+      acquire();
+      watch_to(4000);
+      write(ADDR_FAIL_CFG, 32'h31_2F00);
+      mass_change(skews, 1500);
+      if (fewest_valid >= 8)
+        env.error($sformatf("the skew gap left at least %0d valid lane-0 words in every window", fewest_valid));
+      final_checks();
+    endtask
+  endclass
+
+  class t_pilot_pause_acquire extends mh_test;
+    localparam int SYNC_PILOTS = 8 + 3;
+
+    function new(mh_env env);
+      super.new(env, "t_pilot_pause_acquire");
+      min_sc = 2;
+    endfunction
+
+    // A skew change from 12 to 8 symbols restarts pilot acquisition on subcarrier 1 (and 2) in
+    // output word M + 3. The source of subcarrier 1 pauses for 3, 7 and 12 words while it
+    // acquires, with 3, 8 and 9 pilots collected. That of subcarrier 2 loses 20 words that hold
+    // its tenth pilot. Each polarization must sync at the eleventh checked pilot.
+    task body();
+      int pause_first[3] = '{40, 125, 150};
+      int pause_words[3] = '{3, 7, 12};
+      int restart_word;
+      int out_word;
+      int checked[8];
+      int invalid[8];
+      int sync_pilot[8][NUM_POL];
+      bit [7:0] acquiring;
+      int none[8] = '{default: 0};
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      mh_chan_set_sc(1, "pilot_phase", 21.0);
+      if (env.num_sc >= 3) begin
+        mh_chan_set_sc(2, "pilot_phase", 41.0);
+        mh_chan_set_sc(2, "pilot_runs_on", 1.0);
+      end
+      env.channel_follows_skew = 1;
+      power_up();
+      for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, 12, 'h20);
+      release_datapath();
+      acquire();
+      watch_to(4000);
+      for (int sc = 1; sc < env.num_sc && sc <= 2; sc++) set_sc_cfg(sc, 8, 'h20);
+      wait_superframe_clock(200);
+      request_commit(8'h0);
+      restart_word = (env.word / SUPERFRAME_CLOCKS + 1) * SUPERFRAME_CLOCKS;
+      foreach (pause_first[k]) begin
+        mh_chan_schedule(1, "valid", restart_word + pause_first[k], 0.0);
+        mh_chan_schedule(1, "valid", restart_word + pause_first[k] + pause_words[k], 1.0);
+      end
+      if (env.num_sc >= 3) begin
+        mh_chan_schedule(2, "valid", restart_word + 140, 0.0);
+        mh_chan_schedule(2, "valid", restart_word + 160, 1.0);
+      end
+      while (env.pending) watch(1);
+      if (env.last_commit_word != restart_word) env.error($sformatf("skew change on word %0d, planned %0d", env.last_commit_word, restart_word));
+      restart_word = env.last_commit_word + 12 / 4;
+
+      // checked pilots at the output, from the restart word on, and the sync state after each
+      acquiring = env.num_sc >= 3 ? 8'h06 : 8'h02;
+      foreach (checked[sc]) begin
+        checked[sc] = 0;
+        invalid[sc] = 0;
+        sync_pilot[sc] = '{-1, -1};
+      end
+      while (env.word < restart_word + 500) begin
+        watch(1);
+        out_word = env.word - LAT_TOTAL;
+        if (out_word < restart_word) continue;
+        for (int sc = 1; sc <= 2; sc++) begin
+          if (!acquiring[sc]) continue;
+          if ((env.seen.valid[sc] & env.seen.pilot[sc]) != 0) checked[sc]++;
+          invalid[sc] += NUM_LANES - $countones(env.seen.valid[sc][NUM_LANES-1:0]);
+          for (int pol = 0; pol < NUM_POL; pol++) begin
+            if (out_word == restart_word && env.invariants.seen_sync[out_word%RING][sc][pol])
+              env.error($sformatf("sc %0d pol %0d still in sync after the restart of output word %0d", sc, pol, out_word));
+            if (sync_pilot[sc][pol] < 0 && env.invariants.seen_sync[out_word%RING][sc][pol])
+              sync_pilot[sc][pol] = checked[sc];
+          end
+        end
+      end
+      for (int sc = 1; sc <= 2; sc++) begin
+        if (!acquiring[sc]) continue;
+        env.note($sformatf("sc %0d: %0d invalid output lanes during acquisition, sync at checked pilots %0d and %0d",
+                           sc, invalid[sc], sync_pilot[sc][0], sync_pilot[sc][1]));
+        if (invalid[sc] < 4 * (sc == 1 ? 3 + 7 + 12 : 20) - 4)
+          env.error($sformatf("sc %0d: only %0d invalid output lanes, the gaps did not reach the output", sc, invalid[sc]));
+        for (int pol = 0; pol < NUM_POL; pol++)
+          if (sync_pilot[sc][pol] != SYNC_PILOTS)
+            env.error($sformatf("sc %0d pol %0d: sync at checked pilot %0d after the restart, expected %0d", sc, pol,
+                                sync_pilot[sc][pol], SYNC_PILOTS));
+      end
+      watch_to(words);
+      check_slips(none, "across the gaps during acquisition");
+    endtask
+  endclass
+
   class t_fo_wander extends mh_test;
     // The limit was set from the aim of bringing the wander of 1 to 2 MHz rms well below 1 MHz.
     localparam real WANDER_LIMIT_HZ = 0.5e6;
@@ -1412,6 +1714,10 @@ package mh_tb_tests_pkg;
     t_quadrant_start quadrant_start;
     t_pilot_gap pilot_gap;
     t_fo_wander fo_wander;
+    t_load_max_skew load_max_skew;
+    t_mass_skew mass_skew;
+    t_mass_skew_fail mass_skew_fail;
+    t_pilot_pause_acquire pilot_pause_acquire;
     case (name)
       "t_smoke": begin smoke = new(env); return smoke; end
       "t_channel": begin channel = new(env); return channel; end
@@ -1438,6 +1744,10 @@ package mh_tb_tests_pkg;
       "t_quadrant_start": begin quadrant_start = new(env); return quadrant_start; end
       "t_pilot_gap": begin pilot_gap = new(env); return pilot_gap; end
       "t_fo_wander": begin fo_wander = new(env); return fo_wander; end
+      "t_load_max_skew": begin load_max_skew = new(env); return load_max_skew; end
+      "t_mass_skew": begin mass_skew = new(env); return mass_skew; end
+      "t_mass_skew_fail": begin mass_skew_fail = new(env); return mass_skew_fail; end
+      "t_pilot_pause_acquire": begin pilot_pause_acquire = new(env); return pilot_pause_acquire; end
       default: return null;
     endcase
   endfunction
