@@ -311,22 +311,25 @@ Review of the changes
        slip is neither corrected nor counted, and the later failed checks
        end sync, so the output stays rotated for about 1,000 symbols.
      - Medium
-     - Not fixed. A rule that keeps both candidates at the first pilot after
-       missed positions, each with its own correction, and chooses at the
-       following pilots was built and matched the model, but it counted one
-       slip after a run-on gap once per polarization at different pilots and
-       broke the pilot properties of the formal harness, so it was not
-       taken. The case stands in the known issues.
-     - ``unit_slice`` (slips at the first pilot after a run-on and a paused
-       gap) fails on the slip count and is listed as a known failure.
+     - The source's pilot strobe marks every pilot position of its own
+       schedule, also on invalid words, and stops only while the source
+       pauses. The pilot sequence steps at every strobe and only a valid one
+       is checked, so each polarization keeps one sequence state and the
+       candidates are gone. A slip at the first pilot after a gap is an
+       ordinary slip, corrected at that pilot and counted once.
+     - ``unit_slice_gap`` (slips at the first pilot after a run-on and a
+       paused gap, nine slips counted as nine), ``t_pilot_gap``,
+       ``t_valid_gaps`` and the pilot proofs of ``make formal``.
    * - 28
      - The gap table says that a gap over no pilot position has no effect,
        but a source that pauses over it misses the position 16 words after
        its last pilot, which clears F_A during acquisition and restarts it.
      - Low
-     - Not fixed. The text of the gap table is left as it stands and the
-       case stands in the known issues.
-     - No test has a short gap of a paused source during acquisition.
+     - The block no longer counts words between pilots. Only a strobe steps
+       the sequence, so a gap without a strobe has no effect in acquisition
+       or in sync, and the gap table states this.
+     - ``unit_slice_gap`` (paused gaps in sync, bit exact with the model).
+       No test has a short gap of a paused source during acquisition.
    * - 29
      - With CMA_INTERVALS at 0 or 1, an automatic change to DD-LMS inside
        the wait after a re-seed starts the row alignment early, on cross

@@ -18,7 +18,8 @@ clk             in     1                                           450 MHz clock
 rst_n           in     1                                           datapath reset, synchronous, active low
 presetn         in     1                                           register port reset, synchronous, active low
 in_valid        in     [NUM_SC]                                    word valid per subcarrier
-in_pilot        in     [NUM_SC][4]                                 pilot strobe, one bit per symbol lane, at most one set
+in_pilot        in     [NUM_SC][4]                                 pilot strobe, one bit per symbol lane, at most one set,
+                                                                   also on invalid words
 in_i, in_q      in     [NUM_SC][2][8][10]                          samples per subcarrier, polarization (0 = X) and
                                                                    sample, signed
 out_valid       out    [NUM_SC][4]                                 symbol valid per subcarrier and lane
@@ -43,9 +44,16 @@ Streams
 -------
 
 A word is taken from each subcarrier in every clock. With ``in_valid`` low,
-the word's samples and pilot strobe are replaced by zero. Symbol lane l of a
-word consists of samples 2l (center) and 2l + 1. The block does not check the
-pilot spacing.
+the word's samples are replaced by zero and its pilot strobe is kept. Symbol
+lane l of a word consists of samples 2l (center) and 2l + 1.
+
+``in_pilot`` marks every pilot position of the source's own pilot schedule,
+whether ``in_valid`` is high or low. A source that loses symbols must keep
+strobing the pilot positions that fall in the gap, and a source that pauses
+(a gearbox gap, for example) stops its strobes together with its data. The
+block steps its pilot sequence at every strobe and checks only the pilots of
+valid symbols, so a gap of either kind leaves the sequence in step with the
+source. The block does not check the pilot spacing.
 
 ``out_valid`` has one bit per lane, set exactly for the symbols that were
 valid at the input, belong to an enabled subcarrier and were not dropped by a

@@ -58,9 +58,9 @@ Streams
 The input word of subcarrier k in a clock holds 8 samples per polarization.
 Samples 2l and 2l+1 belong to symbol lane l (0 to 3), and sample 2l is the
 symbol's center sample. Symbol 4n + l of a subcarrier is lane l of its word n.
-A word with ``valid`` low is replaced by zero samples and a zero pilot strobe
-at the input register. Every unit processes one word per clock whether it is
-valid or not, so every delay is fixed.
+A word with ``valid`` low is replaced by zero samples at the input register,
+and its pilot strobe is kept. Every unit processes one word per clock whether
+it is valid or not, so every delay is fixed.
 
 Words are numbered from the end of datapath reset. Word n is at the input
 ports in the n-th clock after ``rst_n`` is released (the first such clock is
@@ -661,7 +661,11 @@ p - d_new from then on. A lane is valid only when its symbol was valid at the
 input and, after the switch, belongs to word M or later. A larger skew leaves
 a gap of d_new - d_old invalid lanes. A smaller skew drops the first
 d_old - d_new symbols of word M onward. No symbol is delivered twice and no
-output lane holds two symbols. The restart flag is raised on output word
+output lane holds two symbols. Each data lane carries the pilot strobe of its
+symbol whether the lane is valid or not, except that a lane whose symbol this
+rule does not allow (a gap lane of a larger skew, or a symbol before word 0)
+carries no strobe, so no strobe is delivered twice. The strobes of dropped
+symbols are lost. The restart flag is raised on output word
 M + floor(d_old / 4), the word that holds position 4M + d_old, and only when
 the skew of a running subcarrier changes. The commit at the end of a datapath
 reset raises no restart. The subcarrier's pilot sync restarts and it
@@ -1108,37 +1112,18 @@ word arrives, and the balance delay of `Schedule`_ brings them to the output
 ports at clock 40 plus the skew delay. A commit with marker on word M applies a new
 soft scale or enable to output words M onward, counted in output clocks.
 
-Pilot check. A lane is checked as a pilot when it leaves the block with both
-its output valid and its pilot flag set. If several such lanes are in one
-word, only the lowest-numbered one is checked. Both polarizations are checked
-on that lane. A strobe on an invalid lane is ignored. The check of a word
-uses the state left by the previous word, so pilots in consecutive words are
-each checked in order.
-
-Pilot positions. Pilots are expected every 16 words (64 symbols). Each
-subcarrier counts the output words since its last pilot position in D (0 to
-15), valid or not, enabled or not. For each output word in turn:
-
-1. A word with a checked pilot sets D to 0.
-2. Otherwise, a word in which D is 15 is a missed pilot position, and D
-   becomes 0.
-3. Otherwise D increments.
-
-A pilot that falls in an invalid word, or on a disabled subcarrier, is
-therefore missed exactly 16 words after the previous position, and a gap
-longer than a pilot interval misses one position per 16 words. A gap that
-covers no pilot position has no effect on the pilot state. The datapath reset
-clears D. Its value before the first checked pilot has no effect, because a
-missed position then changes nothing (see below), and a restart leaves it
-unchanged.
-
-Gaps. Across missed positions the source may have paused its pilot sequence,
-so that the next pilot carries the bits the missed one would have carried, or
-run on, so that the bits of the missed pilots are lost. The block does not
-know which. Each polarization therefore follows two candidates, the paused
-one and the run-on one, in acquisition as two banks and in sync as two
-sequence states, and keeps the one that the pilots after the gap confirm.
-Without missed positions the two are equal and behave as one.
+Pilot positions. The input pilot strobe marks every pilot position of the
+source's own schedule, whether the symbol is valid or not (Moorhen-CPR
+interface, Streams). The pilot lane of a word is its lowest-numbered lane
+with the pilot flag set, and a word without a flag has no pilot. Further
+flags in the same word are ignored. The pilot is checked when the pilot lane leaves the
+block with its output valid set, and otherwise it is skipped, which is the
+case for a symbol that was invalid at the input and for every pilot of a
+disabled subcarrier. Both polarizations are checked on the pilot lane. Every
+pilot, checked or skipped, steps the pilot sequence by one pilot, so the block
+keeps one sequence state per polarization and does not count words between
+pilots. The pilots of a word are taken with the state left by the previous
+word, so pilots in consecutive words are each taken in order.
 
 Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
 symbol w, before any correction. The bit pair of a quadrant is its pair of
@@ -1167,104 +1152,77 @@ steps of the LFSR when the bits are the prediction. Advancing s by its own
 prediction is called a step of s. A state that has taken in 8 pilots holds the
 last 15 of their 16 bits and predicts the ninth pilot.
 
-Acquisition. A polarization that is not in sync keeps two banks, P (paused)
-and A (run-on). Bank b has a fill count F_b (0 to 8) and, for each hypothesis
-h, a history H_b,h (15 bits) and a hit count N_b,h (0 to 15). At each checked
-pilot, for both banks and every h in parallel:
+Acquisition. A polarization that is not in sync keeps a fill count F (0 to 8)
+and, for each hypothesis h, a history H_h (15 bits) and a hit count N_h
+(0 to 15). At each checked pilot, for every h in parallel:
 
 1. d_h is the decode of the pilot under h.
-2. If F_A is 8, d_h is compared with the prediction from H_b,h. A match
-   increments N_b,h, saturating at 15, and a mismatch clears N_b,h. If F_A is
-   below 8, N_b,h is cleared.
-3. F_b increments if it is below 8, and H_b,h is advanced by d_h.
+2. If F is 8, d_h is compared with the prediction from H_h. A match
+   increments N_h, saturating at 15, and a mismatch clears N_h. If F is below
+   8, N_h is cleared.
+3. F increments if it is below 8, and H_h is advanced by d_h.
 
-At a missed position, bank P is left unchanged. If F_A is 8, every H_A,h
-takes one step and the hit counts are kept. If F_A is below 8, F_A is
-cleared, because a partly filled history cannot be carried over a lost
-pilot. F_P is never below F_A, so F_A of 8 means that both banks are full.
+At a skipped pilot, if F is 8, every H_h takes one step and the hit counts
+are kept. If F is below 8, F is cleared, because a partly filled history
+cannot be carried over a pilot that was not received.
 
-Hypothesis h is ready in bank b at a pilot where F_A was 8, d_h matched and
-``N_b,h + 1 >= max(SYNC_COUNT, 1)``, with N_b,h taken before the pilot. Sync
-is declared at a pilot where exactly one hypothesis is ready, in either bank
-or in both. That h becomes k_c and k_u. The paused state s is the new H_P,h
-if h is ready in bank P and the new H_A,h otherwise, the run-on state u is
-the new H_A,h if h is ready in bank A and the new H_P,h otherwise, and the
-polarization is in sync from this pilot on.
+Hypothesis h is ready at a checked pilot where F was 8, d_h matched and
+``N_h + 1 >= max(SYNC_COUNT, 1)``, with N_h taken before the pilot. Sync is
+declared at a checked pilot where exactly one hypothesis is ready. That h
+becomes k_c, the sequence state s becomes the new H_h, and the polarization
+is in sync from this pilot on.
 
 When two or more hypotheses are ready at one pilot, none is taken and their
-counts go on, because a hypothesis a quarter turn off, or a history that
-spans a gap the wrong way, matches about one pilot in four and would
-otherwise often win a tie with the true one. Both banks count only while F_A
-is 8, so the true hypothesis of the bank that matches the source starts
-counting no later than any chance run in the other bank and can only tie
-with it. A failed prediction restarts only that hypothesis's count. Its
-history keeps shifting, so it is reloaded from the 8 most recent pilots. The
-earliest sync is therefore at pilot ``8 + max(SYNC_COUNT, 1)`` after a
-restart or after the last missed position that cleared F_A. Acquisition
-changes k_c only at the sync pilot and counts no slip. The banks play no part
-in sync, and F_P and F_A restart from zero when sync ends, so their values in
-sync do not matter.
+counts go on, because a hypothesis a quarter turn off matches about one pilot
+in four and would otherwise often win a tie with the true one. A failed
+prediction restarts only that hypothesis's count. Its history keeps shifting,
+so it is reloaded from the 8 most recent pilots. The earliest sync is
+therefore at checked pilot ``8 + max(SYNC_COUNT, 1)`` after a restart, a loss
+of sync or a skipped pilot that cleared F. Acquisition changes k_c only at the
+sync pilot and counts no slip. F restarts from zero when sync ends, so the
+values of F and every H_h in sync do not matter.
 
-Tracking. In sync, a polarization holds the paused candidate (s, k_c) and the
-run-on candidate (u, k_u). k_c is the correction in force, and k_u is used
-only by the check below. At a missed position, u takes one step, and s, k_c
-and k_u are unchanged. At each checked pilot, with the residuals
-``r_s = (g - k_c - q(s)) mod 4`` and ``r_u = (g - k_u - q(u)) mod 4`` taken
-before the pilot:
+Tracking. In sync, a polarization holds the sequence state s and the
+correction k_c. At a skipped pilot, s takes one step and nothing else
+changes. At each checked pilot, with the residual ``r = (g - k_c - q(s)) mod 4``
+taken before the pilot:
 
-1. s and u each take one step, whatever was received.
-2. If r_s is zero and r_u is not, u becomes s and k_u becomes k_c. If r_u is
-   zero and r_s is not, s becomes u and k_c becomes k_u. If both are zero,
-   both candidates are kept.
-3. If neither is zero, the check fails. k_c becomes ``(g - q(s)) mod 4`` and
-   k_u becomes ``(g - q(u)) mod 4``, with q taken before step 1, so each
-   candidate absorbs its own residual, and the failure count E (0 to 15)
-   increments, saturating. Otherwise E is cleared.
-4. When E reaches ``max(LOSS_COUNT, 1)`` the polarization leaves sync at this
-   pilot: F_P, F_A, every N_b,h and E are cleared, k_c keeps the value from
-   steps 2 and 3, and acquisition starts with the next pilot.
+1. s takes one step, whatever was received.
+2. If r is not zero, the check fails. k_c becomes ``(g - q(s)) mod 4``, with
+   q taken before step 1, so the residual is absorbed, and the failure count
+   E (0 to 15) increments, saturating. Otherwise E is cleared.
+3. When E reaches ``max(LOSS_COUNT, 1)`` the polarization leaves sync at this
+   pilot: F, every N_h and E are cleared, k_c keeps the value from step 2,
+   and acquisition starts with the next pilot.
 
-Steps 2 and 3 give the new k_c that is in force from the pilot's own lane.
-With equal candidates the residuals are equal and the check reduces to the
-single-sequence check: every residual is absorbed into k_c, so r also equals
-the quadrant step from the previous pilot to this one minus the predicted
-step, which a constant quarter-turn rotation of the symbols cannot change.
-This is the quadrant-invariant check of loss of sync. A single slip fails it
-once, so it is corrected without loss of sync when LOSS_COUNT is at least 2,
-and two slips at consecutive pilots are both undone.
+Step 2 gives the new k_c that is in force from the pilot's own lane. Because
+every residual is absorbed into k_c, r also equals the quadrant step from the
+previous checked pilot to this one minus the predicted step, which a constant
+quarter-turn rotation of the symbols cannot change. This is the
+quadrant-invariant check of loss of sync. A single slip fails it once, so it
+is corrected without loss of sync when LOSS_COUNT is at least 2, and two slips
+at consecutive pilots are both undone.
 
-The cases of a gap resolve as follows.
+The cases of a gap in valid resolve as follows.
 
 ==============================================  ==================================================
 Case                                            Outcome
 ==============================================  ==================================================
-Gap that covers no pilot position               No effect, whether the source paused or ran on
-Gap in sync, source paused                      r_s is zero at the next pilot. The run-on candidate
-                                                is dropped at the first pilot where it mismatches
-                                                (three in four), and no slip is counted
-Gap in sync, source ran on                      r_u is zero, the paused candidate is dropped in the
-                                                same way and k_c takes k_u, and no slip is counted
-Gap longer than a pilot interval                u takes one step per missed position, so the
-                                                outcome is as above for any length
-Gap while acquiring with F_A of 8               Bank A steps over the gap and bank P does not. The
-                                                bank that matches the source goes on counting, and
-                                                the other gives chance matches that can only tie
-Gap while acquiring with F_A below 8            Bank A fills again, and neither bank counts until
-                                                it is full
-Slip at the first pilot after a gap             Both residuals are nonzero, one slip is counted,
-                                                each candidate absorbs its residual, and the next
-                                                pilot picks the candidate. Until then k_c is the
-                                                paused candidate's, so a source that ran on has
-                                                the slip corrected at that next pilot
-Slip while both candidates are kept             The wrong candidate matches by chance one time in
-                                                four and is kept alone. Its later checks fail, and
-                                                sync is lost after LOSS_COUNT failures
-Subcarrier disabled and enabled again           No pilot is checked while disabled, so u runs on
-                                                and the first pilot after re-enabling decides
-Pilot later than 16 words after the last        A source whose symbol count pauses over invalid
-                                                words gives a missed position 16 words after the
-                                                previous pilot, and the late pilot sets D to 0,
-                                                so it is treated as a paused source
+Gap that covers no strobe                       No effect, whether the source lost symbols or
+                                                paused
+Gap over which the source lost symbols          The strobes of the gap are skipped pilots. In sync
+                                                s steps over them, so the first pilot after the
+                                                gap is checked against its own bits and no slip
+                                                is counted
+Gap over which the source paused                No strobe arrives, s stays, and the first pilot
+                                                after the gap is the next one of the sequence
+Gap with skipped pilots while acquiring         With F of 8 the histories step and the counts go
+                                                on. With F below 8 the fill restarts
+Slip at the first pilot after a gap             An ordinary slip, corrected at that pilot and
+                                                counted once
+Subcarrier disabled and enabled again           Its pilots are skipped while it is disabled, so s
+                                                steps on and the first pilot after re-enabling is
+                                                checked against its own bits
 ==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
@@ -1274,24 +1232,24 @@ counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
 reaches mh_slice with that word's phase. It takes both polarizations of the
-subcarrier out of sync and clears F_P, F_A, every N_b,h and E before the
-pilot of that word is checked, so that pilot is the first one collected. k_c
-is kept, and a restart counts no slip.
+subcarrier out of sync and clears F, every N_h and E before the pilot of that
+word is taken, so that pilot is the first one collected. k_c is kept, and a
+restart counts no slip.
 
-Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots checked in output
+Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots taken in output
 word M onward when a commit has its marker on word M, as for the soft scale.
 
 Status and timing. SYNC_X and SYNC_Y show the sync state of the two
-polarizations. A pilot is checked, and D is updated, in the fourth clock
-after its word enters mh_slice. With T the clock in which that word is at the
+polarizations. A pilot is checked or skipped in the fourth clock after its
+word enters mh_slice. With T the clock in which that word is at the
 output ports and B the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the
-check is made in clock T - B - 3, and the state after it, the sync flags and
+pilot is taken in clock T - B - 3, and the state after it, the sync flags and
 the slip pulse are new in clock T - B - 2. Through the status register of
 mh_csr, a read that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS
 as they stand after the pilots of output words up to t - 34 (output word o is
 at the output ports in clock o + 40). The datapath reset takes every
-polarization out of sync and clears k_c, k_u, s, u, every H_b,h, F_P, F_A,
-every N_b,h, E, D and the slip pulse.
+polarization out of sync and clears k_c, s, every H_h, F, every N_h, E and
+the slip pulse.
 
 Pilot sequence
 --------------
