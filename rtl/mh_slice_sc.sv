@@ -189,49 +189,39 @@ module mh_slice_sc
     end
   end
 
-  // pilot lane, the lowest valid lane with a strobe
+  // pilot lane, the lowest lane with a strobe, checked when it is valid and skipped otherwise
   logic [NUM_LANES-1:0] check_valid;
-  logic [NUM_LANES-1:0] check_lanes;
+  logic [NUM_LANES-1:0] strobe_lanes;
   logic [NUM_LANES-1:0] from_pilot;
   logic [  NUM_POL-1:0] pilot_sign_i;
   logic [  NUM_POL-1:0] pilot_sign_q;
+  logic                 checked;
+  logic                 skipped;
 
-  assign check_valid = valid_pipe[CHECK_STAGE-1] & {NUM_LANES{enable_now}};
-  assign check_lanes = check_valid & pilot_pipe[CHECK_STAGE-1];
+  assign check_valid  = valid_pipe[CHECK_STAGE-1] & {NUM_LANES{enable_now}};
+  assign strobe_lanes = pilot_pipe[CHECK_STAGE-1];
 
   always_comb begin
     from_pilot   = '0;
+    checked      = 1'b0;
     pilot_sign_i = '0;
     pilot_sign_q = '0;
     for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      if (check_lanes[lane]) begin
+      if (strobe_lanes[lane]) begin
+        checked = check_valid[lane];
         for (int pol = 0; pol < NUM_POL; pol++) begin
           pilot_sign_i[pol] = derotated[pol][lane].re[ROT_W-1];
           pilot_sign_q[pol] = derotated[pol][lane].im[ROT_W-1];
         end
       end
     end
-    from_pilot[0] = check_lanes[0];
+    from_pilot[0] = strobe_lanes[0];
     for (int lane = 1; lane < NUM_LANES; lane++) begin
-      from_pilot[lane] = from_pilot[lane-1] | check_lanes[lane];
+      from_pilot[lane] = from_pilot[lane-1] | strobe_lanes[lane];
     end
   end
 
-  // words since the last pilot position, a missed position every pilot period
-  typedef logic [$clog2(PILOT_PERIOD_WORDS)-1:0] position_t;
-
-  position_t position;
-  logic checked;
-  logic missed;
-
-  assign checked = |check_lanes;
-  assign missed  = !checked && position == position_t'(PILOT_PERIOD_WORDS - 1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) position <= '0;
-    else if (checked) position <= '0;
-    else position <= position + 1'b1;
-  end
+  assign skipped = |strobe_lanes && !checked;
 
   // acquisition and slip tracking per polarization
   logic [NUM_POL-1:0][QUADRANT_W-1:0] correction;
@@ -243,7 +233,7 @@ module mh_slice_sc
         .clk            (clk),
         .rst_n          (rst_n),
         .check          (checked),
-        .missed         (missed),
+        .skip           (skipped),
         .restart        (restart_pipe[CHECK_STAGE-1]),
         .sign_i         (pilot_sign_i[pol]),
         .sign_q         (pilot_sign_q[pol]),

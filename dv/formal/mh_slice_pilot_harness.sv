@@ -4,7 +4,7 @@ module mh_slice_pilot_harness
     input logic clk,
 
     input logic                     check,
-    input logic                     missed,
+    input logic                     skip,
     input logic                     restart,
     input logic                     sign_i,
     input logic                     sign_q,
@@ -30,7 +30,7 @@ module mh_slice_pilot_harness
       .clk            (clk),
       .rst_n          (rst_n),
       .check          (check),
-      .missed         (missed),
+      .skip           (skip),
       .restart        (restart),
       .sign_i         (sign_i),
       .sign_q         (sign_q),

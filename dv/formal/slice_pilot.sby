@@ -2,6 +2,7 @@
 residual
 slip
 hold
+sequence
 
 [options]
 mode prove
@@ -13,6 +14,7 @@ abc pdr
 residual: read_slang -D FORMAL -D FORMAL_PILOT_RESIDUAL --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
 slip: read_slang -D FORMAL -D FORMAL_PILOT_SLIP --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
 hold: read_slang -D FORMAL -D FORMAL_PILOT_HOLD --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
+sequence: read_slang -D FORMAL -D FORMAL_PILOT_SEQUENCE --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
 prep -top mh_slice_pilot_harness
 
 [files]

@@ -109,7 +109,7 @@ bind mh_slice_sc mh_slice_checker u_slice_checker (
     .multiply_phase_valid(lookup_phase_valid),
     .multiply_phase_tag  (lookup_phase_tag),
     .out_valid           (out_valid),
-    .check               (|check_lanes),
+    .check               (checked),
     .correction          (correction),
     .next_correction     (next_correction),
     .pilot_sync          (pilot_sync),

@@ -5,40 +5,59 @@ module mh_slice_pilot_checker
     input logic rst_n,
 
     input logic                    check,
+    input logic                    skip,
     input logic                    sync_now,
-    input logic                    paused_matches,
-    input logic                    run_on_matches,
-    input logic [PILOT_FILL_W-1:0] paused_fill,
-    input logic [PILOT_FILL_W-1:0] run_on_fill,
-    input logic [      LFSR_W-1:0] lfsr,
-    input logic [      LFSR_W-1:0] run_on_lfsr,
-    input logic [  QUADRANT_W-1:0] correction,
-    input logic [  QUADRANT_W-1:0] run_on_correction
+    input logic                    in_sync,
+    input logic [PILOT_FILL_W-1:0] fill_now,
+    input logic [PILOT_FILL_W-1:0] fill,
+    input logic [      LFSR_W-1:0] lfsr
 );
 
-  // the run-on bank refills on its own, so it can never be ahead of the paused bank
-  a_fill_order :
-  assert property (@(posedge clk) disable iff (!rst_n) paused_fill >= run_on_fill);
+  // the state one pilot on, two LFSR steps
+  logic [LFSR_W-1:0] stepped;
+  logic [LFSR_W-1:0] past_stepped;
+  logic [LFSR_W-1:0] past_lfsr;
 
-  // a pilot that confirms one candidate alone leaves a single sequence
-  a_candidates_join :
+  assign stepped = {
+    lfsr[LFSR_W-3:0], lfsr[LFSR_W-1] ^ lfsr[LFSR_W-2], lfsr[LFSR_W-2] ^ lfsr[LFSR_W-3]
+  };
+
+  always_ff @(posedge clk) begin
+    past_stepped <= stepped;
+    past_lfsr <= lfsr;
+  end
+
+  a_fill_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= PILOT_FILL_W'(PILOT_FILL));
+
+  // in sync every pilot, checked or skipped, takes the sequence one pilot on
+  a_sequence_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check && sync_now && paused_matches != run_on_matches |=>
-      lfsr == run_on_lfsr && correction == run_on_correction);
+      sync_now && (check || skip) |=> lfsr == past_stepped);
+
+  // between pilots the sequence stands still, whatever the gap
+  a_sequence_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !check && !skip |=> lfsr == past_lfsr);
+
+  // a skipped pilot cannot be carried into a partly filled history
+  a_partial_fill_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip && !check && !sync_now && fill_now != PILOT_FILL_W'(PILOT_FILL) |=> fill == '0);
+
+  // sync is declared only at a checked pilot
+  a_sync_at_check :
+  assert property (@(posedge clk) disable iff (!rst_n) !sync_now && !check |=> !in_sync);
 
 endmodule
 
 bind mh_slice_pilot mh_slice_pilot_checker u_slice_pilot_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .check            (check),
-    .sync_now         (sync_now),
-    .paused_matches   (paused_matches),
-    .run_on_matches   (run_on_matches),
-    .paused_fill      (fill[PAUSED]),
-    .run_on_fill      (fill[RUN_ON]),
-    .lfsr             (lfsr),
-    .run_on_lfsr      (run_on_lfsr),
-    .correction       (correction),
-    .run_on_correction(run_on_correction)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .check   (check),
+    .skip    (skip),
+    .sync_now(sync_now),
+    .in_sync (in_sync),
+    .fill_now(fill_now),
+    .fill    (fill),
+    .lfsr    (lfsr)
 );

@@ -5,14 +5,13 @@ module mh_slice_pilot_formal
     input logic rst_n,
 
     input logic check,
+    input logic skip,
     input logic restart,
     input logic sign_i,
     input logic sign_q,
 
     input logic [    LFSR_W-1:0] lfsr,
     input logic [QUADRANT_W-1:0] correction,
-    input logic [    LFSR_W-1:0] run_on_lfsr,
-    input logic [QUADRANT_W-1:0] run_on_correction,
     input logic                  in_sync,
     input logic                  slip
 );
@@ -33,33 +32,34 @@ module mh_slice_pilot_formal
     return quadrant_of(state[LFSR_W-1] ^ state[LFSR_W-2], state[LFSR_W-2] ^ state[LFSR_W-3]);
   endfunction
 
-  // residuals of the paused and the run-on candidate, and the correction they leave
+  // the sequence one pilot on, two LFSR steps
+  function automatic logic [LFSR_W-1:0] stepped(logic [LFSR_W-1:0] state);
+    logic [LFSR_W-1:0] next;
+    next = state;
+    for (int bit_step = 0; bit_step < 2; bit_step++) begin
+      next = {next[LFSR_W-2:0], next[LFSR_W-1] ^ next[LFSR_W-2]};
+    end
+    return next;
+  endfunction
+
+  // residual of the tracked sequence and the correction it leaves
   logic tracking;
   logic [1:0] residual;
-  logic [1:0] run_on_residual;
   logic [1:0] corrected;
 
-  assign tracking = check && in_sync && !restart;
-  assign residual = quadrant_of(sign_i, sign_q) - correction - prediction_of(lfsr);
-  assign run_on_residual = quadrant_of(
-      sign_i, sign_q
-  ) - run_on_correction - prediction_of(
-      run_on_lfsr
-  );
-
-  always_comb begin
-    if (residual == 2'd0) corrected = correction;
-    else if (run_on_residual == 2'd0) corrected = run_on_correction;
-    else corrected = correction + residual;
-  end
+  assign tracking  = check && in_sync && !restart;
+  assign residual  = quadrant_of(sign_i, sign_q) - correction - prediction_of(lfsr);
+  assign corrected = correction + residual;
 
   // previous clock
   logic past_valid;
   logic past_check;
   logic past_tracking;
+  logic past_pilot_in_sync;
   logic past_sync_now;
   logic [1:0] past_sum;
   logic [1:0] past_correction;
+  logic [LFSR_W-1:0] past_stepped;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -69,24 +69,30 @@ module mh_slice_pilot_formal
     end
     past_check <= check;
     past_tracking <= tracking;
+    past_pilot_in_sync <= (check || skip) && in_sync && !restart;
     past_sync_now <= in_sync && !restart;
     past_sum <= corrected;
     past_correction <= correction;
+    past_stepped <= stepped(lfsr);
   end
 
 `ifdef FORMAL
   logic residual_ok;
   logic slip_ok;
   logic hold_ok;
+  logic sequence_ok;
 
-  // a pilot checked in sync keeps a matching candidate or adds the paused residual modulo 4
+  // a pilot checked in sync adds its residual modulo 4
   assign residual_ok = !past_valid || !past_tracking || correction == past_sum;
 
-  // one slip pulse for each pilot checked in sync that neither candidate matches, and none otherwise
-  assign slip_ok = slip == (tracking && residual != 2'd0 && run_on_residual != 2'd0);
+  // one slip pulse for each pilot checked in sync with a residual, and none otherwise
+  assign slip_ok = slip == (tracking && residual != 2'd0);
 
   // the correction moves only at a pilot checked in sync or at the pilot that declares sync
   assign hold_ok = !past_valid || correction == past_correction || (past_check && (past_sync_now || in_sync));
+
+  // in sync every pilot, checked or skipped, moves the sequence on by one pilot
+  assign sequence_ok = !past_valid || !past_pilot_in_sync || lfsr == past_stepped;
 `endif
 
 `ifdef FORMAL_PILOT_RESIDUAL
@@ -95,6 +101,8 @@ module mh_slice_pilot_formal
   assert property (@(posedge clk) !rst_n || slip_ok);
 `elsif FORMAL_PILOT_HOLD
   assert property (@(posedge clk) !rst_n || hold_ok);
+`elsif FORMAL_PILOT_SEQUENCE
+  assert property (@(posedge clk) !rst_n || sequence_ok);
 `elsif FORMAL
 `else
   pilot_residual :
@@ -102,30 +110,31 @@ module mh_slice_pilot_formal
   else $error("correction %0d after a pilot in sync, expected %0d", correction, past_sum);
 
   pilot_slip_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slip == (tracking && residual != 2'd0 && run_on_residual != 2'd0))
-  else
-    $error("slip pulse %0b at a pilot with residuals %0d and %0d", slip, residual, run_on_residual);
+  assert property (@(posedge clk) disable iff (!rst_n) slip == (tracking && residual != 2'd0))
+  else $error("slip pulse %0b at a pilot with residual %0d", slip, residual);
 
   pilot_correction_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid && correction != past_correction |-> past_check && (past_sync_now || in_sync))
   else $error("correction changed outside a pilot in sync");
+
+  pilot_sequence_step :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && past_pilot_in_sync |-> lfsr == past_stepped)
+  else $error("sequence state did not take one step at a pilot in sync");
 `endif
 
 endmodule
 
 bind mh_slice_pilot mh_slice_pilot_formal u_mh_slice_pilot_formal (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .check            (check),
-    .restart          (restart),
-    .sign_i           (sign_i),
-    .sign_q           (sign_q),
-    .lfsr             (lfsr),
-    .correction       (correction),
-    .run_on_lfsr      (run_on_lfsr),
-    .run_on_correction(run_on_correction),
-    .in_sync          (in_sync),
-    .slip             (slip)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .check     (check),
+    .skip      (skip),
+    .restart   (restart),
+    .sign_i    (sign_i),
+    .sign_q    (sign_q),
+    .lfsr      (lfsr),
+    .correction(correction),
+    .in_sync   (in_sync),
+    .slip      (slip)
 );
