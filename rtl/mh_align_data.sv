@@ -158,7 +158,7 @@ module mh_align_data
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         out_valid[lane] <= lane_entry[lane].valid && allowed_pipe[SELECT_DELAY-1][lane];
-        out_pilot[lane] <= lane_entry[lane].pilot;
+        out_pilot[lane] <= lane_entry[lane].pilot && allowed_pipe[SELECT_DELAY-1][lane];
         out_tag[lane]   <= lane_entry[lane].tag;
       end
     end

@@ -113,14 +113,14 @@ module mh_eq_sc
     end
   end
 
-  // word valid and pilot strobe, zeroed with the samples of an invalid word
+  // word valid and pilot strobe, the strobe also on an invalid word
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_pipe <= '0;
       pilot_pipe <= '0;
     end else begin
       valid_pipe <= {valid_pipe[LAT_EQ-2:0], in_valid};
-      pilot_pipe <= {pilot_pipe[LAT_EQ-2:0], in_valid ? in_pilot : NUM_LANES'(0)};
+      pilot_pipe <= {pilot_pipe[LAT_EQ-2:0], in_pilot};
     end
   end
 

@@ -131,6 +131,7 @@ module mh_align_checker
   count_t data_symbol[NUM_LANES];
   logic [NUM_LANES-1:0] data_expected;
   logic [NUM_LANES-1:0] data_content_ok;
+  logic [NUM_LANES-1:0] data_pilot;
   count_t data_last;
   logic data_order_ok;
 
@@ -148,6 +149,8 @@ module mh_align_checker
       source_lane = data_symbol[lane][1:0];
       data_expected[lane] = position_allowed(4 * data_word + lane) &&
           valid_history[entry][source_lane];
+      data_pilot[lane] = position_allowed(4 * data_word + lane) &&
+          pilot_history[entry][source_lane];
       data_content_ok[lane] = out_tag[lane] == TAG_W'(data_symbol[lane] >>> 2)
           && out_pilot[lane] == pilot_history[entry][source_lane];
       for (int pol = 0; pol < NUM_POL; pol++) begin
@@ -196,6 +199,10 @@ module mh_align_checker
 
   a_data_content :
   assert property (@(posedge clk) disable iff (!rst_n) (out_valid & ~data_content_ok) == '0);
+
+  // the strobe of an invalid symbol is carried too, and a lane the skew rule leaves empty has none
+  a_data_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n) out_pilot == data_pilot);
 
   // symbols leave in order, so none is delivered twice across a skew change
   a_phase_no_duplicate :

@@ -17,14 +17,7 @@ module mh_eq_checker
   logic [LAT_EQ-1:0] marker_delay;
   logic [LAT_EQ-1:0][NUM_SC-1:0] valid_delay;
   logic [LAT_EQ-1:0][NUM_SC-1:0][NUM_LANES-1:0] pilot_delay;
-  logic [NUM_SC-1:0][NUM_LANES-1:0] pilot_of_valid;
   logic [NUM_SC-1:0] pair_matches;
-
-  always_comb begin
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      pilot_of_valid[sc] = in_if.valid[sc] ? in_if.pilot[sc] : NUM_LANES'(0);
-    end
-  end
 
   // word count and input fields delayed by the schedule latency, zero before word 0
   always_ff @(posedge clk) begin
@@ -39,7 +32,7 @@ module mh_eq_checker
       tag_delay <= {tag_delay[LAT_EQ-2:0], word_count};
       marker_delay <= {marker_delay[LAT_EQ-2:0], in_if.marker};
       valid_delay <= {valid_delay[LAT_EQ-2:0], in_if.valid};
-      pilot_delay <= {pilot_delay[LAT_EQ-2:0], pilot_of_valid};
+      pilot_delay <= {pilot_delay[LAT_EQ-2:0], in_if.pilot};
     end
   end
 
