@@ -216,7 +216,10 @@ module tb_slice
         for (int pol = 0; pol < NUM_POL; pol++) begin
           index = sc * 8 + pol * 4 + lane;
           if (lane_valid[sc] == 0) begin
-            if (sc == 0 && run_on && (stream[sc] + lane) % PILOT_SPACING == pilot_offset[sc]) void'(next_pilot(sc, pol));
+            if (sc == 0 && run_on && (stream[sc] + lane) % PILOT_SPACING == pilot_offset[sc]) begin
+              lane_pilot[sc] |= 1 << lane;
+              void'(next_pilot(sc, pol));
+            end
             sym_re[index] = random_range(-2048, 2047);
             sym_im[index] = random_range(-2048, 2047);
             continue;
