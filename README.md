@@ -28,7 +28,7 @@ demapper with a fixed latency of 40 clocks at 450 MHz.
 | mh_bps | 16 test phases over a quarter turn, joint over both polarizations, centered 32-symbol window, arg-min and quality, +t and -t rotations from shared products |
 | mh_align | unwrap, symbol-granular skew of 0 to 63 symbols with restart on a skew change, per-lane phases, valids and pilot flags, offset removal, data delay in register-file macros |
 | mh_wavg | per-lane weighted average of the resolved phases against an anchor chain (reference, else the lowest weighted subcarrier that can anchor, else the common phase six words before), noisy and high flags that stop a subcarrier anchoring, restore requests with a wait that covers the skew, the reference kept through a mass skew change, reciprocal weights from the decision-error variance, 16-step ramp with an exact sum, failure and restore, offset trackers, reference selection and handover, SNR estimate |
-| mh_slice | phasor derotation, per-polarization pilot acquisition and cycle-slip correction with a paused and a run-on candidate across valid gaps, 16QAM Gray decisions, soft scaling, output balance to 40 clocks |
+| mh_slice | phasor derotation, per-polarization pilot acquisition and cycle-slip correction on one pilot sequence per polarization that steps at every source strobe, also across valid gaps, 16QAM Gray decisions, soft scaling, output balance to 40 clocks |
 | mh_csr | complete register map, shadow and active configuration, commit at superframe boundaries, both resets, status, slip and re-seed counters, adapted-tap readback |
 | mh_ram_1r1w | arrays of at most 4,096 bits in flops, larger ones tiled over the ASAP7 register-file macros, with simulation models of the macros |
 
@@ -126,11 +126,10 @@ read multiplexer (psel to prdata) has +756.0 ps.
 |---|---|
 | `t_random` fails | After the commit that changes nearly every skew, the preferred reference, newly enabled by the same commit, is restored and takes over the anchor when its weight is applied, and the common phase steps by 370 LSB against the pi/32 limit of 64 (seed 1). Two rounds of the anchor and restore rules took it from 393 to 381 and 370 LSB. |
 | `t_resets_adapt` fails | After each reset the restores that follow move the common phase by 498, 456 and 313 LSB. Subcarrier 1, left at a degenerate solution by `presetn`, goes back to CMA in automatic mode and separates there (crosstalk 0.025) without a re-seed, while the test asks for one; the specification re-seeds only in DD-LMS. |
-| `unit_slice_gap` fails (design review 27) | A slip at the first pilot after a valid gap can be taken for the choice between the paused and the run-on candidate (one case in four), so the slip is neither corrected nor counted until sync is lost and reacquired, about 1,000 symbols later. The unit testbench counts 22 slip pulses for 9 slips. A rule that kept both candidates until the following pilots was built and matched the model, but it counted a slip after a run-on gap once per polarization and broke the pilot properties, so it was not taken. |
-| Design review 28 and 29 are not fixed | The gap table of the specification says that a gap over no pilot position has no effect, which does not hold for a paused source during acquisition. With CMA_INTERVALS below 2 an automatic change to DD-LMS inside the wait after a re-seed starts the row alignment early. |
+| Design review 29 is not fixed | With CMA_INTERVALS below 2 an automatic change to DD-LMS inside the wait after a re-seed starts the row alignment early. |
 | Cases without a test | No test loads rotated taps at skew 63 or raises the reference's skew by 63 in a mass skew change, which design review 23 and 24 fix. No test has a short gap of a paused source during acquisition. With FAIL_COUNT at 1 a low interval of the reference's own skew gap still fails it in a mass skew change. |
 | Small sizes | At NUM_SC = 2 t_random moves the common phase by 121 LSB and t_fo_wander measures 1.386 MHz rms at 40 MHz, because the averages run over two subcarriers only. t_regs moves it by 147 LSB at NUM_SC = 1 and 132 LSB at NUM_SC = 2, because a lone subcarrier that restores leaves the common phase held until its offset is in use. CI runs NUM_SC = 8, and the mutant rows of mh_csr are caught by unit_csr. |
-| Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT pilot positions without a miss, which takes thousands of words when a large share of the words is invalid. |
+| Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
 | Latency proof not written | A whole-block harness at NUM_SC = 1 for the latency invariant did not finish converting the design within 15 minutes. The latency is checked by the scoreboard and the bound latency checker in every test. |
 | Weight-sum proof bounded | `wavg_weights.sum` is bounded at 52 clocks. Unbounded and deeper runs gave no result within 15 minutes. |
 | mh_eq_adapt_coef misses its input budget | Timed alone with the budget of 555 ps at its ports, the gradient register behind the `window` input misses by 88.4 ps (total -12,978 ps), since each gradient component now sums two products and a rounding constant in one clock. The same path timed inside mh_eq_adapt_sc against the module's timing model meets, and mh_eq_adapt_sc has +132.0 ps. No attempt was made on it in this release. `make synth` reports it in its summary and does not fail on it. |
