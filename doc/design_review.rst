@@ -270,9 +270,10 @@ Review of the changes
        configuration. A restart flag keeps 31, because it is raised in
        output-word time. A new request never shortens a wait that is
        running.
-     - The bound assertions of mh_wavg_sc's checker on the request and its
-       wait, and every chain test bit exact with the model. No test yet
-       measures a rotated load at skew 63.
+     - ``t_load_max_skew`` (loads that turn the taps of a subcarrier at
+       skew 63 by 20 degrees and back, each offset change within pi/32 of
+       the turn), the bound assertions of mh_wavg_sc's checker on the
+       request and its wait, and every chain test bit exact with the model.
    * - 24
      - In a mass skew increase of 33 symbols or more the reference's own
        invalid lanes make one interval low, its failure count becomes 1 and
@@ -283,7 +284,10 @@ Review of the changes
      - A subcarrier is held back from anchoring by its high flag, which only
        a decision that counts a high interval as a failure sets and which
        clears with the failure count. A low interval no longer stops it.
-     - ``t_commit_skew``, ``t_random`` and ``t_skew_reference`` bit exact
+     - ``t_mass_skew`` (every skew from 0 to 63 with a low interval of the
+       reference, the common phase within pi/32 in every word),
+       ``t_mass_skew_fail`` (the same with FAIL_COUNT 1, which fails),
+       ``t_commit_skew``, ``t_random`` and ``t_skew_reference`` bit exact
        with the model, and the high-flag assertion of mh_wavg_sc's checker.
    * - 25
      - A new restore request and a decision's clear in the same clock had no
@@ -329,7 +333,8 @@ Review of the changes
        the sequence, so a gap without a strobe has no effect in acquisition
        or in sync, and the gap table states this.
      - ``unit_slice_gap`` (paused gaps in sync, bit exact with the model).
-       No test has a short gap of a paused source during acquisition.
+       ``t_pilot_pause_acquire`` (paused gaps of 3, 7 and 12 words and a
+       lost pilot during acquisition, sync at the eleventh checked pilot).
    * - 29
      - With CMA_INTERVALS at 0 or 1, an automatic change to DD-LMS inside
        the wait after a re-seed starts the row alignment early, on cross
