@@ -228,8 +228,8 @@ t_restore              a subcarrier fails and restores, then restores after a tr
                        the truth modulo a quarter turn, then a coefficient load turns its taps
                        by 20 degrees and the first change of its offset after the load must
                        be the turn within pi/32 modulo a quarter turn
-t_pilot_gap            gaps in valid of 10, 17, 40 and 400 words on two subcarriers, whose pilot
-                       sequences pause and run on over the gaps (minimum 3), both in pilot sync
+t_pilot_gap            gaps in valid of 10, 17, 40 and 400 words on two subcarriers, whose sources
+                       pause over the gaps and lose their symbols (minimum 3), both in pilot sync
                        before each gap and at the end, no slip counted
 t_fo_wander            at the Es/N0 of the accuracy target (14.6 dB) and 150 kHz per laser, with
                        offsets of 40 and -75 MHz, FO_FREQ read every few clocks from word 4,000
@@ -334,29 +334,40 @@ through a noisy reference, a rotated load and a reset inside a ramp, carry
 pilots across valid gaps and measure the frequency loop after lock. Every run
 was bit exact with the model.
 
-=================  ==============================================  ==================================================
-Test               Check                                           Result
-=================  ==============================================  ==================================================
-t_reference_dies   common phase held while the reference carries   passes, at most 23 LSB over 2,901 words, no slip
-                   noise, no slip on the others                    counted, largest step at an event 8 LSB
-t_restore          offset after a load that turns the taps by 20   passes, the offset moves by 228 LSB 63 words
-                   degrees (228 LSB), within 64 LSB                after the load word, 0 LSB off
-t_resets           weight sum after a datapath reset five steps    passes
-                   into a ramp
-t_pilot_gap        no slip across gaps of 10, 17, 40 and 400       passes, no slip, largest step at an event 3 LSB
-                   words, paused and run-on sources
-t_fo_wander        rms error of FO_FREQ against the offset from    passes, 0.252 MHz (mean +0.161, spread 0.194) at
-                   word 4,000, at most 0.5 MHz                     +40 MHz, 0.193 MHz (mean +0.177, spread 0.075)
-                                                                   at -75 MHz
-t_fo_lock          lock within 9,000 words                         passes, 822, 594, 258, 754 and 646 words
-unit_align_wavg    phase to mh_slice held during the reference's   passes, at most 15.2 LSB
-                   gap under a 4 MHz ramp
-t_random           common phase step at most 64 LSB                fails, 370 LSB at aligned word 8687 after the
-                                                                   commit that changes every skew
-unit_slice_gap     one slip pulse per slip, also for a slip at     fails, 22 pulses for 9 slips, because a slip at
-                   the first pilot after a gap                     the first pilot after a gap can be taken for the
-                                                                   choice of candidate (design review 27)
-=================  ==============================================  ==================================================
+=====================  ==============================================  ==================================================
+Test                   Check                                           Result
+=====================  ==============================================  ==================================================
+t_reference_dies       common phase held while the reference carries   passes, at most 23 LSB over 2,901 words, no slip
+                       noise, no slip on the others                    counted, largest step at an event 8 LSB
+t_restore              offset after a load that turns the taps by 20   passes, the offset moves by 228 LSB 63 words
+                       degrees (228 LSB), within 64 LSB                after the load word, 0 LSB off
+t_resets               weight sum after a datapath reset five steps    passes
+                       into a ramp
+t_pilot_gap            no slip across gaps of 10, 17, 40 and 400       passes, no slip, largest step at an event 6 LSB
+                       words, paused and lossy sources
+t_fo_wander            rms error of FO_FREQ against the offset from    passes, 0.252 MHz (mean +0.161, spread 0.194) at
+                       word 4,000, at most 0.5 MHz                     +40 MHz, 0.193 MHz (mean +0.177, spread 0.075)
+                                                                       at -75 MHz
+t_fo_lock              lock within 9,000 words                         passes, 822, 594, 258, 754 and 646 words
+t_pilot_pause_acquire  sync at the eleventh checked pilot after a      passes, both polarizations of both subcarriers at
+                       restart, with paused gaps and a lost pilot      pilot 11, no slip, 88 and 80 invalid lanes
+t_load_max_skew        offset change after loads that turn the taps    passes, 4 and 0 LSB off (+232 and -228 LSB)
+                       at skew 63 by +20 and -20 degrees, within
+                       64 LSB
+t_mass_skew            common phase held within 64 LSB through every   passes, at most 14 LSB over 1,367 words when
+                       skew going from 0 to 63 and back                raised and 12 LSB over 1,501 words when lowered,
+                                                                       one lane-0 word of 16 in the reference's low
+                                                                       window, no slip
+t_mass_skew_fail       the reference stays TRACKING and the            fails, the reference is FAILED in clock M + 48
+                       reference through the change at FAIL_COUNT 1    and handed over in M + 49, the common phase
+                                                                       within 23 LSB
+unit_align_wavg        phase to mh_slice held during the reference's   passes, at most 15.2 LSB
+                       gap under a 4 MHz ramp
+t_random               common phase step at most 64 LSB                fails, 370 LSB at aligned word 8687 after the
+                                                                       commit that changes every skew
+unit_slice_gap         one slip pulse per slip, also for a slip at     passes, 9 pulses for 9 slips
+                       the first pilot after a gap
+=====================  ==============================================  ==================================================
 
 Each of these checks was also run against the RTL of the previous release
 with the model of that release, to see that it can fail. t_reference_dies
@@ -366,7 +377,9 @@ t_pilot_gap counted 32 slips on the subcarrier whose source ran on,
 unit_align_wavg lagged by 113.9 LSB, and t_fo_wander measured 2.98 and
 2.50 MHz rms. The reset inside a ramp of t_resets passed there as well.
 The same figures were measured again after the later rules for the restore
-wait, the high flag and the noisy flag were merged.
+wait, the high flag and the noisy flag were merged. On the mh_slice that
+counted words between pilots, t_pilot_pause_acquire at NUM_SC = 2 came to
+sync at the twentieth checked pilot instead of the eleventh.
 
 Unit testbenches
 ----------------
