@@ -21,9 +21,9 @@ Channel              16QAM with pilots, raised-cosine pulse at 2 samples per sym
                      10-bit quantization, fixed taps from the channel, and events scheduled at
                      a symbol or word (phase steps and quarter-turn slips on one subcarrier or
                      all, loss and return of valid, noise in place of the signal, a common
-                     phase ramp or frequency step), start quadrants, pilot phases and a pilot
-                     sequence that pauses or runs on over valid gaps per subcarrier, and the
-                     true channel phase of every symbol
+                     phase ramp or frequency step), start quadrants, pilot phases, a source
+                     that pauses over valid gaps or loses their symbols per subcarrier, and
+                     the true channel phase of every symbol
 Fixed-point chain    the bit-exact form of every unit and of the chain, stepped one clock at a
                      time with the exact feedback delays of the specification, with unit entry
                      points for mh_align with mh_wavg and for mh_slice
@@ -33,9 +33,14 @@ Double precision     the same algorithms and delays without quantization, for th
 
 The fixed-point chain returns output word T - 28 when it takes input word T,
 because mh_wavg in a clock depends on the adaptation state of that clock,
-which depends on every commit up to it. The pilot sequence of a subcarrier
-pauses over its gaps in valid unless the test lets it run on, which is what a
-transmitter that does not see the gap would do.
+which depends on every commit up to it.
+
+A source pauses over its gaps in valid unless the test lets it lose their
+symbols. A paused source takes the words of the gap off its schedule, so it
+sends no pilot strobe there and its later pilots come as many words later. A
+source that loses symbols keeps its schedule and strobes the pilot positions
+of the gap with valid low, which is what a transmitter that does not see the
+gap would do. A subcarrier that the testbench silences has paused.
 
 The model's own self-test (part of ``make test``) checks error-free
 decisions without impairments at the register reset values, frequency lock
@@ -43,10 +48,13 @@ from every offset of the test plan, agreement of the fixed-point and
 double-precision BER over a short run, and quarter and half-turn slips on
 single subcarriers with three subcarriers starting in other quadrants. Each
 slip must cost exactly the symbols up to the next pilot and count once, also
-for two slips in one direction and for a slip and its reverse. Missed pilot
-positions (1, 2, 3 and 25 in sync, 2 with full and with partly filled
-histories in acquisition) from a source that paused its sequence and from
-one that ran on must fail no check and end in sync with the true correction. It checks the
+for two slips in one direction and for a slip and its reverse. Gaps over 1,
+2, 3 and 25 pilots in sync and over 2 pilots with full and with partly
+filled histories in acquisition, from a source that paused and from one
+that lost the symbols, must fail no check and end in sync with the true
+correction. Sync must come at the eleventh checked pilot, or eleven checked
+pilots after skipped ones that cleared a partly filled history, and a slip at
+the first pilot after a gap in sync must fail exactly one check. It checks the
 mh_align and mh_wavg entry point against the chain, and spot values of the
 phasor table, the CORDIC, the phase-search window, the pilot sequence, the
 pilot tracker under each quadrant hypothesis and on loss of sync, the
@@ -220,8 +228,8 @@ t_restore              a subcarrier fails and restores, then restores after a tr
                        the truth modulo a quarter turn, then a coefficient load turns its taps
                        by 20 degrees and the first change of its offset after the load must
                        be the turn within pi/32 modulo a quarter turn
-t_pilot_gap            gaps in valid of 10, 17, 40 and 400 words on two subcarriers, whose pilot
-                       sequences pause and run on over the gaps (minimum 3), both in pilot sync
+t_pilot_gap            gaps in valid of 10, 17, 40 and 400 words on two subcarriers, whose sources
+                       pause over the gaps and lose their symbols (minimum 3), both in pilot sync
                        before each gap and at the end, no slip counted
 t_fo_wander            at the Es/N0 of the accuracy target (14.6 dB) and 150 kHz per laser, with
                        offsets of 40 and -75 MHz, FO_FREQ read every few clocks from word 4,000
@@ -229,6 +237,24 @@ t_fo_wander            at the Es/N0 of the accuracy target (14.6 dB) and 150 kHz
                        channel's offset at most 0.5 MHz, and lock within 9,000 words
 t_skew_reference       four skew changes on the reference, with the channel skew changed at the
                        marker word, pilot sync restarts, no slip counted
+t_load_max_skew        a subcarrier at skew 63 beside others at smaller skews (minimum 2) loads
+                       taps turned by 20 degrees and then the channel's taps again, and the first
+                       change of its offset after each load must be the turn within pi/32 modulo
+                       a quarter turn
+t_mass_skew            one commit raises every skew from 0 to 63, the reference's included, and
+                       a later one lowers them back to 0 (minimum 2), with the reference's
+                       windows phased so that its gap makes one interval low; the common phase
+                       within pi/32 of the reference's channel phase in every word for 1,500
+                       words, the reference never failed or handed over, pilot sync restarts,
+                       every subcarrier weighted at the end, no slip counted
+t_mass_skew_fail       the first change of t_mass_skew with FAIL_COUNT 1 and other subcarriers
+                       taking skews between 11 and 61 (minimum 2), the same checks, so the
+                       reference's low interval must not take it out of the mass skew change
+t_pilot_pause_acquire  a skew change restarts pilot acquisition on subcarrier 1 (minimum 2),
+                       whose source pauses for 3, 7 and 12 words with 3, 8 and 9 pilots
+                       collected, and from NUM_SC = 3 on subcarrier 2, whose source loses the
+                       20 words that hold its tenth pilot; each polarization syncs at the
+                       eleventh checked pilot after the restart, no slip counted
 model_selftest         the model's own checks, run as one more result of ``make test``
 =====================  ===========================================================================
 
@@ -308,29 +334,40 @@ through a noisy reference, a rotated load and a reset inside a ramp, carry
 pilots across valid gaps and measure the frequency loop after lock. Every run
 was bit exact with the model.
 
-=================  ==============================================  ==================================================
-Test               Check                                           Result
-=================  ==============================================  ==================================================
-t_reference_dies   common phase held while the reference carries   passes, at most 23 LSB over 2,901 words, no slip
-                   noise, no slip on the others                    counted, largest step at an event 8 LSB
-t_restore          offset after a load that turns the taps by 20   passes, the offset moves by 228 LSB 63 words
-                   degrees (228 LSB), within 64 LSB                after the load word, 0 LSB off
-t_resets           weight sum after a datapath reset five steps    passes
-                   into a ramp
-t_pilot_gap        no slip across gaps of 10, 17, 40 and 400       passes, no slip, largest step at an event 3 LSB
-                   words, paused and run-on sources
-t_fo_wander        rms error of FO_FREQ against the offset from    passes, 0.252 MHz (mean +0.161, spread 0.194) at
-                   word 4,000, at most 0.5 MHz                     +40 MHz, 0.193 MHz (mean +0.177, spread 0.075)
-                                                                   at -75 MHz
-t_fo_lock          lock within 9,000 words                         passes, 822, 594, 258, 754 and 646 words
-unit_align_wavg    phase to mh_slice held during the reference's   passes, at most 15.2 LSB
-                   gap under a 4 MHz ramp
-t_random           common phase step at most 64 LSB                fails, 370 LSB at aligned word 8687 after the
-                                                                   commit that changes every skew
-unit_slice_gap     one slip pulse per slip, also for a slip at     fails, 22 pulses for 9 slips, because a slip at
-                   the first pilot after a gap                     the first pilot after a gap can be taken for the
-                                                                   choice of candidate (design review 27)
-=================  ==============================================  ==================================================
+=====================  ==============================================  ==================================================
+Test                   Check                                           Result
+=====================  ==============================================  ==================================================
+t_reference_dies       common phase held while the reference carries   passes, at most 23 LSB over 2,901 words, no slip
+                       noise, no slip on the others                    counted, largest step at an event 8 LSB
+t_restore              offset after a load that turns the taps by 20   passes, the offset moves by 228 LSB 63 words
+                       degrees (228 LSB), within 64 LSB                after the load word, 0 LSB off
+t_resets               weight sum after a datapath reset five steps    passes
+                       into a ramp
+t_pilot_gap            no slip across gaps of 10, 17, 40 and 400       passes, no slip, largest step at an event 6 LSB
+                       words, paused and lossy sources
+t_fo_wander            rms error of FO_FREQ against the offset from    passes, 0.252 MHz (mean +0.161, spread 0.194) at
+                       word 4,000, at most 0.5 MHz                     +40 MHz, 0.193 MHz (mean +0.177, spread 0.075)
+                                                                       at -75 MHz
+t_fo_lock              lock within 9,000 words                         passes, 822, 594, 258, 754 and 646 words
+t_pilot_pause_acquire  sync at the eleventh checked pilot after a      passes, both polarizations of both subcarriers at
+                       restart, with paused gaps and a lost pilot      pilot 11, no slip, 88 and 80 invalid lanes
+t_load_max_skew        offset change after loads that turn the taps    passes, 4 and 0 LSB off (+232 and -228 LSB)
+                       at skew 63 by +20 and -20 degrees, within
+                       64 LSB
+t_mass_skew            common phase held within 64 LSB through every   passes, at most 14 LSB over 1,367 words when
+                       skew going from 0 to 63 and back                raised and 12 LSB over 1,501 words when lowered,
+                                                                       one lane-0 word of 16 in the reference's low
+                                                                       window, no slip
+t_mass_skew_fail       the reference stays TRACKING and the            fails, the reference is FAILED in clock M + 48
+                       reference through the change at FAIL_COUNT 1    and handed over in M + 49, the common phase
+                                                                       within 23 LSB
+unit_align_wavg        phase to mh_slice held during the reference's   passes, at most 15.2 LSB
+                       gap under a 4 MHz ramp
+t_random               common phase step at most 64 LSB                fails, 370 LSB at aligned word 8687 after the
+                                                                       commit that changes every skew
+unit_slice_gap         one slip pulse per slip, also for a slip at     passes, 9 pulses for 9 slips
+                       the first pilot after a gap
+=====================  ==============================================  ==================================================
 
 Each of these checks was also run against the RTL of the previous release
 with the model of that release, to see that it can fail. t_reference_dies
@@ -340,7 +377,9 @@ t_pilot_gap counted 32 slips on the subcarrier whose source ran on,
 unit_align_wavg lagged by 113.9 LSB, and t_fo_wander measured 2.98 and
 2.50 MHz rms. The reset inside a ramp of t_resets passed there as well.
 The same figures were measured again after the later rules for the restore
-wait, the high flag and the noisy flag were merged.
+wait, the high flag and the noisy flag were merged. On the mh_slice that
+counted words between pilots, t_pilot_pause_acquire at NUM_SC = 2 came to
+sync at the twentieth checked pilot instead of the eleventh.
 
 Unit testbenches
 ----------------
