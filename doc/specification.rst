@@ -1114,15 +1114,15 @@ soft scale or enable to output words M onward, counted in output clocks.
 
 Pilot positions. The input pilot strobe marks every pilot position of the
 source's own schedule, whether the symbol is valid or not (Moorhen-CPR
-interface, Streams). The pilot lane of a word is its lowest-numbered lane
-with the pilot flag set, and a word without a flag has no pilot. Further
-flags in the same word are ignored. The pilot is checked when the pilot lane leaves the
+interface, Streams). The pilot lane of a word is its lowest-numbered lane with
+the pilot flag set, and a word without a flag has no pilot. Further flags in
+the same word are ignored. The pilot is checked when the pilot lane leaves the
 block with its output valid set, and otherwise it is skipped, which is the
 case for a symbol that was invalid at the input and for every pilot of a
 disabled subcarrier. Both polarizations are checked on the pilot lane. Every
 pilot, checked or skipped, steps the pilot sequence by one pilot, so the block
 keeps one sequence state per polarization and does not count words between
-pilots. The pilots of a word are taken with the state left by the previous
+pilots. The pilot of a word is taken with the state left by the previous
 word, so pilots in consecutive words are each taken in order.
 
 Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
