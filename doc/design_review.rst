@@ -328,8 +328,9 @@ Review of the changes
      - The block no longer counts words between pilots. Only a strobe steps
        the sequence, so a gap without a strobe has no effect in acquisition
        or in sync, and the gap table states this.
-     - ``unit_slice_gap`` (paused gaps in sync, bit exact with the model).
-       No test has a short gap of a paused source during acquisition.
+     - ``t_pilot_pause_acquire`` (paused gaps of 3, 7 and 12 words during
+       acquisition, sync at the eleventh checked pilot) and
+       ``unit_slice_gap`` (paused gaps in sync).
    * - 29
      - With CMA_INTERVALS at 0 or 1, an automatic change to DD-LMS inside
        the wait after a re-seed starts the row alignment early, on cross

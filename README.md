@@ -127,7 +127,7 @@ read multiplexer (psel to prdata) has +756.0 ps.
 | `t_random` fails | After the commit that changes nearly every skew, the preferred reference, newly enabled by the same commit, is restored and takes over the anchor when its weight is applied, and the common phase steps by 370 LSB against the pi/32 limit of 64 (seed 1). Two rounds of the anchor and restore rules took it from 393 to 381 and 370 LSB. |
 | `t_resets_adapt` fails | After each reset the restores that follow move the common phase by 498, 456 and 313 LSB. Subcarrier 1, left at a degenerate solution by `presetn`, goes back to CMA in automatic mode and separates there (crosstalk 0.025) without a re-seed, while the test asks for one; the specification re-seeds only in DD-LMS. |
 | Design review 29 is not fixed | With CMA_INTERVALS below 2 an automatic change to DD-LMS inside the wait after a re-seed starts the row alignment early. |
-| Cases without a test | No test loads rotated taps at skew 63 or raises the reference's skew by 63 in a mass skew change, which design review 23 and 24 fix. No test has a short gap of a paused source during acquisition. With FAIL_COUNT at 1 a low interval of the reference's own skew gap still fails it in a mass skew change. |
+| Cases without a test | No test loads rotated taps at skew 63 or raises the reference's skew by 63 in a mass skew change, which design review 23 and 24 fix. With FAIL_COUNT at 1 a low interval of the reference's own skew gap still fails it in a mass skew change. |
 | Small sizes | At NUM_SC = 2 t_random moves the common phase by 121 LSB and t_fo_wander measures 1.386 MHz rms at 40 MHz, because the averages run over two subcarriers only. t_regs moves it by 147 LSB at NUM_SC = 1 and 132 LSB at NUM_SC = 2, because a lone subcarrier that restores leaves the common phase held until its offset is in use. CI runs NUM_SC = 8, and the mutant rows of mh_csr are caught by unit_csr. |
 | Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
 | Latency proof not written | A whole-block harness at NUM_SC = 1 for the latency invariant did not finish converting the design within 15 minutes. The latency is checked by the scoreboard and the bound latency checker in every test. |
