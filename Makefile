@@ -50,7 +50,8 @@ mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants
 
 FORMAL_PROPERTIES := csr:idle csr:wait csr:marker wavg_weights:sum wavg_weights:zero wavg:interval \
-                     slice_pilot:residual slice_pilot:slip slice_pilot:hold align:skew
+                     slice_pilot:residual slice_pilot:slip slice_pilot:hold align:skew \
+                     latency:lanes latency:allowed latency:start
 
 formal:
 	@JOBS=$(JOBS) sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROPERTIES)
