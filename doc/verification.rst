@@ -550,16 +550,20 @@ was replaced by a new draw.
 Formal
 ------
 
-Five properties are proved with SymbiYosys on single units. A harness in
+Properties are proved with SymbiYosys on single units, and the latency on the
+whole block (see `Latency of the whole block`_). A harness in
 ``dv/formal`` instantiates the unit, resets it in the first clock and
 constrains its inputs only as the rest of the block drives them. The helper
 registers and the rules sit in a bound checker (mh_csr_formal,
-mh_wavg_weights_formal) that is compiled into every top-level test as well,
-where each rule runs as concurrent SVA. For the proof, the same rule is a
-clocked assertion of one expression over the same helper registers.
-``make formal`` runs the properties in turn, prints one line per property
-and fails when one fails, stays undecided or runs longer than 10 minutes.
-The whole run takes 160 s. The bounded proofs use smtbmc with yices.
+mh_wavg_weights_formal, mh_cpr_latency_formal) that is compiled into every
+top-level test as well, where each rule runs as concurrent SVA. For the proof,
+the same rule is a clocked assertion of one expression over the same helper
+registers. ``make formal`` runs the properties two at a time (``JOBS``), prints
+one line per property and fails when one fails, stays undecided or runs longer
+than 10 minutes. The whole run took 428 s on a loaded machine, most of it in
+align.skew (335 s), beside which the latency properties took 77 s. The
+bounded proofs use smtbmc
+with yices or abc bmc3.
 
 ==================  ==================  ============================================================  ==================  ======
 Property            Unit, NUM_SC        Rule                                                          Proof               Time
@@ -615,6 +619,117 @@ wavg_weights.sum    ``since_boundary`` bit 32 cleared, so the residue is   fails
                     never added
 wavg_weights.zero   subcarrier 0 always seen as active                     fails in clock 51
 ==================  =====================================================  ======================
+
+Latency of the whole block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The latency rule of the specification (sections Schedule and mh_align) is
+proved on mh_cpr at NUM_SC = 1 by the harness mh_cpr_harness. Every input of
+the block is free. ``rst_n`` is low in the first clock and free after it, and
+``presetn``, the APB signals, the samples, the input valids and the pilot
+strobes are free in every clock. The commit marker and the active
+configuration come from mh_csr itself, so the proof covers every skew and
+enable that software can program and every commit that the register port
+can take, among them a commit that changes the skew of a running subcarrier
+and restarts it. The widths are set by the package and are not reduced.
+
+The checker mh_cpr_latency_formal is bound into mh_cpr. It keeps the input
+valids and pilot strobes in a history of its own, maps every output word to
+its source symbols by the skew-change rule of the specification, applies the
+enable committed up to that output word and delays the result to the output
+ports. A valid input symbol in lane l at clock t must therefore leave in clock
+t + 40 + floor((l + d) / 4) in lane (l + d) mod 4, with d the skew committed
+up to its word, with its own pilot flag. A symbol that the rule drops or that
+belongs to a disabled subcarrier never leaves, and no lane is valid that
+carries no symbol.
+
+================  ===========================================================  ==================  ======
+Property          Rule                                                         Proof               Time
+================  ===========================================================  ==================  ======
+latency.lanes     in every clock ``out_valid`` equals the expected lanes,      unbounded, abc pdr  44 s
+                  and every valid lane carries the pilot flag of its source
+                  symbol
+latency.allowed   no lane is valid outside the lanes that the rule fills,      unbounded, abc pdr  12 s
+                  with the read data of every RAM free
+latency.start     the first clock after ``rst_n`` rises carries the commit     unbounded, abc pdr  21 s
+                  marker, and no lane is valid in the 40 clocks from it, with
+                  the read data of every RAM free
+================  ===========================================================  ==================  ======
+
+Modules whose outputs reach neither the lane valids and pilot flags nor the
+commit marker and the skew state are read as black boxes
+(``read_slang --blackboxed-module``), and their outputs are left free
+(``cutpoint -blackbox``). Free outputs can only add behaviour, so a proof
+with the cut also holds for the real modules.
+
+=========================================  ==========================================  =============================================
+Cut module                                 Outputs                                     Read by
+=========================================  ==========================================  =============================================
+mh_eq_mult, mh_eq_sum                      products, equalized symbols                 symbol data of mh_eq_sc
+mh_eq_adapt_sc, mh_eq_adapt_degen          taps, mode, restore and re-seed pulses      coefficients of mh_eq, status, restore
+                                                                                       requests of mh_wavg
+mh_fo_derotator                            derotated symbols                           symbol data of mh_bps, mh_align and
+                                                                                       mh_eq_adapt
+mh_fo_detector, mh_fo_angle, mh_fo_loop    frequency, NCO phase, lock flag             derotator, status, mh_eq_adapt, mh_wavg
+mh_phasor                                  phasors                                     derotation products of mh_fo and mh_slice_sc
+mh_bps_rotate, mh_bps_lane, mh_bps_argmin  window sums, index, quality                 unwrap and phase path of mh_align
+mh_wavg_weights (with mh_wavg_recip)       weights, SNR                                common phase, status
+mh_slice_pilot                             quadrant correction, sync, slip             corrected symbols, status
+=========================================  ==========================================  =============================================
+
+The cut follows from the RTL. ``out_valid`` and ``out_pilot`` leave
+mh_slice_sc from its flag pipeline, which takes only the lane flags of
+mh_align_data and the enable at the check stage. mh_align_data reads the
+flags from its banks, which are written from the flag pipes of mh_fo and
+mh_eq_sc, under the lane map of mh_align_sc. The map depends only on the
+commit marker, through the marker pipes of mh_eq, mh_fo and mh_bps, and on
+the active skew. The phase path (the block valid of mh_bps_sc, the unwrap
+and offset of mh_align_sc, and mh_wavg with its lane valids and restart
+flags) ends in mh_slice_sc at the phasor lookup, at registers that only the
+bound checker reads and at mh_slice_pilot. A restart flag restarts the pilot
+sync but gates no output lane. The phase path is therefore outside the cone
+of the three properties, and Yosys removes it with the rest of the logic that
+reaches no assertion.
+
+In latency.lanes every register without a reset starts at zero
+(``setundef -zero -init``), which puts the history of the checker and the
+banks of the skew delay in the same state. This hides no fault of a lane that
+carries a symbol, because the bank word that is read depends on the skew
+state only and never on the stored flags, so a wrong read is exposed by an
+input word that is valid. The lanes that must stay empty are proved with the
+RAM read data free in latency.allowed and latency.start.
+
+The engine runs ABC's signal correspondence (``scorr``) before ``pdr``. The
+checker keeps its history, lane map, reads and enable in the clocks of the
+data path (history written 8 clocks after the ports, map 19, reads 27,
+enable 32), and its history has 64 words like the two banks, so most of its
+registers are proved equal to a register of the design and merged. A checker
+that followed one free input word in its own time was tried first and did not
+finish in 16 minutes. The history depth (``SLOT_W``) must follow the bank
+depth of mh_align_data for the proof to stay this fast.
+
+NUM_SC = 1 covers the other sizes, because every subcarrier has its own flag
+pipes, lane map and banks and shares only the marker and the register port.
+In every top-level test the checker runs the three rules on every subcarrier
+as concurrent SVA.
+
+Each latency property was seen to fail on a scratch copy of the RTL with one
+change. The clocks below count from the first clock after ``rst_n`` rises.
+The fault in the old lanes of a switch word needs a second commit, so its
+copy also had a superframe of 64 clocks, and the same copy without the fault
+passed latency.lanes in 30 s.
+
+================  =====================================================  ====================
+Property          Planted fault                                          Result
+================  =====================================================  ====================
+latency.lanes     one more register on the word valid of mh_eq_sc        fails in clock 40
+latency.lanes     old lanes of the word that switches skew read from     fails in clock 105
+                  the newest word instead of the kept one (superframe
+                  of 64 clocks)
+latency.allowed   words since a commit counted from 1 instead of 0 in    fails in clock 40
+                  mh_align_sc
+latency.start     no commit marker through reset                         fails in clock 0
+================  =====================================================  ====================
 
 Coverage
 --------
