@@ -562,8 +562,7 @@ registers. ``make formal`` runs the properties two at a time (``JOBS``), prints
 one line per property and fails when one fails, stays undecided or runs longer
 than 10 minutes. The whole run took 428 s on a loaded machine, most of it in
 align.skew (335 s), beside which the latency properties took 77 s. The
-bounded proofs use smtbmc
-with yices or abc bmc3.
+bounded proofs use smtbmc with yices or abc bmc3.
 
 ==================  ==================  ============================================================  ==================  ======
 Property            Unit, NUM_SC        Rule                                                          Proof               Time

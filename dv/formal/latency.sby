@@ -7,14 +7,19 @@ start
 mode prove
 
 [engines]
+# signal correspondence merges the registers of the checker with those of the data path first
 abc scorr; pdr
 
 [script]
+# latency.f reads as black boxes the units whose outputs reach neither the lane flags nor the
+# marker and skew state, and the two tasks that check empty lanes leave the RAM read data free
 lanes: read_slang -D FORMAL_LATENCY_LANES -f latency.f
 allowed: read_slang -D FORMAL_LATENCY_ALLOWED --blackboxed-module mh_ram_1r1w -f latency.f
 start: read_slang -D FORMAL_LATENCY_START --blackboxed-module mh_ram_1r1w -f latency.f
 prep -top mh_cpr_harness
 cutpoint -blackbox
+# registers without a reset start at zero, so that the history of the checker starts equal to
+# the banks of the skew delay
 lanes: memory_map
 lanes: opt_clean
 lanes: setundef -zero -init

@@ -22,8 +22,9 @@ module mh_cpr_latency_formal
 
   // The history holds the lane flags of the last SLOTS words, written WRITE_LAG clocks after the
   // ports. Word w is mapped to output lanes MAP_LAG clocks after the ports, its sources are read
-  // READ_LAG clocks after that, and the enable is applied ENABLE_LAG clocks after the ports. These
-  // are the clocks of the data path, so that the proof can pair each register here with one there.
+  // READ_LAG clocks after that, and the enable is applied at the check stage of mh_slice,
+  // ENABLE_LAG clocks after the ports. These are the clocks of the data path, so that the proof
+  // can pair each register here with one there.
   localparam int SLOT_W = 6;
   localparam int SLOTS = 2 ** SLOT_W;
   localparam int WRITE_LAG = LAT_EQ + LAT_FO;
@@ -296,13 +297,13 @@ module mh_cpr_latency_formal
     assert property (@(posedge clk) disable iff (!rst_n) lanes_ok[sc])
     else
       $error(
-          "subcarrier %0d: out_valid %b out_pilot %b, expected %b %b%s",
+          "subcarrier %0d: out_valid %b out_pilot %b, expected %b %b, misread %b",
           sc,
           out_valid[sc],
           out_pilot[sc],
           expected.valid,
           expected.pilot,
-          expected.bad ? ", source not read" : ""
+          expected.bad
       );
 
     lanes_allowed :
