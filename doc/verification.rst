@@ -690,10 +690,11 @@ sync but gates no output lane. The phase path is therefore outside the cone
 of the three properties, and Yosys removes it with the rest of the logic that
 reaches no assertion.
 
-In latency.lanes every register without a reset starts at zero
-(``setundef -zero -init``), which puts the history of the checker and the
-banks of the skew delay in the same state. This hides no fault of a lane that
-carries a symbol, because the bank word that is read depends on the skew
+In latency.lanes the registers of the skew delay (mh_align_data with the
+register-file macro models of its banks) and of the checker start at zero
+(``setundef -zero -init`` on those two instances), which puts the history of
+the checker and the banks in the same state. This hides no fault of a lane
+that carries a symbol, because the bank word that is read depends on the skew
 state only and never on the stored flags, so a wrong read is exposed by an
 input word that is valid. The lanes that must stay empty are proved with the
 RAM read data free in latency.allowed and latency.start.
@@ -709,14 +710,14 @@ depth of mh_align_data for the proof to stay this fast.
 
 NUM_SC = 1 covers the other sizes, because every subcarrier has its own flag
 pipes, lane map and banks and shares only the marker and the register port.
-In every top-level test the checker runs the three rules on every subcarrier
-as concurrent SVA.
+In every top-level test the checker runs the lanes and allowed rules on every
+subcarrier and the start rule on the block as concurrent SVA.
 
 Each latency property was seen to fail on a scratch copy of the RTL with one
 change. The clocks below count from the first clock after ``rst_n`` rises.
 The fault in the old lanes of a switch word needs a second commit, so its
 copy also had a superframe of 64 clocks, and the same copy without the fault
-passed latency.lanes in 30 s.
+passed latency.lanes in 44 s.
 
 ================  =====================================================  ====================
 Property          Planted fault                                          Result

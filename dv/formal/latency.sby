@@ -18,11 +18,11 @@ allowed: read_slang -D FORMAL_LATENCY_ALLOWED --blackboxed-module mh_ram_1r1w -f
 start: read_slang -D FORMAL_LATENCY_START --blackboxed-module mh_ram_1r1w -f latency.f
 prep -top mh_cpr_harness
 cutpoint -blackbox
-# registers without a reset start at zero, so that the history of the checker starts equal to
-# the banks of the skew delay
+# the skew delay and the checker start at zero, so that the history of the checker starts equal
+# to the banks
 lanes: memory_map
 lanes: opt_clean
-lanes: setundef -zero -init
+lanes: setundef -zero -init w:u_cpr.u_align.*.u_data.* w:u_cpr.u_mh_cpr_latency_formal.*
 
 [file latency.f]
 -D FORMAL
