@@ -560,8 +560,8 @@ top-level test as well, where each rule runs as concurrent SVA. For the proof,
 the same rule is a clocked assertion of one expression over the same helper
 registers. ``make formal`` runs the properties two at a time (``JOBS``), prints
 one line per property and fails when one fails, stays undecided or runs longer
-than 10 minutes. The whole run took 428 s on a loaded machine, most of it in
-align.skew (335 s), beside which the latency properties took 77 s. The
+than 10 minutes. The whole run took 443 s on a loaded machine, most of it in
+align.skew (345 s), beside which the latency properties took 65 s. The
 bounded proofs use smtbmc with yices or abc bmc3.
 
 ==================  ==================  ============================================================  ==================  ======
@@ -645,12 +645,12 @@ carries no symbol.
 ================  ===========================================================  ==================  ======
 Property          Rule                                                         Proof               Time
 ================  ===========================================================  ==================  ======
-latency.lanes     in every clock ``out_valid`` equals the expected lanes,      unbounded, abc pdr  44 s
+latency.lanes     in every clock ``out_valid`` equals the expected lanes,      unbounded, abc pdr  35 s
                   and every valid lane carries the pilot flag of its source
                   symbol
-latency.allowed   no lane is valid outside the lanes that the rule fills,      unbounded, abc pdr  12 s
+latency.allowed   no lane is valid outside the lanes that the rule fills,      unbounded, abc pdr  11 s
                   with the read data of every RAM free
-latency.start     the first clock after ``rst_n`` rises carries the commit     unbounded, abc pdr  21 s
+latency.start     the first clock after ``rst_n`` rises carries the commit     unbounded, abc pdr  19 s
                   marker, and no lane is valid in the 40 clocks from it, with
                   the read data of every RAM free
 ================  ===========================================================  ==================  ======
