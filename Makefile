@@ -49,9 +49,9 @@ elab:
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants
 
-FORMAL_PROPERTIES := csr:idle csr:wait csr:marker wavg_weights:sum wavg_weights:zero wavg:interval \
-                     slice_pilot:residual slice_pilot:slip slice_pilot:hold \
-                     slice_pilot:sequence align:skew
+FORMAL_PROPERTIES := align:skew latency:lanes csr:idle csr:wait csr:marker wavg_weights:sum \
+                     wavg_weights:zero wavg:interval slice_pilot:residual slice_pilot:slip \
+                     slice_pilot:hold slice_pilot:sequence latency:allowed latency:start
 
 formal:
 	@JOBS=$(JOBS) sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROPERTIES)
