@@ -108,7 +108,7 @@ module mh_cpr_latency_formal
     flags_t history[SLOTS];
 
     assign input_flags.valid = {NUM_LANES{in_valid[sc]}};
-    assign input_flags.pilot = in_valid[sc] ? in_pilot[sc] : '0;
+    assign input_flags.pilot = in_pilot[sc];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
