@@ -66,77 +66,86 @@ module mh_bps_rotate
   localparam logic [DIGITS-1:0] SIN_MINUS = csd_digits(int'(PHASOR.im), 1'b1);
   localparam logic signed [ACC_W-1:0] ROUND_BIAS = ACC_W'(1 << (PHASOR_FRAC - 1));
 
+  // The table is sampled half a step off zero, so the mirrored phasor (C', -S') differs from the
+  // conjugate (C, -S) by a step or two. The products with C and S are shared and the residues
+  // C' - C and S' - S are added as small extra terms, which keeps every rotation exact.
+  localparam phasor_t MIRRORED = test_phasor(NUM_TEST_PHASES - PHASE_INDEX);
+  localparam int COS_STEP = int'(MIRRORED.re) - int'(PHASOR.re);
+  localparam int SIN_STEP = -int'(MIRRORED.im) - int'(PHASOR.im);
+
+  // The digit chain rotates +t alone, or adds the residues of -t, whose sine term has the opposite
+  // sign, so that constant is negated.
+  localparam int CHAIN_COS = MIRROR ? COS_STEP : int'(PHASOR.re);
+  localparam int CHAIN_SIN = MIRROR ? -SIN_STEP : int'(PHASOR.im);
+  localparam logic [DIGITS-1:0] CHAIN_COS_PLUS = csd_digits(CHAIN_COS, 1'b0);
+  localparam logic [DIGITS-1:0] CHAIN_COS_MINUS = csd_digits(CHAIN_COS, 1'b1);
+  localparam logic [DIGITS-1:0] CHAIN_SIN_PLUS = csd_digits(CHAIN_SIN, 1'b0);
+  localparam logic [DIGITS-1:0] CHAIN_SIN_MINUS = csd_digits(CHAIN_SIN, 1'b1);
+
   logic signed [ACC_W-1:0] symbol_re;
   logic signed [ACC_W-1:0] symbol_im;
+  logic signed [ACC_W-1:0] chain_start_re;
+  logic signed [ACC_W-1:0] chain_start_im;
 
   assign symbol_re = ACC_W'(symbol.re);
   assign symbol_im = ACC_W'(symbol.im);
 
   // The digit terms are placed by generate blocks, so a digit that is zero costs no adder and no
   // run-time branch. Each stage adds the cosine and then the sine digit of its weight.
-  if (!MIRROR) begin : g_single
-    for (genvar k = 0; k < DIGITS; k++) begin : g_digit
-      logic signed [ACC_W-1:0] start_re;
-      logic signed [ACC_W-1:0] start_im;
-      logic signed [ACC_W-1:0] cos_re;
-      logic signed [ACC_W-1:0] cos_im;
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic signed [ACC_W-1:0] sum_re;
-      logic signed [ACC_W-1:0] sum_im;
-      /* verilator lint_on UNUSEDSIGNAL */
+  for (genvar k = 0; k < DIGITS; k++) begin : g_chain
+    logic signed [ACC_W-1:0] start_re;
+    logic signed [ACC_W-1:0] start_im;
+    logic signed [ACC_W-1:0] cos_re;
+    logic signed [ACC_W-1:0] cos_im;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [ACC_W-1:0] sum_re;
+    logic signed [ACC_W-1:0] sum_im;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-      if (k == 0) begin : g_first
-        assign start_re = ROUND_BIAS;
-        assign start_im = ROUND_BIAS;
-      end else begin : g_next
-        assign start_re = g_digit[k-1].sum_re;
-        assign start_im = g_digit[k-1].sum_im;
-      end
-
-      if (COS_PLUS[k]) begin : g_cos_plus
-        assign cos_re = start_re + (symbol_re <<< k);
-        assign cos_im = start_im + (symbol_im <<< k);
-      end else if (COS_MINUS[k]) begin : g_cos_minus
-        assign cos_re = start_re - (symbol_re <<< k);
-        assign cos_im = start_im - (symbol_im <<< k);
-      end else begin : g_cos_none
-        assign cos_re = start_re;
-        assign cos_im = start_im;
-      end
-
-      if (SIN_PLUS[k]) begin : g_sin_plus
-        assign sum_re = cos_re + (symbol_im <<< k);
-        assign sum_im = cos_im - (symbol_re <<< k);
-      end else if (SIN_MINUS[k]) begin : g_sin_minus
-        assign sum_re = cos_re - (symbol_im <<< k);
-        assign sum_im = cos_im + (symbol_re <<< k);
-      end else begin : g_sin_none
-        assign sum_re = cos_re;
-        assign sum_im = cos_im;
-      end
+    if (k == 0) begin : g_first
+      assign start_re = chain_start_re;
+      assign start_im = chain_start_im;
+    end else begin : g_next
+      assign start_re = g_chain[k-1].sum_re;
+      assign start_im = g_chain[k-1].sum_im;
     end
+
+    if (CHAIN_COS_PLUS[k]) begin : g_cos_plus
+      assign cos_re = start_re + (symbol_re <<< k);
+      assign cos_im = start_im + (symbol_im <<< k);
+    end else if (CHAIN_COS_MINUS[k]) begin : g_cos_minus
+      assign cos_re = start_re - (symbol_re <<< k);
+      assign cos_im = start_im - (symbol_im <<< k);
+    end else begin : g_cos_none
+      assign cos_re = start_re;
+      assign cos_im = start_im;
+    end
+
+    if (CHAIN_SIN_PLUS[k]) begin : g_sin_plus
+      assign sum_re = cos_re + (symbol_im <<< k);
+      assign sum_im = cos_im - (symbol_re <<< k);
+    end else if (CHAIN_SIN_MINUS[k]) begin : g_sin_minus
+      assign sum_re = cos_re - (symbol_im <<< k);
+      assign sum_im = cos_im + (symbol_re <<< k);
+    end else begin : g_sin_none
+      assign sum_re = cos_re;
+      assign sum_im = cos_im;
+    end
+  end
+
+  if (!MIRROR) begin : g_single
+    assign chain_start_re = ROUND_BIAS;
+    assign chain_start_im = ROUND_BIAS;
 
     always_ff @(posedge clk) begin
-      rotated_re[0] <= g_digit[DIGITS-1].sum_re[PHASOR_FRAC+:ROT_W];
-      rotated_im[0] <= g_digit[DIGITS-1].sum_im[PHASOR_FRAC+:ROT_W];
+      rotated_re[0] <= g_chain[DIGITS-1].sum_re[PHASOR_FRAC+:ROT_W];
+      rotated_im[0] <= g_chain[DIGITS-1].sum_im[PHASOR_FRAC+:ROT_W];
     end
-
   end else begin : g_mirror
     typedef struct packed {
       logic [ACC_W-1:0] sum;
       logic [ACC_W-1:0] carry;
     } redundant_t;
-
-    // The table is sampled half a step off zero, so the mirrored phasor (C', -S') differs from the
-    // conjugate (C, -S) by a step or two. The products with C and S are shared and the residues
-    // C' - C and S' - S are added as small extra terms, which keeps every rotation exact.
-    localparam phasor_t MIRRORED = test_phasor(NUM_TEST_PHASES - PHASE_INDEX);
-    localparam int COS_STEP = int'(MIRRORED.re) - int'(PHASOR.re);
-    localparam int SIN_STEP = -int'(MIRRORED.im) - int'(PHASOR.im);
-    localparam logic [DIGITS-1:0] COS_STEP_PLUS = csd_digits(COS_STEP, 1'b0);
-    localparam logic [DIGITS-1:0] COS_STEP_MINUS = csd_digits(COS_STEP, 1'b1);
-    localparam logic [DIGITS-1:0] SIN_STEP_PLUS = csd_digits(SIN_STEP, 1'b0);
-    localparam logic [DIGITS-1:0] SIN_STEP_MINUS = csd_digits(SIN_STEP, 1'b1);
 
     // A negative digit enters as the inverted term, so each redundant product is short by the
     // number of its negative digits.
@@ -214,55 +223,17 @@ module mh_bps_rotate
           SIN_SHORT;
     end
 
-    // phase -t with the residue terms
-    for (genvar k = 0; k < DIGITS; k++) begin : g_step
-      logic signed [ACC_W-1:0] start_re;
-      logic signed [ACC_W-1:0] start_im;
-      logic signed [ACC_W-1:0] cos_re;
-      logic signed [ACC_W-1:0] cos_im;
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic signed [ACC_W-1:0] sum_re;
-      logic signed [ACC_W-1:0] sum_im;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      if (k == 0) begin : g_first
-        assign start_re = ROUND_BIAS + re_cos.sum + re_cos.carry + COS_SHORT - im_sin.sum -
-            im_sin.carry - SIN_SHORT;
-        assign start_im = ROUND_BIAS + im_cos.sum + im_cos.carry + COS_SHORT + re_sin.sum +
-            re_sin.carry + SIN_SHORT;
-      end else begin : g_next
-        assign start_re = g_step[k-1].sum_re;
-        assign start_im = g_step[k-1].sum_im;
-      end
-
-      if (COS_STEP_PLUS[k]) begin : g_cos_plus
-        assign cos_re = start_re + (symbol_re <<< k);
-        assign cos_im = start_im + (symbol_im <<< k);
-      end else if (COS_STEP_MINUS[k]) begin : g_cos_minus
-        assign cos_re = start_re - (symbol_re <<< k);
-        assign cos_im = start_im - (symbol_im <<< k);
-      end else begin : g_cos_none
-        assign cos_re = start_re;
-        assign cos_im = start_im;
-      end
-
-      if (SIN_STEP_PLUS[k]) begin : g_sin_plus
-        assign sum_re = cos_re - (symbol_im <<< k);
-        assign sum_im = cos_im + (symbol_re <<< k);
-      end else if (SIN_STEP_MINUS[k]) begin : g_sin_minus
-        assign sum_re = cos_re + (symbol_im <<< k);
-        assign sum_im = cos_im - (symbol_re <<< k);
-      end else begin : g_sin_none
-        assign sum_re = cos_re;
-        assign sum_im = cos_im;
-      end
-    end
+    // phase -t, completed by the residue terms of the digit chain
+    assign chain_start_re = ROUND_BIAS + re_cos.sum + re_cos.carry + COS_SHORT - im_sin.sum -
+        im_sin.carry - SIN_SHORT;
+    assign chain_start_im = ROUND_BIAS + im_cos.sum + im_cos.carry + COS_SHORT + re_sin.sum +
+        re_sin.carry + SIN_SHORT;
 
     always_ff @(posedge clk) begin
       rotated_re[0] <= plus_re[PHASOR_FRAC+:ROT_W];
       rotated_im[0] <= plus_im[PHASOR_FRAC+:ROT_W];
-      rotated_re[1] <= g_step[DIGITS-1].sum_re[PHASOR_FRAC+:ROT_W];
-      rotated_im[1] <= g_step[DIGITS-1].sum_im[PHASOR_FRAC+:ROT_W];
+      rotated_re[1] <= g_chain[DIGITS-1].sum_re[PHASOR_FRAC+:ROT_W];
+      rotated_im[1] <= g_chain[DIGITS-1].sum_im[PHASOR_FRAC+:ROT_W];
     end
   end
 
