@@ -11,13 +11,11 @@ RTL_SRCS := $(shell sed -e 's/\s*\/\/.*//' -e '/^\s*$$/d' $(RTL_F))
 
 all: lint test elab
 
-# Lint, elab and the coverage build with its test runs share the job slots, because lint, elab
-# and the Verilator front end are mostly one thread. The coverage build gives the test verdicts,
-# so the testbench is built once. Every step runs and its time is printed, and any failure fails
+# The coverage build gives the test verdicts, so the testbench is built once. It is started
+# first because it and the tests after it are the longest chain, and lint, elab and the unit
+# builds fill the other job slot. Every step runs and its time is printed, and any failure fails
 # the target at the end.
-# The mutants run outside CI for now, because the equivalence proof of one row on the changed
-# frequency detector outlasts the time budget of the run.
-CI_STEPS := lint-elab-tests coverage-report formal
+CI_STEPS := lint-elab-tests coverage-report formal mutants
 
 ci:
 	@status=0; \
@@ -29,25 +27,38 @@ ci:
 	exit $$status
 
 lint-elab-tests:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) lint elab coverage-tests
+	@$(MAKE) --no-print-directory -k -j $(JOBS) coverage-tests lint elab
 
 include dv/model/model.mk
 include dv/tb/tb.mk
 
-lint:
-	verilator --lint-only -Wall -f $(RTL_F) --top-module mh_cpr -GNUM_SC=$(NUM_SC)
-	verilator --lint-only -Wall -f $(RTL_F) -f $(CHECKERS_F) --top-module mh_cpr -GNUM_SC=$(NUM_SC)
-	slang -f $(RTL_F) --top mh_cpr -G NUM_SC=$(NUM_SC)
-	slang -f $(RTL_F) -f $(CHECKERS_F) --top mh_cpr -G NUM_SC=$(NUM_SC)
+LINT_STEPS := lint-verilator lint-verilator-checkers lint-slang lint-slang-checkers
+
+.PHONY: $(LINT_STEPS)
+
+lint: $(LINT_STEPS)
 	@echo "lint: pass"
+
+lint-verilator:
+	verilator --lint-only -Wall -f $(RTL_F) --top-module mh_cpr -GNUM_SC=$(NUM_SC)
+
+lint-verilator-checkers:
+	verilator --lint-only -Wall -f $(RTL_F) -f $(CHECKERS_F) --top-module mh_cpr -GNUM_SC=$(NUM_SC)
+
+lint-slang:
+	slang -f $(RTL_F) --top mh_cpr -G NUM_SC=$(NUM_SC)
+
+lint-slang-checkers:
+	slang -f $(RTL_F) -f $(CHECKERS_F) --top mh_cpr -G NUM_SC=$(NUM_SC)
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	NUM_SC=$(NUM_SC) ELAB_BUILD=$(BUILD)/elab yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 	@echo "elab: pass"
 
+# ROWS=3,7,12 or UNITS=mh_wavg,mh_slice run a subset of the table
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --rows "$(ROWS)" --units "$(UNITS)"
 
 FORMAL_PROPERTIES := csr:idle csr:wait csr:marker wavg_weights:sum wavg_weights:zero wavg:interval \
                      slice_pilot:residual slice_pilot:slip slice_pilot:hold align:skew

@@ -4,7 +4,9 @@
 draw: picks lines of a unit with shuf and a fault for each from OPERATORS, and
 appends the rows to the table. Rows are never rewritten by a later draw.
 run: applies each row to a copy of rtl/, builds the testbench against the copy
-and runs the row's test, which must fail for the mutant to count as killed.
+and runs the row's test, which must fail for the mutant to count as killed. A
+row that names a scope in its equivalence column is proved instead. --rows and
+--units pick a subset of the table.
 """
 
 import argparse
@@ -14,13 +16,20 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-EQUIVALENCE_SECONDS = 1200
+PROOF_SECONDS = 600
+BASELINE_SECONDS = 1800
+RUN_FACTOR = 4
+RUN_MARGIN = 60
+OUTPUT_GROUPS = 8
+RUN_FLAGS = ["+verilator+rand+reset+2", "+STOP_ON_ERROR"]
 UNITS = ["mh_eq", "mh_eq_adapt", "mh_fo", "mh_bps", "mh_align", "mh_wavg", "mh_slice", "mh_csr"]
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "num_sc", "waiver", "equivalence"]
 
@@ -55,12 +64,17 @@ def load_table():
     if not TABLE.exists():
         return []
     with TABLE.open() as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def save_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
+    notes = []
+    if TABLE.exists():
+        notes = [line for line in TABLE.read_text().splitlines(keepends=True) if line.startswith("#")]
     with TABLE.open("w", newline="") as handle:
+        handle.writelines(notes)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -169,141 +183,212 @@ def copy_tree(tree):
     shutil.copy(ROOT / "Makefile", tree / "Makefile")
 
 
-def run_test(tree, test, num_sc, cache):
-    # one compile job per mutant, unoptimized C++ and a shared compiler cache: the mutants differ
-    # in one module, so most of the generated C++ is a cache hit
-    environment = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(tree),
-                       CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
-    flags = [f"BUILD={tree / 'build'}", "JOBS=1", "OPT_FAST=-O0", "OPT_SLOW=-O0",
-             "TB_RUN_FLAGS=+verilator+rand+reset+2 +STOP_ON_ERROR"]
-    log = tree / f"{test}.log"
+def environment(tree, cache):
+    # the mutants differ in one module, so most of the generated C++ is a hit in the shared cache
+    return dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(tree),
+                CCACHE_NOHASHDIR="1",
+                CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
 
-    # a unit testbench builds at its own size and leaves its verdict in a result file
+
+def binary_key(test, num_sc):
+    return ("unit", test) if test.startswith("unit_") else ("tb", num_sc)
+
+
+def binary_path(tree, test):
     if test.startswith("unit_"):
-        binary = tree / "build" / "unit" / test / "Vtb"
-        result = tree / "build" / "unit" / f"{test}.result"
-        with log.open("w") as handle:
-            subprocess.run(["make", "-C", str(tree), str(binary)] + flags, stdout=handle,
-                           stderr=subprocess.STDOUT, env=environment)
-            if not binary.exists():
-                return "no build"
-            subprocess.run(["make", "-C", str(tree), str(result)] + flags, stdout=handle,
-                           stderr=subprocess.STDOUT, env=environment)
-        return "pass" if result.exists() and result.read_text().strip() == f"{test} passed" else "fail"
+        return tree / "build" / "unit" / test / "Vtb"
+    return tree / "build" / "tb" / "Vtb_top"
 
-    command = ["make", "-C", str(tree), "mutant-test", f"TEST={test}", f"NUM_SC={num_sc}"] + flags
+
+def build(tree, test, num_sc, cache):
+    # Verilator's C++ files are concatenated into eight groups rather than two, so that a mutant
+    # recompiles about one group and takes the rest from the cache
+    binary = binary_path(tree, test)
+    command = ["make", "-C", str(tree), str(binary), f"BUILD={tree / 'build'}", f"NUM_SC={num_sc}", "JOBS=1",
+               "OPT_FAST=-O0", "OPT_SLOW=-O0", f"VERILATOR_EXTRA=--output-groups {OUTPUT_GROUPS}",
+               f"CC=ccache {os.environ.get('CC', 'cc')}"]
+    with (tree / f"build_{test}.log").open("w") as handle:
+        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, env=environment(tree, cache))
+    return binary.exists()
+
+
+def limited(command, limit, **options):
+    # the whole process group is stopped, because yosys runs under a wrapper script
+    process = subprocess.Popen(command, start_new_session=True, **options)
+    try:
+        return process.wait(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
+def simulate(tree, test, limit):
+    # a mutant stops at the first mismatch, and the cycle watchdog of the testbench counts as a kill
+    binary = binary_path(tree, test)
+    command = [str(binary)] + ([] if test.startswith("unit_") else [f"+TEST={test}"]) + RUN_FLAGS
+    log = tree / f"{test}.log"
+    start = time.monotonic()
     with log.open("w") as handle:
-        status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, env=environment).returncode
-    if "MUTANT-BUILD-FAILED" in log.read_text():
-        return "no build"
-    return "pass" if status == 0 else "fail"
+        status = limited(command, limit, stdout=handle, stderr=subprocess.STDOUT, cwd=tree)
+    if status is None:
+        return "timed out", time.monotonic() - start
+    passed = status == 0 and re.search(rf"^{test} PASSED", log.read_text(errors="replace"), re.M)
+    return ("pass" if passed else "fail"), time.monotonic() - start
 
 
-def elaborate(files, module, output):
-    script = f"read_slang {' '.join(files)} --top {module}; prep -top {module}; opt_clean -purge; "
-    script += f"write_verilog -noattr {output}"
-    result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
-    return output.read_text() if result.returncode == 0 else None
-
-
-def design_files(tree):
+def design_files(root):
     listed = (ROOT / "rtl" / "mh_cpr.f").read_text().split()
-    return [str(tree / name) for name in listed if name.endswith(".sv")]
+    return " ".join(str(root / name) for name in listed if name.endswith(".sv"))
+
+
+def read_scope(root, scope):
+    module, *parameters = scope.split()
+    overrides = "".join(f" -G {parameter}" for parameter in parameters)
+    return f"read_slang {design_files(root)} --top {module}{overrides}"
+
+
+def yosys(script, log, limit):
+    status = limited(["yosys", "-q", "-l", str(log), "-p", script], limit, stdout=subprocess.DEVNULL,
+                     stderr=subprocess.DEVNULL)
+    if status is None:
+        with log.open("a") as handle:
+            handle.write(f"\nyosys stopped after {limit} s\n")
+    return status == 0
 
 
 def prove_equivalent(row, tree):
-    module = row["equivalence"]
-    gold = design_files(ROOT)
-    gate = design_files(tree)
+    scope = row["equivalence"]
 
-    # a fault inside an elaboration-time function can leave the netlist unchanged
-    gold_netlist = elaborate(gold, module, tree / "gold.v")
-    if gold_netlist is None:
-        (tree / "equivalence.log").write_text(f"{module} does not elaborate\n")
-        return False
-    if gold_netlist == elaborate(gate, module, tree / "gate.v"):
+    # a fault in an elaboration-time function often leaves the netlist unchanged
+    netlists = []
+    for name, root in (("gold", ROOT), ("gate", tree)):
+        output = tree / f"{name}.v"
+        script = f"{read_scope(root, scope)}; proc; opt_clean -purge; write_verilog -noattr {output}"
+        if not yosys(script, tree / f"elaborate_{name}.log", PROOF_SECONDS):
+            return False
+        netlists.append(output.read_text())
+    if netlists[0] == netlists[1]:
         (tree / "equivalence.log").write_text("identical netlists after elaboration\n")
         return True
 
-    sections = []
-    for name, files in (("gold", gold), ("gate", gate)):
-        sections.append(f"[{name}]\nread_slang {' '.join(files)} --top {module}\nprep -top {module}\n")
-    script = tree / "equivalence.eqy"
-    script.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
-    try:
-        result = subprocess.run(
-            ["eqy", "-f", str(script), "-d", str(tree / "equivalence")],
-            capture_output=True,
-            text=True,
-            cwd=tree,
-            timeout=EQUIVALENCE_SECONDS,
-        )
-    except subprocess.TimeoutExpired:
-        (tree / "equivalence.log").write_text("eqy timed out\n")
-        return False
-    (tree / "equivalence.log").write_text(result.stdout + result.stderr)
-    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    # Nets of the same name are matched and the identical cells behind them merged, so the SAT
+    # problems stay around the mutated line. Without the merge, equal multipliers on both sides
+    # take the solver many minutes.
+    script = []
+    for name, root in (("gold", ROOT), ("gate", tree)):
+        script += [read_scope(root, scope), f"hierarchy -top {scope.split()[0]}", "prep", "memory_map",
+                   "opt_clean", f"rename -top {name}", f"design -stash {name}"]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "equiv_make gold gate equiv", "hierarchy -top equiv", "opt_merge", "equiv_simple",
+               "equiv_induct", "equiv_status -assert"]
+    return yosys("; ".join(script), tree / "equivalence.log", PROOF_SECONDS)
 
 
-def judge(row, build, cache):
-    tree = build / f"m{row['id']}"
+def judge(row, build_root, cache, limits):
+    start = time.monotonic()
+    tree = build_root / f"m{row['id']}"
     copy_tree(tree)
     if not apply(row, tree):
-        return "line gone"
-
-    # a row settled by an equivalence proof reruns the proof, not the simulation
-    if row.get("equivalence") and prove_equivalent(row, tree):
-        verdict = "equivalent"
+        verdict = "line gone"
+    elif row["equivalence"]:
+        # a row settled by a proof reruns the proof, never the simulation
+        verdict = "equivalent" if prove_equivalent(row, tree) else "not proved"
+    elif not build(tree, row["test"], row["num_sc"], cache):
+        verdict = "no build"
     else:
-        outcome = run_test(tree, row["test"], row["num_sc"], cache)
-        if outcome == "no build":
-            verdict = "no build"
-        elif outcome == "fail":
+        outcome, _ = simulate(tree, row["test"], limits[(row["test"], row["num_sc"])])
+        if outcome == "fail":
             verdict = "killed"
+        elif outcome == "timed out":
+            verdict = "timed out"
         else:
             verdict = "waived" if row["waiver"] else "survived"
-    if verdict not in ("survived", "no build"):
+    if verdict in ("killed", "equivalent", "waived"):
+        logs = build_root / "logs" / f"m{row['id']}"
+        logs.mkdir(parents=True, exist_ok=True)
+        for log in tree.glob("*.log"):
+            shutil.copy(log, logs / log.name)
         shutil.rmtree(tree)
-    return verdict
+    return verdict, time.monotonic() - start
+
+
+def select_rows(args):
+    rows = load_table()
+    if args.rows:
+        wanted = {item.strip() for item in args.rows.split(",") if item.strip()}
+        unknown = wanted - {row["id"] for row in rows}
+        if unknown:
+            print(f"mutants: no row {', '.join(sorted(unknown))} in the table", file=sys.stderr)
+            return None
+        rows = [row for row in rows if row["id"] in wanted]
+    if args.units:
+        wanted = {item.strip() for item in args.units.split(",") if item.strip()}
+        rows = [row for row in rows if row["unit"] in wanted]
+    return rows
 
 
 def run(args):
-    rows = [row for row in load_table() if not args.only or row["id"] in args.only]
+    rows = select_rows(args)
+    if rows is None:
+        return 1
     if not rows:
         print("mutants: no rows to run", file=sys.stderr)
         return 1
     if shutil.which("ccache") is None:
         print("mutants: ccache is not installed", file=sys.stderr)
         return 1
-    build = pathlib.Path(args.build).resolve()
-    cache = build / "ccache"
+    started = time.monotonic()
+    build_root = pathlib.Path(args.build).resolve()
+    cache = build_root / "ccache"
+    jobs = int(args.jobs)
 
-    # every test must pass on the unmutated design at its row's size, or a failure would count as a kill;
-    # the tests of one size share a copy and run in turn, the sizes run side by side
-    sizes = sorted({row["num_sc"] for row in rows})
+    # Every test must pass on the unmutated design at its row's size, or a failure would count as
+    # a kill. One copy is built for each testbench and size, and its run time sets the time-out of
+    # the mutants on it. These builds also fill the compiler cache.
+    simulated = [row for row in rows if not row["equivalence"]]
+    groups = {}
+    for row in simulated:
+        groups.setdefault(binary_key(row["test"], row["num_sc"]), set()).add((row["test"], row["num_sc"]))
 
-    def baseline(num_sc):
-        tree = build / f"baseline{num_sc}"
+    def baseline(key):
+        tree = build_root / ("baseline_" + "_".join(key))
         copy_tree(tree)
-        for test in sorted({row["test"] for row in rows if row["num_sc"] == num_sc}):
-            if run_test(tree, test, num_sc, cache) != "pass":
-                return f"{test} does not pass on the unmutated design at NUM_SC={num_sc}"
-        return None
+        found = {}
+        for test, num_sc in sorted(groups[key]):
+            if not build(tree, test, num_sc, cache):
+                return None, f"{test} does not build on the unmutated design"
+            outcome, seconds = simulate(tree, test, BASELINE_SECONDS)
+            if outcome != "pass":
+                return None, f"{test} does not pass on the unmutated design at NUM_SC={num_sc}"
+            found[(test, num_sc)] = RUN_FACTOR * seconds + RUN_MARGIN
+        shutil.rmtree(tree)
+        return found, None
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=int(args.jobs)) as pool:
-        problems = [problem for problem in pool.map(baseline, sizes) if problem]
-    for problem in problems:
-        print(f"mutants: {problem}", file=sys.stderr)
-    if problems:
-        return 1
+    limits = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for found, problem in pool.map(baseline, sorted(groups, key=lambda key: key[0] == "unit")):
+            if problem:
+                print(f"mutants: {problem}", file=sys.stderr)
+                return 1
+            limits.update(found)
+    print(f"mutants: baseline took {time.monotonic() - started:.0f} s")
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=int(args.jobs)) as pool:
-        verdicts = list(pool.map(lambda row: judge(row, build, cache), rows))
-    for row, verdict in zip(rows, verdicts):
-        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['file']}:{row['line']:<5} {row['test']:<16} {verdict}")
-    passed = sum(1 for verdict in verdicts if verdict in ("killed", "equivalent", "waived"))
-    print(f"{passed} passed, {len(verdicts) - passed} failed")
-    return 0 if passed == len(verdicts) else 1
+    # top-level rows first, because their builds are the longest
+    order = sorted(rows, key=lambda row: (bool(row["equivalence"]), row["test"].startswith("unit_"),
+                                          -int(row["num_sc"] or 0)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = dict(zip((row["id"] for row in order),
+                            pool.map(lambda row: judge(row, build_root, cache, limits), order)))
+    passed = 0
+    for row in rows:
+        verdict, seconds = outcomes[row["id"]]
+        passed += verdict in ("killed", "equivalent", "waived")
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['file']}:{row['line']:<5} {row['test']:<16} "
+              f"{verdict:<11} {seconds:5.0f} s")
+    print(f"mutants: {time.monotonic() - started:.0f} s")
+    print(f"{passed} passed, {len(rows) - passed} failed")
+    return 0 if passed == len(rows) else 1
 
 
 def main():
@@ -317,7 +402,8 @@ def main():
     draw_parser.add_argument("--num-sc", type=int, default=1)
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--build", required=True)
-    run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("--rows", default="")
+    run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", default="2")
     args = parser.parse_args()
     if args.command == "draw":

@@ -7,14 +7,14 @@ TB_F := dv/tb/tb.f
 
 # COVERAGE=1 builds the same testbenches with line and user coverage in a folder of their own.
 # Each test then leaves its coverage file next to its verdict, so that one run gives both. The
-# counters make the generated C++ three times larger, so the C++ compiler does not inline it and
-# the constructors, which declare every counter, are compiled at -O0. This halves the build and
-# costs about a fifth of the run time.
+# constructors, which declare every counter, are compiled at -O0. The rest keeps the inlining of
+# -O1, because without it the small Verilator helpers become calls and the tests run four times
+# slower for no shorter build.
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
 TB_DIR := $(BUILD)/cov/tb
 UNIT_DIR := $(BUILD)/cov/unit
-TB_COV_FLAGS := --coverage-line --coverage-user -CFLAGS -fno-inline -MAKEFLAGS OPT_SLOW=-O0
+TB_COV_FLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0
 TB_COV_RUN = +verilator+coverage+file+$(@:.result=.dat)
 else
 TB_DIR := $(BUILD)/tb
@@ -38,13 +38,21 @@ include dv/tb/adapt.mk
 # Inlining is turned off in Verilator so that the eight subcarriers share one C++ class per
 # module. This shrinks the generated C++ at NUM_SC = 8 from about 106 MB to 64 MB.
 OPT_FAST ?= -O1
+VERILATOR_EXTRA ?=
+
+# Every testbench build compiles the Verilator runtime again, so it goes through ccache where the
+# machine has it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
 
 TB_FLAGS := --binary --timing --assert -O3 -fno-inline --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
             --x-initial unique --x-assign unique \
             --top-module tb_top -GNUM_SC=$(NUM_SC) -j $(JOBS) \
-            -LDFLAGS -lm -MAKEFLAGS OPT_FAST=$(OPT_FAST)
+            -LDFLAGS -lm -MAKEFLAGS OPT_FAST=$(OPT_FAST) $(VERILATOR_EXTRA)
 
-.PHONY: tb test test-results mutant-test tb-always
+.PHONY: tb test test-results tb-always
 
 tb: $(TB_BIN)
 
@@ -93,7 +101,11 @@ test:
 # is reported, so the list can be shortened.
 KNOWN_FAILING := t_random t_resets_adapt unit_slice_gap
 
-test-results: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TESTS))) \
+# The longest tests are started first, so that none of them is left running alone at the end.
+LONG_TESTS := t_fo_lock t_fo_wander t_resets t_leakage
+TEST_ORDER = $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+
+test-results: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TEST_ORDER))) \
               $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS)))
 	@passed=0; failed=0; known=0; \
 	for result in $^; do \
@@ -108,10 +120,5 @@ test-results: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix
 	  fi; \
 	done; \
 	echo "$$passed passed, $$known failed as known issues, $$failed failed"; test $$failed -eq 0
-
-mutant-test:
-	@$(MAKE) --no-print-directory $(TB_BIN) || { echo "MUTANT-BUILD-FAILED"; exit 1; }
-	@$(TB_BIN) +TEST=$(TEST) $(TB_RUN_FLAGS) > $(TB_DIR)/$(TEST).log 2>&1; \
-	grep -E "^$(TEST) (PASSED|FAILED)" $(TB_DIR)/$(TEST).log; grep -q "^$(TEST) PASSED" $(TB_DIR)/$(TEST).log
 
 tb-always:

@@ -46,15 +46,17 @@ demapper with a fixed latency of 40 clocks at 450 MHz.
 ## Testing
 
 The CI command runs lint, the elaboration check, the tests in a build with
-coverage, the coverage report and the formal proofs:
+coverage, the coverage report, the formal proofs and the mutants:
 
     make ci
 
 Single targets are `make lint`, `make test`, `make elab`, `make coverage`,
-`make mutants` and `make formal`. `make mutants`, `make accuracy`,
-`make synth` and `make pnr` run outside CI. The tools are Verilator 5.052, slang, Yosys with
-read_slang, SymbiYosys, eqy, ccache for the mutant builds, and the OpenROAD
-flow scripts with ASAP7 for synthesis and layout.
+`make mutants` and `make formal`. `make mutants ROWS=3,7,12` or
+`make mutants UNITS=mh_wavg,mh_slice` runs part of the mutant table.
+`make accuracy`, `make synth` and `make pnr` run outside CI. The tools are
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache for the
+testbench and mutant builds, and the OpenROAD flow scripts with ASAP7 for
+synthesis and layout.
 
 ## Measured results
 
