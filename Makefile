@@ -60,8 +60,9 @@ elab:
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --rows "$(ROWS)" --units "$(UNITS)"
 
-FORMAL_PROPERTIES := csr:idle csr:wait csr:marker wavg_weights:sum wavg_weights:zero wavg:interval \
-                     slice_pilot:residual slice_pilot:slip slice_pilot:hold align:skew
+# the two longest proofs start first
+FORMAL_PROPERTIES := align:skew wavg_weights:sum csr:idle csr:wait csr:marker wavg_weights:zero wavg:interval \
+                     slice_pilot:residual slice_pilot:slip slice_pilot:hold
 
 formal:
 	@JOBS=$(JOBS) sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROPERTIES)

@@ -490,23 +490,36 @@ of `Accuracy run`_.
 Run time
 --------
 
-``make test`` builds one top-level testbench for every test and one binary
-per unit testbench, then runs the tests two at a time with ``JOBS=2``. The
-generated C++ is compiled at ``-O1``. The figures below were taken at
-NUM_SC = 8 on two cores of a shared machine, so they vary with its load.
+``make ci`` runs lint, elab and the coverage build with its tests in one step
+that shares the job slots, then the coverage report, the formal proofs and
+the mutants, and prints the time of each step. The coverage build of the
+top-level testbench is started first, because it and the tests after it are
+the longest chain, and lint, elab and the unit builds fill the other slot.
+The longest tests start first. Every testbench build compiles the Verilator
+runtime through ccache, so it is compiled once per run.
 
-=====================================  ==================
-Step                                   Wall time
-=====================================  ==================
-``make lint``                          49 to 156 s
-Top-level testbench build              about 4 to 5 min
-Both unit testbench builds             about 1.5 min
-t_fo_lock                              19 s
-t_latency                              0.5 s
-Every other top-level test             5 to 9 s
-``make test``, builds included         503 to 533 s
-``make elab``                          107 to 159 s
-=====================================  ==================
+The figures below were taken with ``taskset -c 0,1`` on a shared 8-core
+machine whose load average stayed between 12 and 19 during both runs, so
+they are far above those of an idle two-core machine. The earlier build
+compiled the coverage testbench without inlining, which left every small
+Verilator helper as a call.
+
+=====================================  ==================  ==================
+Step                                   Earlier build       This release
+=====================================  ==================  ==================
+Lint, elab, coverage build and tests   3,801 s             1,148 s
+Top-level testbench build, NUM_SC = 8  1,071 s             367 s
+Each unit testbench build              121 to 292 s        10 to 68 s
+Processor time of the 36 tests         2,763 s             1,174 s
+Coverage report                        4 s                 3 s
+Formal proofs                          440 s               406 s
+Mutants                                not run             792 s
+``make ci``                            4,245 s             2,350 s
+=====================================  ==================  ==================
+
+The whole run of this release used 4,128 s of processor time, so on two
+cores it cannot take less than about 34 minutes at this load. Of the mutant
+step, 371 s are the unmutated builds and runs.
 
 Bound checkers
 --------------
@@ -529,23 +542,64 @@ killed when its test fails, the testbench's cycle watchdog included. A build
 error or a wall-clock time-out is no kill. In a mutant run the testbench stops
 at its first mismatch (``+STOP_ON_ERROR``).
 
-A row that names a module in the equivalence column is settled by a proof:
-the original and the mutated module either elaborate to the same netlist or
-eqy proves them equivalent, and the simulation runs only when the proof
-fails. At most two survivors are waived, each with its reason in the table.
+A row that names a scope in the equivalence column is settled by a proof and
+is never simulated. The scope is the smallest module that holds the mutated
+line, with its parameters where they matter (mh_fo_detector for the
+saturation of the frequency detector, mh_bps_sc for the digit function of
+mh_bps_rotate, whose result feeds every test phase). The original and the
+mutated scope either elaborate to the same netlist, or the Yosys equivalence
+passes prove them equal: nets of the same name are matched, the identical
+cells behind them are merged, and each remaining match is proved by SAT and
+then by induction over all states. A proof that fails or runs past 10
+minutes fails the row. At most two survivors are waived, each with its
+reason in the table.
 
-Each mutant is built at the smallest subcarrier count its test needs, with
-unoptimized C++ and a compiler cache shared by all builds of the run, two at
-a time. Every test named in the table must first pass on the unmutated copy
-at the same count, and the copies of the different counts are built side by
-side. A row left the table only when its line was gone. Four rows left in
-this way: one on an equalizer sum line that the three-multiply product
-rewrote, one on a reset value of the alignment delay that the reset rule
-removed, one on a restart clear of the pilot hit counts, and one on the line
-that read the cleared counts. The restart-clear mutant survived because the
-restart also clears the fill count, so no hypothesis can match before the
-counts are cleared again, and the redundant clear was then removed. Each row
-was replaced by a new draw.
+Each simulated mutant is built at the smallest subcarrier count its test
+needs, with unoptimized C++ in eight groups and a compiler cache shared by
+all builds of the run, two at a time, so that a mutant recompiles about one
+group. Every test named in the table must first pass on the unmutated copy
+at the same count. Its run time there, times four plus 60 s, is the time-out
+of the mutants on it. ``make mutants ROWS=3,7,12`` or
+``make mutants UNITS=mh_wavg`` runs part of the table.
+
+A row leaves the table only when it does not build or its line is gone, and
+a new draw only adds rows. Four rows left in this way: one on an equalizer
+sum line that the three-multiply product rewrote, one on a reset value of
+the alignment delay that the reset rule removed, one on a restart clear of
+the pilot hit counts, and one on the line that read the cleared counts. The
+restart-clear mutant survived because the restart also clears the fill
+count, so no hypothesis can match before the counts are cleared again, and
+the redundant clear was then removed. Each row was replaced by a new draw.
+
+=====  ===========  ======================  =========================================
+Row    Unit         Test                    Result
+=====  ===========  ======================  =========================================
+2, 3   mh_eq        (mh_eq_sum)             equivalent, same netlist
+4      mh_eq        t_channel, NUM_SC = 1   killed
+5      mh_fo        (mh_fo_detector)        equivalent, proved in 3 s
+6, 7   mh_fo        t_fo_lock, NUM_SC = 1   killed
+8      mh_fo        (mh_fo_angle)           equivalent
+9      mh_fo        t_fo_lock, NUM_SC = 1   survives, waived
+10     mh_bps       (mh_bps_sc)             equivalent, same netlist
+11     mh_bps       t_channel, NUM_SC = 1   survives, waived
+12, 13 mh_bps       t_channel, NUM_SC = 1   killed
+14-16  mh_csr       unit_csr                killed
+18, 19 mh_align     unit_align_wavg         killed
+21, 22 mh_wavg      unit_align_wavg         killed
+23     mh_wavg      t_channel, NUM_SC = 5   killed
+24     mh_wavg      unit_align_wavg         killed
+27, 28 mh_slice     unit_slice              killed
+29     mh_align     unit_align_wavg         killed
+30     mh_slice     unit_slice              killed
+31     mh_eq_adapt  unit_eq_adapt           killed
+32     mh_eq_adapt  (mh_eq_adapt_align)     equivalent
+33, 34 mh_eq_adapt  unit_eq_adapt           killed
+35     mh_slice     unit_slice              killed
+=====  ===========  ======================  =========================================
+
+Row 23 needs five subcarriers because the second quad sum of mh_wavg is zero
+up to four. unit_csr and unit_eq_adapt run to their end under
+``+STOP_ON_ERROR``, which they do not read, and take a few seconds.
 
 Formal
 ------

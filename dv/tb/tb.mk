@@ -101,12 +101,13 @@ test:
 # is reported, so the list can be shortened.
 KNOWN_FAILING := t_random t_resets_adapt unit_slice_gap
 
-# The longest tests are started first, so that none of them is left running alone at the end.
+# The top-level testbench build comes first and the longest tests start first, so that none of
+# them is left running alone at the end. The model self-test builds its own binary and can wait.
 LONG_TESTS := t_fo_lock t_fo_wander t_resets t_leakage
 TEST_ORDER = $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 
-test-results: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TEST_ORDER))) \
-              $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS)))
+test-results: $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TEST_ORDER))) \
+              $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS))) $(TB_DIR)/model_selftest.result
 	@passed=0; failed=0; known=0; \
 	for result in $^; do \
 	  read name verdict < $$result; \

@@ -84,7 +84,7 @@ in every clock.
 | Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.23 %, -0.28 %, -0.34 % (seeds 21, 22, 23 at 12.78 dB) | `make accuracy` |
 | Uncorrected cycle slips with adaptation | at most 1 | 0 in each of the three runs (41, 32 and 20 output slips, all corrected) | `make accuracy` |
 | Longest slip correction with adaptation | within 64 symbols | 62, 63 and 59 symbols | `make accuracy` |
-| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | not measured on the final RTL (see known issues); the three rows of mh_csr killed by unit_csr | `make mutants` |
+| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 6 proved equivalent, 2 waived, in 792 s of `make ci` | `make mutants` |
 | Formal properties | proved | 10 properties: csr.idle, csr.wait, csr.marker, wavg.interval and slice_pilot.residual, .slip and .hold unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing | `make formal` |
 | Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.7 % (2,085 of 2,133), branches 96.7 % (908 of 939), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
 
@@ -138,7 +138,6 @@ read multiplexer (psel to prdata) has +756.0 ps.
 | mh_eq_adapt_coef misses its input budget | Timed alone with the budget of 555 ps at its ports, the gradient register behind the `window` input misses by 88.4 ps (total -12,978 ps), since each gradient component now sums two products and a rounding constant in one clock. The same path timed inside mh_eq_adapt_sc against the module's timing model meets, and mh_eq_adapt_sc has +132.0 ps. No attempt was made on it in this release. `make synth` reports it in its summary and does not fail on it. |
 | Layout incomplete | `make pnr` laid out mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, and the loop filter and angle of mh_fo, each routed with no DRC violation, positive setup and hold slack at both corners and a passing gate-level check. mh_wavg (NUM_SC = 2) reached global route with +97.5 ps, and mh_eq_adapt_sc, mh_fo_derotator, mh_slice_sc, mh_align_sc with its macros and the fourth-power detector of mh_fo (48,495 cells for one subcarrier) were not laid out. No top-level test was run on a netlist, only the gate-level check of each laid-out unit against its RTL. |
 | Cell count far above plan | 8.49 million cells at full size against about 2 million planned. |
-| Mutants outside CI | On the final RTL the equivalence proof of the row on the saturation of the frequency detector (a comparison that cannot change the result) ran past 17 minutes against its limit of 20, after which the row would run its simulation and survive. The mutant step therefore left `make ci`, and the full run of the 30 rows on the final RTL was not completed. Every row's line still exists. |
-| CI time over budget | On two cores of this machine lint, elab and the tests in the coverage build took 1,114 s against the 10 minutes of the requirements, and `make ci` about 21 minutes in all without the mutants. |
-| Repeated code | The three macro models in `rtl/macros` differ only in their sizes, and two digit-term blocks of mh_bps_rotate have the same shape. |
+| CI time over budget | With `taskset -c 0,1` on this shared machine at a load average of 12 to 19, lint, elab and the tests in the coverage build took 1,148 s against the 10 minutes of the requirements, and `make ci` took 2,350 s against 30 minutes, of which the mutants took 792 s and the formal proofs 406 s. The run used 4,128 s of processor time. No figure on an idle two-core machine was taken. |
+| Repeated code | The three macro models in `rtl/macros` differ only in their sizes. |
 | Release 1.0 not cut | The known failures above break the pi/32 invariant and the 64-symbol slip correction in corner cases, so the block is not tagged as a release. |
