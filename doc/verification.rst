@@ -519,7 +519,8 @@ Mutants                                not run             792 s
 
 The whole run of this release used 4,128 s of processor time, so on two
 cores it cannot take less than about 34 minutes at this load. Of the mutant
-step, 371 s are the unmutated builds and runs.
+step, 371 s are the unmutated builds and runs. Rows 9 and 11 were still
+simulated as waivers in that run and are proved in about 10 s now.
 
 Bound checkers
 --------------
@@ -578,10 +579,9 @@ Row    Unit         Test                    Result
 4      mh_eq        t_channel, NUM_SC = 1   killed
 5      mh_fo        (mh_fo_detector)        equivalent, proved in 3 s
 6, 7   mh_fo        t_fo_lock, NUM_SC = 1   killed
-8      mh_fo        (mh_fo_angle)           equivalent
-9      mh_fo        t_fo_lock, NUM_SC = 1   survives, waived
+8, 9   mh_fo        (mh_fo_angle)           equivalent
 10     mh_bps       (mh_bps_sc)             equivalent, same netlist
-11     mh_bps       t_channel, NUM_SC = 1   survives, waived
+11     mh_bps       (mh_bps_lane)           equivalent
 12, 13 mh_bps       t_channel, NUM_SC = 1   killed
 14-16  mh_csr       unit_csr                killed
 18, 19 mh_align     unit_align_wavg         killed
@@ -597,8 +597,13 @@ Row    Unit         Test                    Result
 35     mh_slice     unit_slice              killed
 =====  ===========  ======================  =========================================
 
-Row 23 needs five subcarriers because the second quad sum of mh_wavg is zero
-up to four. unit_csr and unit_eq_adapt run to their end under
+Rows 9 and 11 were waived until the proofs merged the identical cells.
+Row 9 holds only because x is never negative after the quarter-turn fold,
+which the induction sees because the three registered stages of mh_fo_angle
+are refilled from the inputs within its four steps. Row 11 changes the level
+only at exactly 128, where the inner and outer levels lie 64 away on either
+side, so the error magnitude is unchanged. No row is waived. Row 23 needs five
+subcarriers because the second quad sum of mh_wavg is zero up to four. unit_csr and unit_eq_adapt run to their end under
 ``+STOP_ON_ERROR``, which they do not read, and take a few seconds.
 
 Formal

@@ -84,7 +84,7 @@ in every clock.
 | Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.23 %, -0.28 %, -0.34 % (seeds 21, 22, 23 at 12.78 dB) | `make accuracy` |
 | Uncorrected cycle slips with adaptation | at most 1 | 0 in each of the three runs (41, 32 and 20 output slips, all corrected) | `make accuracy` |
 | Longest slip correction with adaptation | within 64 symbols | 62, 63 and 59 symbols | `make accuracy` |
-| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 6 proved equivalent, 2 waived, in 792 s of `make ci` | `make mutants` |
+| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 792 s of `make ci` | `make mutants` |
 | Formal properties | proved | 10 properties: csr.idle, csr.wait, csr.marker, wavg.interval and slice_pilot.residual, .slip and .hold unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing | `make formal` |
 | Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.7 % (2,085 of 2,133), branches 96.7 % (908 of 939), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
 
