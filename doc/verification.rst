@@ -512,7 +512,7 @@ Top-level testbench build, NUM_SC = 8  1,071 s             367 s
 Each unit testbench build              121 to 292 s        10 to 68 s
 Processor time of the 36 tests         2,763 s             1,174 s
 Coverage report                        4 s                 3 s
-Formal proofs                          440 s               406 s
+Formal proofs                          440 s               306 s
 Mutants                                not run             792 s
 ``make ci``                            4,245 s             2,350 s
 =====================================  ==================  ==================
@@ -520,7 +520,9 @@ Mutants                                not run             792 s
 The whole run of this release used 4,128 s of processor time, so on two
 cores it cannot take less than about 34 minutes at this load. Of the mutant
 step, 371 s are the unmutated builds and runs. Rows 9 and 11 were still
-simulated as waivers in that run and are proved in about 10 s now.
+simulated as waivers in that run and are proved in about 10 s now. The
+formal figure is from a later run in which the two longest proofs start
+first. In the run of the other figures they started last and took 406 s.
 
 Bound checkers
 --------------
