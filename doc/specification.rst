@@ -471,8 +471,8 @@ clock t + 21, 20 clocks after the ``restore`` pulse. The automatic change to
 DD-LMS is followed 32 clocks later by the restore of its alignment, and a
 re-seed 80 clocks later by the restore of its alignment, unless a load
 cancels the alignment first. mh_wavg treats a restored subcarrier as its own
-section describes (weight zero, offset re-initialized, not eligible as
-reference until that is done).
+section describes (weight zero, offset re-initialized and refined, neither an
+anchor nor a preferred reference until that is done).
 
 Status
 ~~~~~~
@@ -704,13 +704,14 @@ For lane L of word n, every deviation is resolved against an anchor a_L. A
 lane is usable when it is valid and its subcarrier is enabled. It is ok when
 it is usable, its block quality is at most OUTLIER_QUALITY and its
 subcarrier is not excluded. A subcarrier is excluded in clock n + 22 while it
-is acquiring, is RESTORING or has a restore request pending (see
-`Restore requests`_), because its equalizer or its skew has just changed and
-its phase may have stepped. It also stays excluded in clocks B + 4 to B + 6
-after it became TRACKING from RESTORING in the decision clock B + 3, because
-its new offset reaches the mh_wavg input only in clock B + 7. An excluded
-subcarrier therefore neither anchors nor enters the average, although its
-interval statistics go on.
+is acquiring, is RESTORING, has a restore request pending (see
+`Restore requests`_) or is fresh (see `Health`_), because its equalizer or
+its skew has just changed and its phase may have stepped, or its offset is
+not yet final. It also stays excluded in clocks B + 4 to B + 6 after a
+decision clock B + 3 whose boundary re-initializes or refines its offset
+(see `Offsets`_), because its new offset reaches the mh_wavg input only in
+clock B + 7. An excluded subcarrier therefore neither anchors nor enters the
+average, although its interval statistics go on.
 
 A noisy block of a subcarrier is a usable lane of word n whose block quality
 is above VAR_THRESHOLD, seen in clock n + 22. The subcarrier is noisy from the
@@ -745,8 +746,9 @@ reference whose blocks turn to noise stops anchoring with its first block
 above VAR_THRESHOLD and stays out until an interval that is not high, and
 one whose interval was high anchors again only after a good interval. A
 reference that lost valid lanes to its own skew change keeps anchoring on the
-lanes that remain. A reference that has just restored has no weight yet and
-yields to the weighted subcarriers until its weight is applied. The phase outlier test is
+lanes that remain. A fresh subcarrier is excluded and never anchors, and a
+reference that is settled but has no weight yet yields to the weighted
+subcarriers until its weight is applied. The phase outlier test is
 made against every subcarrier anchor:
 
 .. code-block:: text
@@ -819,11 +821,15 @@ subcarrier k:
 * D_k sums the deviation of lane 0 from the common phase over those words
   (16 bits signed), with raw = (v_k - Phi_0) mod 4096, where v_k is the phase
   of lane 0 as it entered mh_wavg and Phi_0 is the common phase of lane 0 of
-  the same word. The first usable word of the window fixes the quarter turn
-  ``q_k = ((raw + 512) mod 4096) >> 10``, and every usable word, the first
-  included, adds ``((raw - 1024 q_k + 2048) mod 4096) - 2048``, so a
-  deviation that crosses plus or minus 45 degrees during the window stays
-  continuous.
+  the same word. The first usable word of the window sets the base
+  ``f_k = raw mod 1024`` (10 bits), and every usable word, the first
+  included, adds ``((raw - f_k + 512) mod 1024) - 512``.
+
+Every deviation is thus taken relative to the first one of the window and
+wrapped by whole quarter turns, and the base is added back to the mean
+below. Blocks that noise resolves into the next quarter turn, as when the
+deviation lies near plus or minus 45 degrees, then land next to the others
+instead of splitting the sum.
 
 Variance and mean deviation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -837,8 +843,10 @@ The counts are normalized by a constant table of 16 entries,
 
     V_k = min(max((Q_k RC[n_k] + 2^15) >> 16, 16), 131071)       n_k >= 1
     M_k = (D_k RC[n_k] + 2^15) >>> 16                            n_k >= 1
-    V_k = 131071,  M_k = 0                                       n_k = 0
-    m_k = ((M_k + 512) mod 1024) - 512                           mean deviation modulo a quarter turn
+    m_k = ((f_k + M_k + 512) mod 1024) - 512                     n_k >= 1
+    V_k = 131071,  m_k = 0                                       n_k = 0
+
+m_k is the mean deviation modulo a quarter turn (10 bits signed).
 
 An interval of subcarrier k is low when ``n_k < max(MIN_VALID, 1)`` and high
 when ``V_k > VAR_THRESHOLD``, both evaluated in the decision clock B + 3.
@@ -876,10 +884,32 @@ clock B + 3. The first rule that applies is taken:
 
 After ``rst_n`` every subcarrier is RESTORING with both counts zero.
 
+The offset of a subcarrier that becomes TRACKING from RESTORING is
+re-initialized at that boundary, but the interval that ends at the next
+boundary still holds 12 words or more that carry the old offset, because
+the new one reaches the mh_wavg input only in clock B + 7. The offset is
+therefore refined once more from the second interval after the
+re-initialization, the first that is free of them (see `Offsets`_). Until
+then the subcarrier is fresh. Each subcarrier has a settle count s_k (0 to
+2), updated in the decision clock after the rules above:
+
+* s_k becomes 2 when the subcarrier becomes TRACKING from RESTORING,
+* s_k decrements when the subcarrier is TRACKING before and after the
+  decision and s_k is not zero,
+* s_k clears when the subcarrier is not TRACKING after the decision,
+* otherwise s_k holds.
+
+The settle count resets to zero. A subcarrier is fresh while s_k is not
+zero, that is from the end of the decision clock that re-initializes its
+offset to the end of the second decision clock after it.
+
 A subcarrier is live when it is enabled, not acquiring and not FAILED. It is
-healthy when it is enabled, not acquiring and TRACKING. It is active when it
-is healthy and its interval was not low. Enable and acquiring are those of
-the decision clock.
+healthy when it is enabled, not acquiring and TRACKING, and settled when it
+is healthy and not fresh. It is active when it is settled and its interval
+was not low. Enable and acquiring are those of the decision clock, and
+fresh is the state after it. A restored subcarrier therefore has zero
+weight in the vectors of the boundary that re-initializes its offset and of
+the next one.
 
 Restore requests
 ~~~~~~~~~~~~~~~~
@@ -949,20 +979,28 @@ Every weighted subcarrier changes skew in   The reference keeps its offset and g
 one commit (mass skew change)               common phase follows its phase, and the others are
                                             re-initialized against it as their decisions come
 Every weighted subcarrier is excluded or    The anchor is Psi and nothing contributes, so the common
-not live for another reason (loads on all,  phase holds until the first of them is TRACKING again and
-acquiring, nothing healthy)                 its new offset is in use, and from then on it carries the
+not live for another reason (loads on all,  phase holds until the first of them is settled and its
+acquiring, nothing healthy)                 refined offset is in use, and from then on it carries the
                                             common phase
-Subcarriers come back one after another     Each is re-initialized against the common phase carried
-                                            by those already back
+The only subcarrier that carries the        The common phase holds at its value from the clock in
+common phase restores (NUM_SC = 1, or the   which the request is set until the subcarrier is settled
+others disabled or failed)                  and its refined offset is in use. Its re-initialization
+                                            and refinement are both taken against the held value, so
+                                            its offset takes up what the channel phase did meanwhile,
+                                            and the common phase continues from the held value
+Subcarriers come back one after another     Each is re-initialized and refined against the common
+                                            phase carried by those already back
 ==========================================  ==========================================================
 
 Reference
 ~~~~~~~~~
 
 In clock B + 4 the reference is chosen from the states decided in B + 3. It
-is the first that exists of: PREF_REF if it is healthy, the lowest-numbered
-healthy subcarrier, PREF_REF if it is live, the lowest-numbered live
-subcarrier. PREF_REF at or above NUM_SC is never chosen. The reference is
+is the first that exists of: PREF_REF if it is settled, the lowest-numbered
+settled subcarrier, PREF_REF if it is live, the lowest-numbered live
+subcarrier. PREF_REF at or above NUM_SC is never chosen. A fresh
+subcarrier is therefore chosen only when no subcarrier is settled, and a
+handover to a restored PREF_REF waits for the boundary that settles it. The reference is
 live when one was found. When none is found the reference number holds and
 it is not live. The reference number and its live flag are registers, so
 every other step reads them from clock B + 5 on. After ``rst_n`` the
@@ -975,19 +1013,25 @@ Offsets
 ~~~~~~~
 
 In clock B + 5 every offset moves by the mean deviation of its subcarrier,
-with the reference of clock B + 4:
+with the reference of clock B + 4 and s_k as it was before the decision in
+B + 3. The first rule that applies is taken:
 
 .. code-block:: text
 
-    c_k = (c_k + m_k) mod 4096                   became TRACKING from RESTORING in B + 3
-    c_k = (c_k + t_k) mod 4096                   TRACKING before and after B + 3, not the reference
-    t_k = m_k                                    TRACK_SHIFT = 0
-    t_k = (m_k + 2^(TRACK_SHIFT - 1)) >>> TRACK_SHIFT     TRACK_SHIFT > 0
+    c_k = (c_k + m_k) mod 4096      became TRACKING from RESTORING in B + 3      re-initialization
+    c_k = c_k                       TRACKING before and after B + 3, s_k = 2
+    c_k = (c_k + m_k) mod 4096      TRACKING before and after B + 3, s_k = 1     refinement
+    c_k = (c_k + t_k) mod 4096      TRACKING before and after B + 3, s_k = 0, not the reference
+    c_k = c_k                       otherwise
 
-The first rule applies to the reference as well, so a subcarrier that
-restores takes its full mean deviation even when it becomes the reference at
-the same boundary. Every other offset holds, which freezes the offset of a
-tracking reference. Offsets reset to zero.
+    t_k = m_k                                              TRACK_SHIFT = 0
+    t_k = (m_k + 2^(TRACK_SHIFT - 1)) >>> TRACK_SHIFT      TRACK_SHIFT > 0
+
+The re-initialization and the refinement apply to the reference as well, so
+a subcarrier that is the reference while fresh takes both full means. The
+interval between them mixes the old and the new offset, so it moves no
+offset. Every other offset holds, which freezes the offset of a settled
+reference. Offsets reset to zero.
 
 Weights
 ~~~~~~~
