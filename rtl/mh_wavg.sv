@@ -106,7 +106,7 @@ module mh_wavg
   logic [NUM_SC-1:0] stage_pilot;
   logic [NUM_SC-1:0][VAR_W-1:0] variance;
   logic [NUM_SC-1:0] has_blocks;
-  logic [NUM_SC-1:0] healthy;
+  logic [NUM_SC-1:0] settled;
   logic [NUM_SC-1:0] live;
   logic [NUM_SC-1:0] active;
   logic [NUM_SC-1:0] failed;
@@ -159,7 +159,7 @@ module mh_wavg
         .track_shift         (held.track_shift),
         .variance            (variance[sc]),
         .has_blocks          (has_blocks[sc]),
-        .healthy             (healthy[sc]),
+        .settled             (settled[sc]),
         .live                (live[sc]),
         .active              (active[sc]),
         .failed              (failed[sc]),
@@ -405,14 +405,14 @@ module mh_wavg
     return '0;
   endfunction
 
-  logic [NUM_SC_MAX-1:0] healthy_any;
+  logic [NUM_SC_MAX-1:0] settled_any;
   logic [NUM_SC_MAX-1:0] live_any;
-  logic [REF_W:0] lowest_healthy;
+  logic [REF_W:0] lowest_settled;
   logic [REF_W:0] lowest_live;
 
-  assign healthy_any = NUM_SC_MAX'(healthy);
+  assign settled_any = NUM_SC_MAX'(settled);
   assign live_any = NUM_SC_MAX'(live);
-  assign lowest_healthy = lowest(healthy);
+  assign lowest_settled = lowest(settled);
   assign lowest_live = lowest(live);
 
   always_ff @(posedge clk) begin
@@ -421,10 +421,10 @@ module mh_wavg
       reference_live <= 1'b0;
     end else if (since_boundary[4]) begin
       reference_live <= 1'b1;
-      if (healthy_any[held.pref_ref]) begin
+      if (settled_any[held.pref_ref]) begin
         reference <= REF_W'(held.pref_ref);
-      end else if (lowest_healthy[REF_W]) begin
-        reference <= lowest_healthy[REF_W-1:0];
+      end else if (lowest_settled[REF_W]) begin
+        reference <= lowest_settled[REF_W-1:0];
       end else if (live_any[held.pref_ref]) begin
         reference <= REF_W'(held.pref_ref);
       end else if (lowest_live[REF_W]) begin

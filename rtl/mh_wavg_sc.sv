@@ -45,7 +45,7 @@ module mh_wavg_sc
     input  logic   [               3:0] track_shift,
     output logic   [         VAR_W-1:0] variance,
     output logic                        has_blocks,
-    output logic                        healthy,
+    output logic                        settled,
     output logic                        live,
     output logic                        active,
     output logic                        failed,
@@ -172,24 +172,24 @@ module mh_wavg_sc
   logic [BLOCK_COUNT_W-1:0] blocks;
   logic [QUAL_SUM_W-1:0] quality_sum;
   logic signed [DEV_SUM_W-1:0] deviation_sum;
-  logic [1:0] quarter;
-  logic have_quarter;
+  dev_t base;
+  logic have_base;
 
   logic take;
-  logic fresh_quarter;
-  phase_t raw;
-  logic [1:0] quarter_now;
-  phase_t track_deviation;
+  logic fresh_base;
+  dev_t raw;
+  dev_t base_now;
+  dev_t track_deviation;
   logic [BLOCK_COUNT_W-1:0] blocks_next;
   logic [QUAL_SUM_W-1:0] quality_sum_next;
   logic signed [DEV_SUM_W-1:0] deviation_sum_next;
 
   always_comb begin
     take = counting && flags_pipe[STAGE_DELAY-1].usable;
-    fresh_quarter = first_word || !have_quarter;
-    raw = data_pipe[STAGE_DELAY-1].phase - common_phase[0];
-    quarter_now = fresh_quarter ? 2'((raw + phase_t'(QUARTER_TURN / 2)) >> (PHASE_W - 2)) : quarter;
-    track_deviation = raw - {quarter_now, (PHASE_W - 2)'(0)};
+    fresh_base = first_word || !have_base;
+    raw = DEV_W'(data_pipe[STAGE_DELAY-1].phase - common_phase[0]);
+    base_now = fresh_base ? raw : base;
+    track_deviation = raw - base_now;
 
     blocks_next = first_word ? '0 : blocks;
     quality_sum_next = first_word ? '0 : quality_sum;
@@ -206,14 +206,14 @@ module mh_wavg_sc
       blocks <= '0;
       quality_sum <= '0;
       deviation_sum <= '0;
-      quarter <= '0;
-      have_quarter <= 1'b0;
+      base <= '0;
+      have_base <= 1'b0;
     end else if (counting) begin
       blocks <= blocks_next;
       quality_sum <= quality_sum_next;
       deviation_sum <= deviation_sum_next;
-      if (take && fresh_quarter) quarter <= quarter_now;
-      have_quarter <= take || (have_quarter && !first_word);
+      if (take) base <= base_now;
+      have_base <= take || (have_base && !first_word);
     end
   end
 
@@ -221,16 +221,19 @@ module mh_wavg_sc
   logic [BLOCK_COUNT_W-1:0] snap_blocks;
   logic [QUAL_SUM_W-1:0] snap_quality;
   logic signed [DEV_SUM_W-1:0] snap_deviation;
+  dev_t snap_base;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snap_blocks <= '0;
       snap_quality <= '0;
       snap_deviation <= '0;
+      snap_base <= '0;
     end else if (boundary) begin
       snap_blocks <= blocks_next;
       snap_quality <= quality_sum_next;
       snap_deviation <= deviation_sum_next;
+      snap_base <= take ? base_now : base;
     end
   end
 
@@ -261,11 +264,11 @@ module mh_wavg_sc
     end
   end
 
-  // the low ten bits of the mean are the mean modulo a quarter turn
+  // the low ten bits of the base plus the mean are the mean modulo a quarter turn
   always_ff @(posedge clk) begin
     variance <= variance_next;
     mean_deviation <= snap_blocks == '0 ? '0
-        : DEV_W'((deviation_product + DEV_PRODUCT_W'(ROUND_HALF)) >>> COUNT_RECIP_SHIFT);
+        : snap_base + DEV_W'((deviation_product + DEV_PRODUCT_W'(ROUND_HALF)) >>> COUNT_RECIP_SHIFT);
   end
 
   assign has_blocks = snap_blocks != '0;
@@ -284,6 +287,10 @@ module mh_wavg_sc
   logic was_tracking;
   logic became_tracking;
   logic settling;
+  logic [1:0] settle;
+  logic [1:0] settle_before;
+  logic fresh;
+  logic healthy;
 
   logic low;
   logic high;
@@ -302,6 +309,15 @@ module mh_wavg_sc
   assign restore_limit = restore_count == '0 ? HEALTH_COUNT_W'(1) : restore_count;
   assign fail_run_up = fail_run + 1'b1;
   assign restore_run_up = restore_run + 1'b1;
+
+  // outcome of a decision for the settle count
+  logic to_restoring;
+  logic to_tracking;
+  logic stays_tracking;
+
+  assign to_restoring = !enabled || acquiring || (pending && state != FAILED);
+  assign to_tracking = !to_restoring && state == RESTORING && !bad;
+  assign stays_tracking = !to_restoring && state == TRACKING && !(bad && fail_run_up >= fail_limit);
 
   // a request is taken only once the words before its change have left the next window
   assign wait_down = wait_left == '0 ? '0 : wait_left - 1'b1;
@@ -331,7 +347,6 @@ module mh_wavg_sc
       decided_low <= 1'b1;
       was_tracking <= 1'b0;
       became_tracking <= 1'b0;
-      settling <= 1'b0;
       high_run <= 1'b0;
     end else if (decide) begin
       decided_enable <= enabled;
@@ -339,7 +354,7 @@ module mh_wavg_sc
       decided_low <= low;
       was_tracking <= state == TRACKING;
       became_tracking <= 1'b0;
-      if (!enabled || acquiring || (pending && state != FAILED)) begin
+      if (to_restoring) begin
         state <= RESTORING;
         fail_run <= '0;
         restore_run <= '0;
@@ -368,22 +383,44 @@ module mh_wavg_sc
         fail_run <= '0;
         high_run <= 1'b0;
         became_tracking <= 1'b1;
-        settling <= 1'b1;
       end else if (good) begin
         fail_run <= '0;
         high_run <= 1'b0;
       end
-    end else if (offset_applied) begin
-      settling <= 1'b0;
     end
   end
 
+  // A re-initialized offset is refined from the second interval after it, because the first one
+  // still holds words that carried the old offset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle <= '0;
+      settle_before <= '0;
+      settling <= 1'b0;
+    end else if (decide) begin
+      settle_before <= settle;
+      if (to_tracking) begin
+        settle <= 2'd2;
+      end else if (stays_tracking && settle != '0) begin
+        settle <= settle - 1'b1;
+      end else if (!stays_tracking) begin
+        settle <= '0;
+      end
+      settling <= to_tracking || (stays_tracking && settle != '0);
+    end else if (offset_applied) begin
+      settling <= fresh;
+    end
+  end
+
+  assign fresh = settle != '0;
   assign healthy = decided_enable && !decided_acquiring && state == TRACKING;
+  assign settled = healthy && !fresh;
   assign live = decided_enable && !decided_acquiring && state != FAILED;
-  assign active = healthy && !decided_low;
+  assign active = settled && !decided_low;
   assign failed = state == FAILED;
 
-  // a subcarrier whose equalizer has just changed stays out of the average until its new offset is in use
+  // a subcarrier whose equalizer has just changed stays out of the average until its offset is final
+  // settling also covers the fresh clocks, so the anchor path sees no extra term
   assign excluded = pending || state == RESTORING || acquiring || settling;
 
   // lanes that may anchor the average
@@ -425,13 +462,19 @@ module mh_wavg_sc
     end
   end
 
+  logic full_step;
+  logic skip_step;
+
+  assign full_step = became_tracking || (was_tracking && state == TRACKING && settle_before == 2'd1);
+  assign skip_step = settle_before == 2'd2 || is_reference;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offset <= '0;
     end else if (update_offset) begin
-      if (became_tracking) begin
+      if (full_step) begin
         offset <= offset + phase_t'(mean_deviation);
-      end else if (was_tracking && state == TRACKING && !is_reference) begin
+      end else if (was_tracking && state == TRACKING && !skip_step) begin
         offset <= offset + track_step;
       end
     end

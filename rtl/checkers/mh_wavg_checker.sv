@@ -15,6 +15,7 @@ module mh_wavg_checker
     input logic                                job_capture,
     input logic [NUM_SC-1:0]                   active,
     input logic [NUM_SC-1:0]                   failed,
+    input logic [NUM_SC-1:0]                   settled,
     input logic                                choose,
     input logic [ REF_W-1:0]                   reference,
     input logic                                reference_live
@@ -113,6 +114,14 @@ module mh_wavg_checker
   a_reference_not_failed :
   assert property (reference_live && !choose |-> !failed_any[reference]);
 
+  // a fresh subcarrier becomes the reference only when no subcarrier is settled
+  logic [NUM_SC_MAX-1:0] settled_any;
+
+  assign settled_any = NUM_SC_MAX'(settled);
+
+  a_reference_settled :
+  assert property (choose && settled != '0 |=> settled_any[reference]);
+
 endmodule
 
 bind mh_wavg mh_wavg_checker #(
@@ -129,6 +138,7 @@ bind mh_wavg mh_wavg_checker #(
     .job_capture   (since_boundary[17]),
     .active        (active),
     .failed        (failed),
+    .settled       (settled),
     .choose        (since_boundary[4]),
     .reference     (reference),
     .reference_live(reference_live)

@@ -18,6 +18,11 @@ module mh_wavg_sc_checker
     input logic                                  excluded,
     input logic                                  noisy,
     input logic [     NUM_LANES-1:0]             can_anchor,
+    input logic [                 1:0]             settle,
+    input logic [                 1:0]             settle_before,
+    input logic                                  active,
+    input logic                                  update_offset,
+    input logic [           PHASE_W-1:0]           offset,
     input logic [     NUM_LANES-1:0][QUAL_W-1:0] in_quality,
     input logic [              15:0]             anchor_quality
 );
@@ -53,6 +58,16 @@ module mh_wavg_sc_checker
   a_noisy_no_anchor :
   assert property (noisy |-> can_anchor == '0);
 
+  // a fresh offset is neither averaged, weighted nor moved by the mixed interval after it
+  a_fresh_excluded :
+  assert property (settle != '0 |-> excluded && !active);
+
+  a_settle_range :
+  assert property (settle <= 2'd2);
+
+  a_mixed_interval_holds :
+  assert property (update_offset && settle_before == 2'd2 |=> $stable(offset));
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     a_block_no_anchor :
     assert property (in_quality[lane] > QUAL_W'(anchor_quality) |-> !can_anchor[lane]);
@@ -77,6 +92,11 @@ bind mh_wavg_sc mh_wavg_sc_checker u_mh_wavg_sc_checker (
     .excluded      (excluded),
     .noisy         (noisy),
     .can_anchor    (can_anchor),
+    .settle        (settle),
+    .settle_before (settle_before),
+    .active        (active),
+    .update_offset (update_offset),
+    .offset        (offset),
     .in_quality    (in_quality),
     .anchor_quality(anchor_quality)
 );
