@@ -704,14 +704,16 @@ For lane L of word n, every deviation is resolved against an anchor a_L. A
 lane is usable when it is valid and its subcarrier is enabled. It is ok when
 it is usable, its block quality is at most OUTLIER_QUALITY and its
 subcarrier is not excluded. A subcarrier is excluded in clock n + 22 while it
-is acquiring, is RESTORING, has a restore request pending (see
-`Restore requests`_) or is fresh (see `Health`_), because its equalizer or
-its skew has just changed and its phase may have stepped, or its offset is
-not yet final. It also stays excluded in clocks B + 4 to B + 6 after a
-decision clock B + 3 whose boundary re-initializes or refines its offset
-(see `Offsets`_), because its new offset reaches the mh_wavg input only in
-clock B + 7. An excluded subcarrier therefore neither anchors nor enters the
-average, although its interval statistics go on.
+is acquiring, is RESTORING or has a restore request pending (see
+`Restore requests`_), because its equalizer or its skew has just changed and
+its phase may have stepped. While some subcarrier was settled in the latest
+decision clock, a fresh subcarrier (see `Health`_) is excluded as well,
+because its offset is not yet final. It also stays excluded in clocks
+B + 4 to B + 6 after a decision clock B + 3 that makes it fresh, or in which
+it was fresh and stays TRACKING, because an offset moved at that boundary
+(see `Offsets`_) reaches the mh_wavg input only in clock B + 7. An excluded
+subcarrier therefore neither anchors nor enters the average, although its
+interval statistics go on.
 
 A noisy block of a subcarrier is a usable lane of word n whose block quality
 is above VAR_THRESHOLD, seen in clock n + 22. The subcarrier is noisy from the
@@ -746,8 +748,7 @@ reference whose blocks turn to noise stops anchoring with its first block
 above VAR_THRESHOLD and stays out until an interval that is not high, and
 one whose interval was high anchors again only after a good interval. A
 reference that lost valid lanes to its own skew change keeps anchoring on the
-lanes that remain. A fresh subcarrier is excluded and never anchors, and a
-reference that is settled but has no weight yet yields to the weighted
+lanes that remain. A reference that has no weight yet yields to the weighted
 subcarriers until its weight is applied. The phase outlier test is
 made against every subcarrier anchor:
 
@@ -954,8 +955,8 @@ A commit can change the skew of every subcarrier that holds the common phase
 at once. When the marker of a commit on word M is at the mh_wavg input, in
 clock M + 22, the commit is a mass skew change if the reference's live flag
 is set, the reference's skew changes, and every other subcarrier whose
-weight in use is not zero and that is not excluded in that clock changes its
-skew as well. The skews are compared between the configuration and mh_wavg's own
+weight in use is not zero, that is not excluded in that clock and that the
+commit leaves enabled changes its skew as well. The skews are compared between the configuration and mh_wavg's own
 copy. In a mass skew change the restart flags of the subcarrier that is the
 reference in clock M + 22 set no request when they reach the mh_wavg input
 from that clock until the next commit marker.
@@ -979,15 +980,16 @@ Every weighted subcarrier changes skew in   The reference keeps its offset and g
 one commit (mass skew change)               common phase follows its phase, and the others are
                                             re-initialized against it as their decisions come
 Every weighted subcarrier is excluded or    The anchor is Psi and nothing contributes, so the common
-not live for another reason (loads on all,  phase holds until the first of them is settled and its
-acquiring, nothing healthy)                 refined offset is in use, and from then on it carries the
-                                            common phase
+not live for another reason (loads on all,  phase holds until the first of them is TRACKING again and
+acquiring, nothing healthy)                 its re-initialized offset is in use. With no subcarrier
+                                            settled, the fresh reference is not excluded, so from
+                                            then on it carries the common phase with that offset
 The only subcarrier that carries the        The common phase holds at its value from the clock in
-common phase restores (NUM_SC = 1, or the   which the request is set until the subcarrier is settled
-others disabled or failed)                  and its refined offset is in use. Its re-initialization
-                                            and refinement are both taken against the held value, so
-                                            its offset takes up what the channel phase did meanwhile,
-                                            and the common phase continues from the held value
+common phase restores (NUM_SC = 1, or the   which the request is set until the re-initialized offset
+others disabled or failed)                  is in use (clock B + 7). The offset is taken against the
+                                            held value, so it takes up what the channel phase did
+                                            meanwhile, and the common phase continues from the held
+                                            value
 Subcarriers come back one after another     Each is re-initialized and refined against the common
                                             phase carried by those already back
 ==========================================  ==========================================================
@@ -1020,17 +1022,21 @@ B + 3. The first rule that applies is taken:
 
     c_k = (c_k + m_k) mod 4096      became TRACKING from RESTORING in B + 3      re-initialization
     c_k = c_k                       TRACKING before and after B + 3, s_k = 2
-    c_k = (c_k + m_k) mod 4096      TRACKING before and after B + 3, s_k = 1     refinement
+    c_k = (c_k + m_k) mod 4096      TRACKING before and after B + 3, s_k = 1,    refinement
+                                    not the reference of clock B + 3
     c_k = (c_k + t_k) mod 4096      TRACKING before and after B + 3, s_k = 0, not the reference
     c_k = c_k                       otherwise
 
     t_k = m_k                                              TRACK_SHIFT = 0
     t_k = (m_k + 2^(TRACK_SHIFT - 1)) >>> TRACK_SHIFT      TRACK_SHIFT > 0
 
-The re-initialization and the refinement apply to the reference as well, so
-a subcarrier that is the reference while fresh takes both full means. The
-interval between them mixes the old and the new offset, so it moves no
-offset. Every other offset holds, which freezes the offset of a settled
+The re-initialization applies to the reference as well, and so does the
+refinement of a subcarrier that becomes the reference in the clock B + 4
+that follows it. A subcarrier that was already the reference while fresh
+was chosen when no subcarrier was settled, and it has carried the common
+phase with its re-initialized offset since then, so it is not refined. The
+interval between the two full means mixes the old and the new offset, so
+it moves no offset. Every other offset holds, which freezes the offset of a settled
 reference. Offsets reset to zero.
 
 Weights
