@@ -147,6 +147,7 @@ module mh_wavg
         .update_offset       (since_boundary[5]),
         .offset_applied      (since_boundary[6]),
         .is_reference        (reference == REF_W'(sc)),
+        .any_settled         (settled != '0),
         .locked              (fo_locked),
         .acquiring           (adapt_if.acquiring[sc]),
         .request             (restore_request[sc]),
@@ -230,7 +231,8 @@ module mh_wavg
       carries[sc] = weight_in_use[sc] != '0 && !excluded[sc] && reference != REF_W'(sc);
     end
     skew_changes_any = NUM_SC_MAX'(skew_changes);
-    mass_now = reference_live && skew_changes_any[reference] && (carries & ~skew_changes) == '0;
+    mass_now = reference_live && skew_changes_any[reference]
+        && (carries & ~skew_changes & committed.enable) == '0;
     mass = in_if.marker ? mass_now : mass_held;
     mass_reference = in_if.marker ? reference : mass_reference_held;
     for (int sc = 0; sc < NUM_SC; sc++) begin

@@ -33,6 +33,7 @@ module mh_wavg_sc
     input  logic                        update_offset,
     input  logic                        offset_applied,
     input  logic                        is_reference,
+    input  logic                        any_settled,
     input  logic                        locked,
     input  logic                        acquiring,
     input  logic                        request,
@@ -289,6 +290,7 @@ module mh_wavg_sc
   logic settling;
   logic [1:0] settle;
   logic [1:0] settle_before;
+  logic was_reference;
   logic fresh;
   logic healthy;
 
@@ -396,9 +398,11 @@ module mh_wavg_sc
     if (!rst_n) begin
       settle <= '0;
       settle_before <= '0;
+      was_reference <= 1'b0;
       settling <= 1'b0;
     end else if (decide) begin
       settle_before <= settle;
+      was_reference <= is_reference;
       if (to_tracking) begin
         settle <= 2'd2;
       end else if (stays_tracking && settle != '0) begin
@@ -408,7 +412,7 @@ module mh_wavg_sc
       end
       settling <= to_tracking || (stays_tracking && settle != '0);
     end else if (offset_applied) begin
-      settling <= fresh;
+      settling <= fresh && any_settled;
     end
   end
 
@@ -420,7 +424,8 @@ module mh_wavg_sc
   assign failed = state == FAILED;
 
   // a subcarrier whose equalizer has just changed stays out of the average until its offset is final
-  // settling also covers the fresh clocks, so the anchor path sees no extra term
+  // settling also covers the fresh clocks while some subcarrier is settled, so the anchor path sees no
+  // extra term
   assign excluded = pending || state == RESTORING || acquiring || settling;
 
   // lanes that may anchor the average
@@ -465,8 +470,10 @@ module mh_wavg_sc
   logic full_step;
   logic skip_step;
 
-  assign full_step = became_tracking || (was_tracking && state == TRACKING && settle_before == 2'd1);
-  assign skip_step = settle_before == 2'd2 || is_reference;
+  // a fresh reference was chosen with nothing settled and has carried the common phase since
+  assign full_step = became_tracking
+      || (was_tracking && state == TRACKING && settle_before == 2'd1 && !was_reference);
+  assign skip_step = settle_before != '0 || is_reference;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
