@@ -95,9 +95,11 @@ typedef struct {
   int count[MH_NUM_SC];
   int quality_sum[MH_NUM_SC];
   int deviation_sum[MH_NUM_SC];
+  int base[MH_NUM_SC];
   int variance[MH_NUM_SC];
   int mean[MH_NUM_SC];
   int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
+  int settled[MH_NUM_SC], settle_before[MH_NUM_SC];
   int raw[MH_NUM_SC];
   int weight[MH_NUM_SC];
 } mh_wavg_boundary_t;
@@ -138,12 +140,13 @@ typedef struct {
   int live[MH_NUM_SC], noisy[MH_NUM_SC], noisy_set[MH_NUM_SC], noisy_clear[MH_NUM_SC];
   int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
   int restore_pending[MH_NUM_SC], restore_wait[MH_NUM_SC];
+  int settle[MH_NUM_SC]; /* settle count, fresh while not zero */
   int quiet_restart; /* subcarrier whose restart flags set no request after a mass skew change, or -1 */
   int settle_end[MH_NUM_SC];
   int snr[MH_NUM_SC];
 
   int position, rephased;
-  int count[MH_NUM_SC], quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC], quarter[MH_NUM_SC];
+  int count[MH_NUM_SC], quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC], base[MH_NUM_SC];
   mh_wavg_boundary_t boundaries[4];
   int next_boundary;
 
@@ -184,9 +187,10 @@ typedef struct {
   int in_use;
   int clock;
   int count[MH_NUM_SC];
-  double quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC];
+  double quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC], base[MH_NUM_SC];
   double variance[MH_NUM_SC], mean[MH_NUM_SC];
   int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
+  int settled[MH_NUM_SC], settle_before[MH_NUM_SC];
   double weight[MH_NUM_SC];
 } mh_dwavg_boundary_t;
 
@@ -199,13 +203,13 @@ typedef struct {
   int ramp_left;
   int reference, ref_live;
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC], restore_pending[MH_NUM_SC];
-  int live[MH_NUM_SC], restore_wait[MH_NUM_SC];
+  int live[MH_NUM_SC], restore_wait[MH_NUM_SC], settle[MH_NUM_SC];
   int noisy[MH_NUM_SC], noisy_set[MH_NUM_SC], noisy_clear[MH_NUM_SC];
   int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
   int settle_end[MH_NUM_SC];
   int position, rephased;
-  int count[MH_NUM_SC], quarter[MH_NUM_SC];
-  double quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC];
+  int count[MH_NUM_SC];
+  double quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC], base[MH_NUM_SC];
   mh_dwavg_boundary_t boundaries[4];
   int next_boundary;
   int failed_at[MH_WAVG_RING];
@@ -233,14 +237,14 @@ static inline int64_t mh_sat(int64_t v, int bits)
 static inline int64_t mh_mod(int64_t v, int64_t m) { int64_t r = v % m; return r < 0 ? r + m : r; }
 static inline int mh_sext(uint32_t v, int bits) { return (int)((int32_t)(v << (32 - bits)) >> (32 - bits)); }
 
-/* reference choice of mh_wavg: the preferred subcarrier while healthy, else the lowest healthy,
+/* reference choice of mh_wavg: the preferred subcarrier while settled, else the lowest settled,
    then the same among live subcarriers; -1 when none is live */
-static inline int mh_pick_reference(int pref, int num_sc, const int *healthy, const int *live)
+static inline int mh_pick_reference(int pref, int num_sc, const int *settled, const int *live)
 {
-  if (pref < num_sc && healthy[pref])
+  if (pref < num_sc && settled[pref])
     return pref;
   for (int sc = 0; sc < num_sc; sc++)
-    if (healthy[sc])
+    if (settled[sc])
       return sc;
   if (pref < num_sc && live[pref])
     return pref;

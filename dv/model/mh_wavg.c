@@ -140,10 +140,10 @@ static void interval_stage(mh_wavg_t *a, int n, int t)
       continue;
     raw = (int)mh_mod(w->v[sc][0] - w->phi[0], 4096);
     if (a->count[sc] == 0)
-      a->quarter[sc] = (int)(mh_mod(raw + 512, 4096) >> 10);
+      a->base[sc] = raw & 1023;
     a->count[sc]++;
     a->quality_sum[sc] += w->quality[sc][0];
-    a->deviation_sum[sc] += (int)mh_mod(raw - 1024 * a->quarter[sc] + 2048, 4096) - 2048;
+    a->deviation_sum[sc] += wrap_quarter(raw - a->base[sc]);
   }
 
   w->boundary = position == 15;
@@ -155,6 +155,7 @@ static void interval_stage(mh_wavg_t *a, int n, int t)
     memcpy(b->count, a->count, sizeof b->count);
     memcpy(b->quality_sum, a->quality_sum, sizeof b->quality_sum);
     memcpy(b->deviation_sum, a->deviation_sum, sizeof b->deviation_sum);
+    memcpy(b->base, a->base, sizeof b->base);
     a->rephased = 0;
   }
 }
@@ -167,7 +168,7 @@ static void variance(mh_wavg_boundary_t *b, int num_sc)
       int64_t v = ((int64_t)b->quality_sum[sc] * count_reciprocal[n] + (1 << 15)) >> 16;
       int64_t m = ((int64_t)b->deviation_sum[sc] * count_reciprocal[n] + (1 << 15)) >> 16;
       b->variance[sc] = (int)(v < 16 ? 16 : (v > 131071 ? 131071 : v));
-      b->mean[sc] = wrap_quarter((int)m);
+      b->mean[sc] = wrap_quarter(b->base[sc] + (int)m);
     } else {
       b->variance[sc] = 131071;
       b->mean[sc] = 0;
@@ -192,6 +193,7 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     int good = lock && !low && !high;
     int before = a->state[sc];
     int count_before = a->fail_count[sc];
+    int settle = a->settle[sc];
 
     if (!enable || acquiring || (before != FAILED && a->restore_pending[sc])) {
       a->state[sc] = RESTORING;
@@ -217,10 +219,22 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
       a->fail_count[sc] = 0;
     }
 
+    /* settle count, the refinement closes the fresh period */
     b->tracked[sc] = before == TRACKING && a->state[sc] == TRACKING;
+    b->settle_before[sc] = settle;
+    if (b->restored[sc])
+      a->settle[sc] = 2;
+    else if (a->state[sc] != TRACKING)
+      a->settle[sc] = 0;
+    else if (b->tracked[sc] && settle)
+      a->settle[sc] = settle - 1;
+    if (b->tracked[sc] && settle == 1)
+      a->settle_end[sc] = t + 3;
+
     b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
-    b->active[sc] = b->healthy[sc] && !low;
+    b->settled[sc] = b->healthy[sc] && !a->settle[sc];
+    b->active[sc] = b->settled[sc] && !low;
     a->live[sc] = b->live[sc];
     a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
     if (a->fail_count[sc] == 0)
@@ -234,7 +248,7 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
 
 static void choose_reference(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
 {
-  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->healthy, b->live);
+  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->settled, b->live);
 
   if (found >= 0)
     a->reference = found;
@@ -248,9 +262,9 @@ static void move_offsets(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
   for (int sc = 0; sc < a->num_sc; sc++) {
     int m = b->mean[sc];
     int step = shift ? (int)mh_asr(m + (1 << (shift - 1)), shift) : m;
-    if (b->restored[sc])
+    if (b->restored[sc] || (b->tracked[sc] && b->settle_before[sc] == 1))
       a->offset[sc] = (int)mh_mod(a->offset[sc] + m, 4096);
-    else if (b->tracked[sc] && sc != a->reference)
+    else if (b->tracked[sc] && !b->settle_before[sc] && sc != a->reference)
       a->offset[sc] = (int)mh_mod(a->offset[sc] + step, 4096);
   }
 }
@@ -357,7 +371,7 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
     w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0;
     for (int sc = 0; sc < a->num_sc; sc++) {
       excluded[sc] = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
-                     t <= a->settle_end[sc];
+                     a->settle[sc] || t <= a->settle_end[sc];
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;

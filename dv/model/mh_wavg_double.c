@@ -83,10 +83,10 @@ static void interval_stage(mh_dwavg_t *a, int n, int t)
       continue;
     raw = turn(w->v[sc][0] - w->phi[0]);
     if (a->count[sc] == 0)
-      a->quarter[sc] = (int)floor(turn(raw + 512.0) / 1024.0);
+      a->base[sc] = fmod(raw, 1024.0);
     a->count[sc]++;
     a->quality_sum[sc] += w->quality[sc][0];
-    a->deviation_sum[sc] += turn(raw - 1024.0 * a->quarter[sc] + 2048.0) - 2048.0;
+    a->deviation_sum[sc] += wrap_quarter(raw - a->base[sc]);
   }
 
   if (position == 15) {
@@ -97,6 +97,7 @@ static void interval_stage(mh_dwavg_t *a, int n, int t)
     memcpy(b->count, a->count, sizeof b->count);
     memcpy(b->quality_sum, a->quality_sum, sizeof b->quality_sum);
     memcpy(b->deviation_sum, a->deviation_sum, sizeof b->deviation_sum);
+    memcpy(b->base, a->base, sizeof b->base);
     a->rephased = 0;
   }
 }
@@ -115,9 +116,10 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     int acquiring = io->acquiring(io->context, t, sc);
     int low, high, bad, good, before = a->state[sc];
     int count_before = a->fail_count[sc];
+    int settle = a->settle[sc];
 
     b->variance[sc] = n ? fmax(b->quality_sum[sc] / n, 16.0) : 131071.0;
-    b->mean[sc] = n ? wrap_quarter(b->deviation_sum[sc] / n) : 0.0;
+    b->mean[sc] = n ? wrap_quarter(b->base[sc] + b->deviation_sum[sc] / n) : 0.0;
     low = n < min_valid;
     high = b->variance[sc] > cfg->var_threshold;
     bad = low || (high && lock);
@@ -148,9 +150,20 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     }
 
     b->tracked[sc] = before == TRACKING && a->state[sc] == TRACKING;
+    b->settle_before[sc] = settle;
+    if (b->restored[sc])
+      a->settle[sc] = 2;
+    else if (a->state[sc] != TRACKING)
+      a->settle[sc] = 0;
+    else if (b->tracked[sc] && settle)
+      a->settle[sc] = settle - 1;
+    if (b->tracked[sc] && settle == 1)
+      a->settle_end[sc] = t + 3;
+
     b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
-    b->active[sc] = b->healthy[sc] && !low;
+    b->settled[sc] = b->healthy[sc] && !a->settle[sc];
+    b->active[sc] = b->settled[sc] && !low;
     a->live[sc] = b->live[sc];
     a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
     if (a->fail_count[sc] == 0)
@@ -164,7 +177,7 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
 
 static void choose_reference(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t)
 {
-  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->healthy, b->live);
+  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->settled, b->live);
 
   if (found >= 0)
     a->reference = found;
@@ -176,9 +189,9 @@ static void move_offsets(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t)
   double scale = ldexp(1.0, -interval_cfg(a, t)->track_shift);
 
   for (int sc = 0; sc < a->num_sc; sc++) {
-    if (b->restored[sc])
+    if (b->restored[sc] || (b->tracked[sc] && b->settle_before[sc] == 1))
       a->offset[sc] = turn(a->offset[sc] + b->mean[sc]);
-    else if (b->tracked[sc] && sc != a->reference)
+    else if (b->tracked[sc] && !b->settle_before[sc] && sc != a->reference)
       a->offset[sc] = turn(a->offset[sc] + b->mean[sc] * scale);
   }
 }
@@ -234,7 +247,7 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
     for (int sc = 0; sc < a->num_sc; sc++)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
-                     t <= a->settle_end[sc];
+                       a->settle[sc] || t <= a->settle_end[sc];
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
         if (usable && w->quality[sc][lane] > w->cfg.var_threshold) {
