@@ -379,7 +379,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     int good = word_at(s, t - LOCK_WORD)->locked && s->count == INTERVAL &&
                mh_asr(s->dispersion, 11) < now->cma_threshold;
 
-    if (s->degenerate && now->mode_in_use == MODE_DD && !align_busy && s->last_load < s->checked_clock &&
+    if (s->degenerate && (now->mode == MODE_AUTO || now->mode == MODE_DD) && !align_busy && s->last_load < s->checked_clock &&
         s->checked_clock > t - INTERVAL) {
       reseed = 1;
       for (int tap = 0; tap < MH_NUM_TAPS; tap++) {
@@ -400,7 +400,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
         s->dd_phase = 1;
         s->good_count = 0;
         s->restore_next = 1;
-        if (!held)
+        if (!held && s->align != ALIGN_WAITING && !reseed)
           start_align = 1;
       }
     } else if (now->mode == MODE_AUTO && s->dd_phase && failed_at(s, t)) {

@@ -221,7 +221,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
     int start_align = 0, reseed = 0;
     int good = t >= LOCK_WORD && locked_ring[mh_mod(t - LOCK_WORD, WORD_RING)] && s->count == INTERVAL && s->dispersion / 2048.0 < dcfg.cma_threshold;
 
-    if (s->degenerate && now->mode_in_use == MODE_DD && !align_busy && s->checked_clock > t - INTERVAL) {
+    if (s->degenerate && (mode == MODE_AUTO || mode == MODE_DD) && !align_busy && s->checked_clock > t - INTERVAL) {
       reseed = 1;
       for (int tap = 0; tap < MH_NUM_TAPS; tap++) {
         next[2 * MH_NUM_TAPS + tap] = clamp_complex(-conj(s->h[1 * MH_NUM_TAPS + MH_NUM_TAPS - 1 - tap]), STATE_LIMIT);
@@ -238,7 +238,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
         s->dd_phase = 1;
         s->good_count = 0;
         s->restore_next = 1;
-        if (!held)
+        if (!held && s->align != ALIGN_WAITING && !reseed)
           start_align = 1;
       }
     } else if (mode == MODE_AUTO && s->dd_phase && failed) {
