@@ -44,6 +44,7 @@ package mh_tb_adapt_pkg;
   localparam int ADAPT_INTERVAL_WORDS = PILOT_PERIOD_WORDS;
 
   import "DPI-C" function int mh_adapt_read(input int addr, input int clock);
+  import "DPI-C" function int mh_adapt_restore(input int clock, input int sc);
   import "DPI-C" function int mh_adapt_loop_delay();
 
   // gradient update and mode in use of every subcarrier, in the clock the testbench samples
@@ -408,9 +409,85 @@ package mh_tb_adapt_pkg;
 
   // every register and field through the header
   class t_regs extends mh_adapt_test;
+    localparam int HOLD_WORDS = 16;
+    localparam int WINDOW_FIRST = 28;
+    localparam int WINDOW_LAST = 13;
+    localparam int AFTER_WORDS = 64;
+
+    int phase_seen[RING];
+    bit phase_seen_valid[RING];
+    int last_phase[NUM_LANES];
+    int held_words;
+    int release_word;
+    int holds_checked;
+    int last_checked;
+    int largest_move;
+
     function new(mh_env env);
       super.new(env, "t_regs");
+      release_word = -1;
+      last_checked = -1;
     endfunction
+
+    function bit mean_over(int first, int last, output int mean);
+      int sum = 0;
+      int anchor;
+      if (first < 0 || last - first >= RING) return 0;
+      for (int n = first; n <= last; n++) if (!phase_seen_valid[n%RING]) return 0;
+      anchor = phase_seen[last%RING];
+      for (int n = first; n <= last; n++) sum += quarter_distance(phase_seen[n%RING] - anchor);
+      mean = anchor + sum / (last - first + 1);
+      return 1;
+    endfunction
+
+    // With one subcarrier the common phase holds while it restores. The offset then takes up what the
+    // channel did up to the refinement window (words R - 28 to R - 13 for the first word R that moves
+    // again), so the common phase against the channel after R must match the held value against the
+    // channel over that window.
+    function void check_hold(int aligned);
+      int value;
+      int window;
+      int after;
+      int move;
+      bit same = 1;
+      phase_seen_valid[aligned%RING] = env.invariants.word_deviation(aligned, value);
+      phase_seen[aligned%RING] = value;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        same &= int'(env.vif.common_phase[l]) == last_phase[l];
+        last_phase[l] = int'(env.vif.common_phase[l]);
+      end
+      if (same) begin
+        held_words++;
+      end else begin
+        if (held_words >= HOLD_WORDS) release_word = aligned;
+        held_words = 0;
+      end
+      if (release_word < 0 || aligned != release_word + AFTER_WORDS - 1) return;
+      if (!mean_over(release_word - WINDOW_FIRST, release_word - WINDOW_LAST, window) ||
+          !mean_over(release_word, aligned, after)) begin
+        env.error($sformatf("aligned word %0d: common phase not measured around the hold", release_word));
+        release_word = -1;
+        return;
+      end
+      move = quarter_distance(after - window);
+      holds_checked++;
+      last_checked = release_word;
+      if (move > largest_move || -move > largest_move) largest_move = move < 0 ? -move : move;
+      env.note($sformatf("common phase held until aligned word %0d, %0d LSB off the held value against the channel",
+                         release_word, move));
+      if (move > PHASE_STEP_LIMIT || move < -PHASE_STEP_LIMIT)
+        env.error($sformatf("aligned word %0d: common phase %0d LSB off the held value after a restore", release_word, move));
+      release_word = -1;
+    endfunction
+
+    task watch_holds();
+      forever begin
+        @(negedge env.vif.clk);
+        #0.75;
+        if (env.rst_n_ctl && env.vif.checks_on && env.word - PROBE_PHASE_CLOCK >= 0)
+          check_hold(env.word - PROBE_PHASE_CLOCK);
+      end
+    endtask
 
     function reg_kind_e expected_kind(int access);
       case (access)
@@ -666,19 +743,32 @@ package mh_tb_adapt_pkg;
     endtask
 
     task body();
+      int load_word;
       mh_chan_set("snr_db", 20.0);
       mh_chan_set("linewidth_hz", 150e3);
       build_instances();
       check_header();
       power_up();
       check_reset_values();
+      if (env.num_sc == 1) begin
+        env.invariants.step_against_channel = 0;
+        fork
+          watch_holds();
+        join_none
+      end
       release_datapath();
       clocks(50);
       check_fields();
       check_errors();
       check_commit_fields();
+      load_word = env.last_commit_word;
       clocks(words - env.word);
       check_state();
+      if (env.num_sc == 1) begin
+        env.note($sformatf("%0d holds of the common phase checked, largest move %0d LSB", holds_checked, largest_move));
+        if (last_checked <= load_word)
+          env.error($sformatf("no hold of the common phase checked after the load on word %0d", load_word));
+      end
     endtask
   endclass
 
@@ -1270,6 +1360,134 @@ package mh_tb_adapt_pkg;
     endtask
   endclass
 
+  // A degenerate load in automatic mode is re-seeded in the CMA phase, and the automatic change to
+  // DD-LMS that follows inside the wait must not start the row alignment before the wait ends.
+  class t_reseed_wait extends mh_adapt_test;
+    localparam int VICTIM = 2;
+    localparam int WATCH_CLOCKS = 160;
+    localparam int RESEED_WAIT_CLOCKS = 48;
+    localparam int ALIGN_CLOCKS = 32;
+    localparam int MODEL_BEHIND = 2;
+    localparam int INTERVALS[5] = '{1, 0, 2, 0, 1};
+    localparam bit DROP[5] = '{1, 1, 1, 0, 0};
+
+    function new(mh_env env);
+      super.new(env, "t_reseed_wait");
+      min_sc = 3;
+    endfunction
+
+    // rows YX and YY of the model's state changed at the end of clock t
+    function bit rows_moved(int t);
+      for (int row = ROW_YX; row <= ROW_YY; row++)
+        for (int tap = 0; tap < NUM_TAPS; tap++)
+          if (mh_adapt_probe("adapt_state_re", t - 1, VICTIM, row, tap) != mh_adapt_probe("adapt_state_re", t - 2, VICTIM, row, tap) ||
+              mh_adapt_probe("adapt_state_im", t - 1, VICTIM, row, tap) != mh_adapt_probe("adapt_state_im", t - 2, VICTIM, row, tap))
+            return 1;
+      return 0;
+    endfunction
+
+    function string list_text(int values[$]);
+      string text = "";
+      foreach (values[k]) text = {text, $sformatf(" %0d", values[k])};
+      return text;
+    endfunction
+
+    // With a word dropped the change to DD-LMS falls inside the wait, without it at the re-seed itself.
+    task run_case(int intervals, bit drop);
+      int commit_word;
+      int boundary;
+      int switch_boundary = -1;
+      int align_start;
+      int reseeds_before;
+      int reseeds_after;
+      int restores[$];
+      int expected[$];
+      bit moved[int];
+      bit updated = 0;
+      int t;
+      write(reg_addr_of("CMA_SWITCH"), (intervals << 16) | (reset_of("CMA_SWITCH") & 32'hFFFF));
+      write_degenerate_channel_taps(VICTIM);
+      read_reseeds(VICTIM, reseeds_before);
+      wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+      commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+      boundary = commit_word + ADAPT_INTERVAL_WORDS - 1;
+      align_start = boundary + RESEED_WAIT_CLOCKS;
+
+      // one invalid word keeps the interval that ends at the re-seed from being good
+      if (drop) begin
+        mh_chan_schedule(VICTIM, "valid", commit_word + 2, 0.0);
+        mh_chan_schedule(VICTIM, "valid", commit_word + 3, 1.0);
+      end
+      request_commit(8'(1 << VICTIM));
+      while (env.word < align_start + ALIGN_CLOCKS + WATCH_CLOCKS / 4 + MODEL_BEHIND) begin
+        clocks(1);
+        t = env.word - MODEL_BEHIND;
+        if (t <= commit_word) continue;
+        if (mh_adapt_restore(t, VICTIM) > 0) restores.push_back(t);
+        moved[t] = rows_moved(t);
+        if (switch_boundary < 0 && t > commit_word + 2 && mh_adapt_probe("adapt_mode", t - 1, VICTIM, 0, 0) == int'(MODE_DD))
+          switch_boundary = t - 1;
+      end
+      if (env.last_commit_word != commit_word)
+        env.error($sformatf("CMA_INTERVALS %0d: load committed on word %0d, planned for word %0d", intervals,
+                            env.last_commit_word, commit_word));
+      read_reseeds(VICTIM, reseeds_after);
+      env.note($sformatf("CMA_INTERVALS %0d%s: load on word %0d, re-seed boundary %0d, change to DD-LMS at %0d, restores in%s",
+                         intervals, drop ? ", one word dropped" : "", commit_word, boundary, switch_boundary,
+                         list_text(restores)));
+      if (reseeds_after - reseeds_before != 1)
+        env.error($sformatf("CMA_INTERVALS %0d: %0d re-seeds after the degenerate load, one expected", intervals,
+                            reseeds_after - reseeds_before));
+      if (drop ? switch_boundary <= boundary || switch_boundary >= align_start : switch_boundary != boundary) begin
+        env.error($sformatf("CMA_INTERVALS %0d: change to DD-LMS at %0d, the case needs it %s %0d", intervals,
+                            switch_boundary, drop ? "inside the wait after" : "at", boundary));
+        return;
+      end
+
+      // load, re-seed, change to DD-LMS and the end of the one alignment
+      expected = '{commit_word + 2, boundary + 1};
+      if (drop) expected.push_back(switch_boundary + 1);
+      expected.push_back(align_start + ALIGN_CLOCKS + 1);
+      if (restores != expected)
+        env.error($sformatf("CMA_INTERVALS %0d: restores in%s, expected in%s", intervals, list_text(restores),
+                            list_text(expected)));
+
+      // rows YX and YY adapt after the change, are held through the alignment and derotated at its end
+      for (t = switch_boundary + 1; t < align_start; t++) updated |= moved[t];
+      if (!updated)
+        env.error($sformatf("CMA_INTERVALS %0d: rows YX and YY held from clock %0d", intervals, switch_boundary + 1));
+      for (t = align_start + 1; t < align_start + ALIGN_CLOCKS; t++)
+        if (moved[t]) begin
+          env.error($sformatf("CMA_INTERVALS %0d: rows YX and YY changed in clock %0d of the alignment", intervals, t));
+          break;
+        end
+      if (!moved[align_start + ALIGN_CLOCKS])
+        env.error($sformatf("CMA_INTERVALS %0d: rows YX and YY not derotated at the end of clock %0d", intervals,
+                            align_start + ALIGN_CLOCKS));
+    endtask
+
+    task body();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 10e6);
+      mh_chan_set("pol_theta", 0.6);
+      mh_chan_set("pol_phi", 0.3);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      program_channel_taps();
+      set_all_modes(int'(MODE_AUTO));
+      release_datapath();
+      acquire();
+      foreach (INTERVALS[k]) begin
+        if (mh_adapt_probe("adapt_mode", env.word - 2, VICTIM, 0, 0) != int'(MODE_DD))
+          env.error($sformatf("sc %0d not in DD-LMS before the degenerate load", VICTIM));
+        run_case(INTERVALS[k], DROP[k]);
+        watch(4 * SUPERFRAME_CLOCKS);
+      end
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
   function automatic mh_test create_adapt_test(string name, mh_env env);
     t_regs regs;
     t_cma cma;
@@ -1282,6 +1500,7 @@ package mh_tb_adapt_pkg;
     t_resets_degenerate resets_degenerate;
     t_adapt_delay adapt_delay;
     t_reference_late reference_late;
+    t_reseed_wait reseed_wait;
     case (name)
       "t_regs": begin regs = new(env); return regs; end
       "t_cma": begin cma = new(env); return cma; end
@@ -1294,6 +1513,7 @@ package mh_tb_adapt_pkg;
       "t_resets_degenerate": begin resets_degenerate = new(env); return resets_degenerate; end
       "t_adapt_delay": begin adapt_delay = new(env); return adapt_delay; end
       "t_reference_late": begin reference_late = new(env); return reference_late; end
+      "t_reseed_wait": begin reseed_wait = new(env); return reseed_wait; end
       default: return null;
     endcase
   endfunction

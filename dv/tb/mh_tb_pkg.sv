@@ -626,6 +626,7 @@ package mh_tb_pkg;
     bit hold_failed;
     int hold_largest;
     longint hold_checks;
+    bit step_against_channel = 1;
 
     function new(mh_env env);
       this.env = env;
@@ -800,7 +801,7 @@ package mh_tb_pkg;
       // one interval after the ramp has ended, against the mean before the first change
       if (phase_index == measure_word) begin
         measure_word = -1;
-        if (baseline_valid && window_mean(phase_index, mean)) begin
+        if (baseline_valid && step_against_channel && window_mean(phase_index, mean)) begin
           step = quarter_distance(mean - baseline);
           if (step < 0) step = -step;
           phase_checks++;

@@ -1230,6 +1230,98 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  class t_restore_pi4 extends mh_test;
+    localparam int CASE_WORDS = 6 * SUPERFRAME_CLOCKS;
+    localparam int STEP_WORDS = 400;
+    localparam int DEVIATION_WORDS = 30;
+    localparam int PI_4 = 512;
+    localparam int BELOW[4] = '{0, 8, 32, 64};
+
+    function new(mh_env env);
+      super.new(env, "t_restore_pi4");
+      min_sc = 2;
+    endfunction
+
+    // mean deviation of a subcarrier from the common phase over the latest words that the model holds
+    function real model_deviation(int sc);
+      int last = env.word - PROBE_PHASE_CLOCK;
+      real sum = 0.0;
+      for (int w = last - DEVIATION_WORDS + 1; w <= last; w++)
+        for (int l = 0; l < NUM_LANES; l++)
+          sum += real'(quarter_distance(mh_model_probe("v", w, sc, 0, l) - mh_model_probe("common_phase", w, 0, 0, l)));
+      return sum / (DEVIATION_WORDS * NUM_LANES);
+    endfunction
+
+    // common phase against the channel, mean of the 64 words up to an aligned word
+    task wait_phase_mean(int aligned, output int mean, output bit valid);
+      while (env.word - PROBE_PHASE_CLOCK < aligned) watch(1);
+      valid = env.invariants.window_mean(aligned, mean);
+    endtask
+
+    // A tap load of the same taps restores the victim, and a channel phase step four words ahead of
+    // the commit word puts its deviation from the common phase at pi/4 less `below` LSB. The step is
+    // excluded from the average, because the request is set before that word reaches mh_wavg.
+    task restore_case(int victim, int below);
+      int target = PI_4 - below;
+      int commit_word;
+      real deviation;
+      int offset_before;
+      int offset_after;
+      int baseline;
+      int after;
+      int step;
+      int miss;
+      bit baseline_valid;
+      bit after_valid;
+      wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+      commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+      deviation = model_deviation(victim);
+      offset_before = int'(env.vif.offset[victim]);
+      mh_chan_schedule(victim, "phase_step_rad", 4 * (commit_word - 4), (real'(target) - deviation) / 4096.0 * TWO_PI);
+      request_commit(8'(1 << victim));
+      while (env.pending) watch(1);
+      if (env.last_commit_word != commit_word)
+        env.error($sformatf("load committed on word %0d, planned for word %0d", env.last_commit_word, commit_word));
+
+      wait_phase_mean(commit_word - 1, baseline, baseline_valid);
+      wait_phase_mean(commit_word + STEP_WORDS, after, after_valid);
+      offset_after = int'(env.vif.offset[victim]);
+      miss = quarter_distance(offset_after - offset_before - target);
+      if (!baseline_valid || !after_valid) begin
+        env.error($sformatf("sc %0d, pi/4 - %0d LSB: common phase not measured across the restore", victim, below));
+        return;
+      end
+      step = quarter_distance(after - baseline);
+      env.note($sformatf("sc %0d restored on word %0d at pi/4 - %0d LSB: offset %0d to %0d, %0d LSB off, common phase step %0d LSB",
+                         victim, commit_word, below, offset_before, offset_after, miss, step));
+      if (step > PHASE_STEP_LIMIT || step < -PHASE_STEP_LIMIT)
+        env.error($sformatf("sc %0d, pi/4 - %0d LSB: common phase moved %0d LSB across the restore", victim, below, step));
+      watch_to(commit_word + CASE_WORDS - SUPERFRAME_CLOCKS / 2);
+    endtask
+
+    // The preferred reference restores at each offset, and at three subcarriers or more also one that
+    // is not the reference. The common phase is judged against the highest subcarrier, which never steps.
+    task body();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 14.58);
+      mh_chan_set("freq_offset_hz", 40e6);
+      mh_chan_set("drift_hz_per_symbol", 2.0);
+      mh_chan_set("pol_theta", 0.6);
+      mh_chan_set("pol_phi", 0.9);
+      mh_chan_set("tilt_db", 3.0);
+      env.truth_sc = env.num_sc - 1;
+      power_up();
+      program_channel_taps();
+      release_datapath();
+      acquire();
+      foreach (BELOW[k]) begin
+        restore_case(0, BELOW[k]);
+        if (env.num_sc >= 3) restore_case(1, BELOW[k]);
+      end
+      watch_to(words);
+    endtask
+  endclass
+
   class t_skew_reference extends mh_test;
     function new(mh_env env);
       super.new(env, "t_skew_reference");
@@ -1408,6 +1500,7 @@ package mh_tb_tests_pkg;
     t_handover handover;
     t_all_fail all_fail;
     t_restore restore;
+    t_restore_pi4 restore_pi4;
     t_skew_reference skew_reference;
     t_quadrant_start quadrant_start;
     t_pilot_gap pilot_gap;
@@ -1434,6 +1527,7 @@ package mh_tb_tests_pkg;
       "t_handover": begin handover = new(env); return handover; end
       "t_all_fail": begin all_fail = new(env); return all_fail; end
       "t_restore": begin restore = new(env); return restore; end
+      "t_restore_pi4": begin restore_pi4 = new(env); return restore_pi4; end
       "t_skew_reference": begin skew_reference = new(env); return skew_reference; end
       "t_quadrant_start": begin quadrant_start = new(env); return quadrant_start; end
       "t_pilot_gap": begin pilot_gap = new(env); return pilot_gap; end
