@@ -100,6 +100,7 @@ typedef struct {
   int mean[MH_NUM_SC];
   int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
   int settled[MH_NUM_SC], settle_before[MH_NUM_SC];
+  int reference_before;
   int raw[MH_NUM_SC];
   int weight[MH_NUM_SC];
 } mh_wavg_boundary_t;
@@ -141,6 +142,7 @@ typedef struct {
   int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
   int restore_pending[MH_NUM_SC], restore_wait[MH_NUM_SC];
   int settle[MH_NUM_SC]; /* settle count, fresh while not zero */
+  int any_settled;
   int quiet_restart; /* subcarrier whose restart flags set no request after a mass skew change, or -1 */
   int settle_end[MH_NUM_SC];
   int snr[MH_NUM_SC];
@@ -191,6 +193,7 @@ typedef struct {
   double variance[MH_NUM_SC], mean[MH_NUM_SC];
   int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
   int settled[MH_NUM_SC], settle_before[MH_NUM_SC];
+  int reference_before;
   double weight[MH_NUM_SC];
 } mh_dwavg_boundary_t;
 
@@ -203,7 +206,7 @@ typedef struct {
   int ramp_left;
   int reference, ref_live;
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC], restore_pending[MH_NUM_SC];
-  int live[MH_NUM_SC], restore_wait[MH_NUM_SC], settle[MH_NUM_SC];
+  int live[MH_NUM_SC], restore_wait[MH_NUM_SC], settle[MH_NUM_SC], any_settled;
   int noisy[MH_NUM_SC], noisy_set[MH_NUM_SC], noisy_clear[MH_NUM_SC];
   int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
   int settle_end[MH_NUM_SC];

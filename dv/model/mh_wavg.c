@@ -183,6 +183,9 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
   int min_valid = cfg->min_valid > 1 ? cfg->min_valid : 1;
   int fail_need = cfg->fail_count > 1 ? cfg->fail_count : 1;
   int restore_need = cfg->restore_count > 1 ? cfg->restore_count : 1;
+  int any_settled = 0;
+
+  b->reference_before = a->reference;
 
   for (int sc = 0; sc < a->num_sc; sc++) {
     int enable = cfg->enable[sc];
@@ -228,12 +231,13 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
       a->settle[sc] = 0;
     else if (b->tracked[sc] && settle)
       a->settle[sc] = settle - 1;
-    if (b->tracked[sc] && settle == 1)
+    if (b->tracked[sc] && settle)
       a->settle_end[sc] = t + 3;
 
     b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
     b->settled[sc] = b->healthy[sc] && !a->settle[sc];
+    any_settled |= b->settled[sc];
     b->active[sc] = b->settled[sc] && !low;
     a->live[sc] = b->live[sc];
     a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
@@ -244,6 +248,7 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     if (a->restore_wait[sc] == 0)
       a->restore_pending[sc] = 0;
   }
+  a->any_settled = any_settled;
 }
 
 static void choose_reference(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
@@ -262,7 +267,7 @@ static void move_offsets(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
   for (int sc = 0; sc < a->num_sc; sc++) {
     int m = b->mean[sc];
     int step = shift ? (int)mh_asr(m + (1 << (shift - 1)), shift) : m;
-    if (b->restored[sc] || (b->tracked[sc] && b->settle_before[sc] == 1))
+    if (b->restored[sc] || (b->tracked[sc] && b->settle_before[sc] == 1 && sc != b->reference_before))
       a->offset[sc] = (int)mh_mod(a->offset[sc] + m, 4096);
     else if (b->tracked[sc] && !b->settle_before[sc] && sc != a->reference)
       a->offset[sc] = (int)mh_mod(a->offset[sc] + step, 4096);
@@ -371,7 +376,7 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
     w->psi = n >= 6 ? word_at(a, n - 6)->phi[3] : 0;
     for (int sc = 0; sc < a->num_sc; sc++) {
       excluded[sc] = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
-                     a->settle[sc] || t <= a->settle_end[sc];
+                     (a->settle[sc] && a->any_settled) || t <= a->settle_end[sc];
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
@@ -388,7 +393,7 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
       const mh_cfg_t *before = &word_at(a, n - 1)->cfg;
       int mass = n > 0 && a->ref_live && w->cfg.skew[ref] != before->skew[ref];
       for (int sc = 0; sc < a->num_sc && mass; sc++)
-        if (sc != ref && a->weight[sc] != 0 && !excluded[sc] && w->cfg.skew[sc] == before->skew[sc])
+        if (sc != ref && a->weight[sc] != 0 && !excluded[sc] && w->cfg.enable[sc] && w->cfg.skew[sc] == before->skew[sc])
           mass = 0;
       a->quiet_restart = mass ? ref : -1;
     }

@@ -109,6 +109,9 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
   int min_valid = cfg->min_valid > 1 ? cfg->min_valid : 1;
   int fail_need = cfg->fail_count > 1 ? cfg->fail_count : 1;
   int restore_need = cfg->restore_count > 1 ? cfg->restore_count : 1;
+  int any_settled = 0;
+
+  b->reference_before = a->reference;
 
   for (int sc = 0; sc < a->num_sc; sc++) {
     int n = b->count[sc];
@@ -157,12 +160,13 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
       a->settle[sc] = 0;
     else if (b->tracked[sc] && settle)
       a->settle[sc] = settle - 1;
-    if (b->tracked[sc] && settle == 1)
+    if (b->tracked[sc] && settle)
       a->settle_end[sc] = t + 3;
 
     b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
     b->settled[sc] = b->healthy[sc] && !a->settle[sc];
+    any_settled |= b->settled[sc];
     b->active[sc] = b->settled[sc] && !low;
     a->live[sc] = b->live[sc];
     a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
@@ -173,6 +177,7 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     if (a->restore_wait[sc] == 0)
       a->restore_pending[sc] = 0;
   }
+  a->any_settled = any_settled;
 }
 
 static void choose_reference(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t)
@@ -189,7 +194,7 @@ static void move_offsets(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t)
   double scale = ldexp(1.0, -interval_cfg(a, t)->track_shift);
 
   for (int sc = 0; sc < a->num_sc; sc++) {
-    if (b->restored[sc] || (b->tracked[sc] && b->settle_before[sc] == 1))
+    if (b->restored[sc] || (b->tracked[sc] && b->settle_before[sc] == 1 && sc != b->reference_before))
       a->offset[sc] = turn(a->offset[sc] + b->mean[sc]);
     else if (b->tracked[sc] && !b->settle_before[sc] && sc != a->reference)
       a->offset[sc] = turn(a->offset[sc] + b->mean[sc] * scale);
@@ -247,7 +252,7 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
     for (int sc = 0; sc < a->num_sc; sc++)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
-                       a->settle[sc] || t <= a->settle_end[sc];
+                       (a->settle[sc] && a->any_settled) || t <= a->settle_end[sc];
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
         if (usable && w->quality[sc][lane] > w->cfg.var_threshold) {
