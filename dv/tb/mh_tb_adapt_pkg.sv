@@ -409,7 +409,7 @@ package mh_tb_adapt_pkg;
 
   // every register and field through the header
   class t_regs extends mh_adapt_test;
-    localparam int HOLD_WORDS = 16;
+    localparam int HOLD_WORDS = 48;
     localparam int WINDOW_FIRST = 28;
     localparam int WINDOW_LAST = 13;
     localparam int AFTER_WORDS = 64;
