@@ -1405,6 +1405,8 @@ package mh_tb_adapt_pkg;
       bit moved[int];
       bit updated = 0;
       int t;
+      string label;
+      label = drop ? $sformatf("CMA_INTERVALS %0d, one word dropped", intervals) : $sformatf("CMA_INTERVALS %0d", intervals);
       write(reg_addr_of("CMA_SWITCH"), (intervals << 16) | (reset_of("CMA_SWITCH") & 32'hFFFF));
       write_degenerate_channel_taps(VICTIM);
       read_reseeds(VICTIM, reseeds_before);
@@ -1429,17 +1431,16 @@ package mh_tb_adapt_pkg;
           switch_boundary = t - 1;
       end
       if (env.last_commit_word != commit_word)
-        env.error($sformatf("CMA_INTERVALS %0d: load committed on word %0d, planned for word %0d", intervals,
+        env.error($sformatf("%s: load committed on word %0d, planned for word %0d", label,
                             env.last_commit_word, commit_word));
       read_reseeds(VICTIM, reseeds_after);
-      env.note($sformatf("CMA_INTERVALS %0d%s: load on word %0d, re-seed boundary %0d, change to DD-LMS at %0d, restores in%s",
-                         intervals, drop ? ", one word dropped" : "", commit_word, boundary, switch_boundary,
-                         list_text(restores)));
+      env.note($sformatf("%s: load on word %0d, re-seed boundary %0d, change to DD-LMS at %0d, restores in%s", label,
+                         commit_word, boundary, switch_boundary, list_text(restores)));
       if (reseeds_after - reseeds_before != 1)
-        env.error($sformatf("CMA_INTERVALS %0d: %0d re-seeds after the degenerate load, one expected", intervals,
+        env.error($sformatf("%s: %0d re-seeds after the degenerate load, one expected", label,
                             reseeds_after - reseeds_before));
       if (drop ? switch_boundary <= boundary || switch_boundary >= align_start : switch_boundary != boundary) begin
-        env.error($sformatf("CMA_INTERVALS %0d: change to DD-LMS at %0d, the case needs it %s %0d", intervals,
+        env.error($sformatf("%s: change to DD-LMS at %0d, the case needs it %s %0d", label,
                             switch_boundary, drop ? "inside the wait after" : "at", boundary));
         return;
       end
@@ -1449,20 +1450,20 @@ package mh_tb_adapt_pkg;
       if (drop) expected.push_back(switch_boundary + 1);
       expected.push_back(align_start + ALIGN_CLOCKS + 1);
       if (restores != expected)
-        env.error($sformatf("CMA_INTERVALS %0d: restores in%s, expected in%s", intervals, list_text(restores),
+        env.error($sformatf("%s: restores in%s, expected in%s", label, list_text(restores),
                             list_text(expected)));
 
       // rows YX and YY adapt after the change, are held through the alignment and derotated at its end
       for (t = switch_boundary + 1; t < align_start; t++) updated |= moved[t];
       if (!updated)
-        env.error($sformatf("CMA_INTERVALS %0d: rows YX and YY held from clock %0d", intervals, switch_boundary + 1));
+        env.error($sformatf("%s: rows YX and YY held from clock %0d", label, switch_boundary + 1));
       for (t = align_start + 1; t < align_start + ALIGN_CLOCKS; t++)
         if (moved[t]) begin
-          env.error($sformatf("CMA_INTERVALS %0d: rows YX and YY changed in clock %0d of the alignment", intervals, t));
+          env.error($sformatf("%s: rows YX and YY changed in clock %0d of the alignment", label, t));
           break;
         end
       if (!moved[align_start + ALIGN_CLOCKS])
-        env.error($sformatf("CMA_INTERVALS %0d: rows YX and YY not derotated at the end of clock %0d", intervals,
+        env.error($sformatf("%s: rows YX and YY not derotated at the end of clock %0d", label,
                             align_start + ALIGN_CLOCKS));
     endtask
 
