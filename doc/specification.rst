@@ -898,6 +898,10 @@ clock B + 3. The first rule that applies is taken:
    both counts clear. A bad interval clears the restore count. Otherwise it
    holds.
 
+A decision that does not judge the subcarrier, after a quiet restart (see
+`Restore requests`_), applies rules 1 and 2 only. Otherwise its state, both
+counts and its high flag hold, whatever the interval was.
+
 After ``rst_n`` every subcarrier is RESTORING with both counts zero.
 
 The offset of a subcarrier that becomes TRACKING from RESTORING is
@@ -981,6 +985,15 @@ while every subcarrier restores, and the other subcarriers restore against
 it. In any other commit the reference restarts like the others, and the
 common phase stays with the subcarriers that keep their skew.
 
+The skew change leaves up to 63 invalid lanes in the reference's own
+output, which can make its interval low. A restart flag that sets no
+request is therefore a quiet restart, and it travels with its word to the
+interval stage (clock n + 28). The decisions on the window that holds that
+word and on the next window do not judge the subcarrier (see `Health`_).
+This is a count of windows, set to 2 when a quiet restart is at the
+interval stage and decremented in every boundary clock that finds it above
+zero, where the word of the boundary clock itself counts.
+
 The cases where several subcarriers change together therefore resolve as
 follows.
 
@@ -1002,9 +1015,11 @@ acquiring, nothing healthy)                 its re-initialized offset is in use.
 The only subcarrier that carries the        The common phase holds at its value from the clock in
 common phase restores (NUM_SC = 1, or the   which the request is set until the re-initialized offset
 others disabled or failed)                  is in use (clock B + 7). The offset is taken against the
-                                            held value, so it takes up what the channel phase did
-                                            meanwhile, and the common phase continues from the held
-                                            value
+                                            held value over the window of B, so it takes up what the
+                                            channel phase did up to that window. Measured against the
+                                            channel, the common phase after the release therefore
+                                            equals the held value over that window, and only the
+                                            walk of the channel phase since then adds to it
 Subcarriers come back one after another     Each is re-initialized and refined against the common
                                             phase carried by those already back
 ==========================================  ==========================================================
