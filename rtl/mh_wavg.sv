@@ -100,6 +100,7 @@ module mh_wavg
   logic [7:0] outlier_phase;
   logic [NUM_SC-1:0][NUM_LANES-1:0] can_anchor;
   logic [NUM_SC-1:0] restore_request;
+  logic [NUM_SC-1:0] quiet_restart;
   logic [NUM_SC-1:0][RESTORE_WAIT_W-1:0] request_wait;
   logic [NUM_SC-1:0][NUM_LANES-1:0][AVG_PRODUCT_W-1:0] product;
   logic [NUM_SC-1:0][NUM_LANES-1:0] contributes;
@@ -128,6 +129,7 @@ module mh_wavg
         .in_tag              (in_if.tag[sc]),
         .in_pilot            (in_if.pilot[sc]),
         .in_restart          (in_if.restart[sc]),
+        .in_quiet            (quiet_restart[sc]),
         .enable              (word_enable[sc]),
         .outlier_quality     (word_outlier_quality),
         .anchor_quality      (word_var_threshold),
@@ -236,8 +238,8 @@ module mh_wavg
     mass = in_if.marker ? mass_now : mass_held;
     mass_reference = in_if.marker ? reference : mass_reference_held;
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      restore_request[sc] = adapt_if.restore[sc]
-          || (in_if.restart[sc] && !(mass && mass_reference == REF_W'(sc)));
+      quiet_restart[sc] = in_if.restart[sc] && mass && mass_reference == REF_W'(sc);
+      restore_request[sc] = adapt_if.restore[sc] || (in_if.restart[sc] && !quiet_restart[sc]);
     end
   end
 

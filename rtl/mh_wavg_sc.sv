@@ -11,6 +11,7 @@ module mh_wavg_sc
     input  logic        [NUM_LANES-1:0][ TAG_W-1:0] in_tag,
     input  logic        [NUM_LANES-1:0]             in_pilot,
     input  logic                                    in_restart,
+    input  logic                                    in_quiet,
     input  logic                                    enable,
     input  logic        [   QUAL_W-1:0]             outlier_quality,
     input  logic        [         15:0]             anchor_quality,
@@ -140,6 +141,7 @@ module mh_wavg_sc
   typedef struct packed {
     logic usable;
     logic pilot;
+    logic quiet;
   } stage_flags_t;
 
   typedef struct packed {
@@ -156,7 +158,7 @@ module mh_wavg_sc
     end else begin
       flags_pipe <= {
         flags_pipe[STAGE_DELAY-2:0],
-        stage_flags_t'{usable: in_valid[0] && enable, pilot: |(in_valid & in_pilot)}
+        stage_flags_t'{usable: in_valid[0] && enable, pilot: |(in_valid & in_pilot), quiet: in_quiet}
       };
     end
   end
@@ -215,6 +217,25 @@ module mh_wavg_sc
       deviation_sum <= deviation_sum_next;
       if (take) base <= base_now;
       have_base <= take || (have_base && !first_word);
+    end
+  end
+
+  // the window of a quiet restart and the next one are not judged
+  logic [1:0] unjudged_left;
+  logic [1:0] unjudged_now;
+  logic snap_unjudged;
+
+  assign unjudged_now = flags_pipe[STAGE_DELAY-1].quiet ? 2'd2 : unjudged_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unjudged_left <= '0;
+      snap_unjudged <= 1'b0;
+    end else if (boundary) begin
+      unjudged_left <= unjudged_now == '0 ? '0 : unjudged_now - 1'b1;
+      snap_unjudged <= unjudged_now != '0;
+    end else begin
+      unjudged_left <= unjudged_now;
     end
   end
 
@@ -318,8 +339,9 @@ module mh_wavg_sc
   logic stays_tracking;
 
   assign to_restoring = !enabled || acquiring || (pending && state != FAILED);
-  assign to_tracking = !to_restoring && state == RESTORING && !bad;
-  assign stays_tracking = !to_restoring && state == TRACKING && !(bad && fail_run_up >= fail_limit);
+  assign to_tracking = !to_restoring && !snap_unjudged && state == RESTORING && !bad;
+  assign stays_tracking = !to_restoring && state == TRACKING
+      && !(!snap_unjudged && bad && fail_run_up >= fail_limit);
 
   // a request is taken only once the words before its change have left the next window
   assign wait_down = wait_left == '0 ? '0 : wait_left - 1'b1;
@@ -361,6 +383,8 @@ module mh_wavg_sc
         fail_run <= '0;
         restore_run <= '0;
         high_run <= 1'b0;
+      end else if (snap_unjudged) begin
+        // state, counts and high flag hold
       end else if (state == FAILED) begin
         if (good && restore_run_up >= restore_limit) begin
           state <= RESTORING;
