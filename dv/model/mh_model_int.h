@@ -72,6 +72,7 @@ typedef struct {
   int lane_valid[MH_NUM_SC];
   int pilot[MH_NUM_SC];
   int restart[MH_NUM_SC];
+  int quiet[MH_NUM_SC]; /* restart flag that set no request */
   int u[MH_NUM_SC][MH_NUM_LANES];
   int quality[MH_NUM_SC][MH_NUM_LANES];
 
@@ -100,6 +101,7 @@ typedef struct {
   int mean[MH_NUM_SC];
   int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
   int settled[MH_NUM_SC], settle_before[MH_NUM_SC];
+  int unjudged[MH_NUM_SC];
   int reference_before;
   int raw[MH_NUM_SC];
   int weight[MH_NUM_SC];
@@ -143,6 +145,7 @@ typedef struct {
   int restore_pending[MH_NUM_SC], restore_wait[MH_NUM_SC];
   int settle[MH_NUM_SC]; /* settle count, fresh while not zero */
   int any_settled;
+  int unjudged_windows[MH_NUM_SC];
   int quiet_restart; /* subcarrier whose restart flags set no request after a mass skew change, or -1 */
   int settle_end[MH_NUM_SC];
   int snr[MH_NUM_SC];

@@ -129,6 +129,11 @@ static void interval_stage(mh_wavg_t *a, int n, int t)
   a->position = position;
   w->position = position;
 
+  if (position != 15)
+    for (int sc = 0; sc < a->num_sc; sc++)
+      if (w->quiet[sc])
+        a->unjudged_windows[sc] = 2;
+
   if (position == 0) {
     memset(a->count, 0, sizeof a->count);
     memset(a->quality_sum, 0, sizeof a->quality_sum);
@@ -152,6 +157,11 @@ static void interval_stage(mh_wavg_t *a, int n, int t)
     memset(b, 0, sizeof *b);
     b->in_use = 1;
     b->clock = t;
+    for (int sc = 0; sc < a->num_sc; sc++) {
+      int windows = w->quiet[sc] ? 2 : a->unjudged_windows[sc];
+      b->unjudged[sc] = windows != 0;
+      a->unjudged_windows[sc] = windows > 0 ? windows - 1 : 0;
+    }
     memcpy(b->count, a->count, sizeof b->count);
     memcpy(b->quality_sum, a->quality_sum, sizeof b->quality_sum);
     memcpy(b->deviation_sum, a->deviation_sum, sizeof b->deviation_sum);
@@ -197,28 +207,31 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     int before = a->state[sc];
     int count_before = a->fail_count[sc];
     int settle = a->settle[sc];
+    int judged = !b->unjudged[sc];
 
+    /* the windows of a quiet restart take the first two rules only */
     if (!enable || acquiring || (before != FAILED && a->restore_pending[sc])) {
       a->state[sc] = RESTORING;
       a->fail_count[sc] = a->restore_count[sc] = 0;
-    } else if (before == FAILED) {
+      judged = 1;
+    } else if (judged && before == FAILED) {
       if (good && ++a->restore_count[sc] >= restore_need) {
         a->state[sc] = RESTORING;
         a->fail_count[sc] = a->restore_count[sc] = 0;
       } else if (bad) {
         a->restore_count[sc] = 0;
       }
-    } else if (bad) {
+    } else if (judged && bad) {
       if (++a->fail_count[sc] >= fail_need) {
         a->state[sc] = FAILED;
         a->fail_count[sc] = a->restore_count[sc] = 0;
       }
-    } else if (before == RESTORING) {
+    } else if (judged && before == RESTORING) {
       a->state[sc] = TRACKING;
       a->fail_count[sc] = 0;
       a->settle_end[sc] = t + 3;
       b->restored[sc] = 1;
-    } else if (good) {
+    } else if (judged && good) {
       a->fail_count[sc] = 0;
     }
 
@@ -241,9 +254,9 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     b->active[sc] = b->settled[sc] && !low;
     a->live[sc] = b->live[sc];
     a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
-    if (a->fail_count[sc] == 0)
+    if (judged && a->fail_count[sc] == 0)
       a->high[sc] = 0;
-    else if (a->fail_count[sc] == count_before + 1 && high)
+    else if (judged && a->fail_count[sc] == count_before + 1 && high)
       a->high[sc] = 1;
     if (a->restore_wait[sc] == 0)
       a->restore_pending[sc] = 0;
@@ -397,8 +410,10 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
           mass = 0;
       a->quiet_restart = mass ? ref : -1;
     }
-    for (int sc = 0; sc < a->num_sc; sc++)
+    for (int sc = 0; sc < a->num_sc; sc++) {
       requests[sc] |= w->restart[sc] && sc != a->quiet_restart;
+      w->quiet[sc] = w->restart[sc] && sc == a->quiet_restart;
+    }
 
     /* anchor and deviations */
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
