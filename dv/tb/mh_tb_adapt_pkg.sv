@@ -409,6 +409,10 @@ package mh_tb_adapt_pkg;
 
   // every register and field through the header
   class t_regs extends mh_adapt_test;
+    // A restore keeps its subcarrier out for at least 50 words (a wait of 31 clocks, then a boundary
+    // to re-initialize), while the common phase of a lone subcarrier keeps its value by chance for up
+    // to about 36 words. A hold of 48 words or more is therefore a restore's, and so is the hold from
+    // word 0 after rst_n.
     localparam int HOLD_WORDS = 48;
     localparam int WINDOW_FIRST = 28;
     localparam int WINDOW_LAST = 13;
@@ -418,6 +422,8 @@ package mh_tb_adapt_pkg;
     bit phase_seen_valid[RING];
     int last_phase[NUM_LANES];
     int held_words;
+    int hold_first;
+    int release_first;
     int release_word;
     int holds_checked;
     int last_checked;
@@ -440,10 +446,10 @@ package mh_tb_adapt_pkg;
       return 1;
     endfunction
 
-    // With one subcarrier the common phase holds while it restores. The offset then takes up what the
-    // channel did up to the refinement window (words R - 28 to R - 13 for the first word R that moves
-    // again), so the common phase against the channel after R must match the held value against the
-    // channel over that window.
+    // While every enabled subcarrier restores the common phase holds. The offset then takes up what
+    // the channel did up to the window of the re-initialization (words R - 28 to R - 13 for the first
+    // word R that moves again), so the common phase against the channel after R must match the held
+    // value against the channel over that window.
     function void check_hold(int aligned);
       int value;
       int window;
@@ -457,9 +463,13 @@ package mh_tb_adapt_pkg;
         last_phase[l] = int'(env.vif.common_phase[l]);
       end
       if (same) begin
+        if (held_words == 0) hold_first = aligned - 1;
         held_words++;
       end else begin
-        if (held_words >= HOLD_WORDS) release_word = aligned;
+        if (held_words >= HOLD_WORDS || (held_words > 0 && hold_first <= 0)) begin
+          release_first = hold_first;
+          release_word = aligned;
+        end
         held_words = 0;
       end
       if (release_word < 0 || aligned != release_word + AFTER_WORDS - 1) return;
@@ -473,8 +483,8 @@ package mh_tb_adapt_pkg;
       holds_checked++;
       last_checked = release_word;
       if (move > largest_move || -move > largest_move) largest_move = move < 0 ? -move : move;
-      env.note($sformatf("common phase held until aligned word %0d, %0d LSB off the held value against the channel",
-                         release_word, move));
+      env.note($sformatf("common phase held from aligned word %0d until %0d, %0d LSB off the held value against the channel",
+                         release_first, release_word, move));
       if (move > PHASE_STEP_LIMIT || move < -PHASE_STEP_LIMIT)
         env.error($sformatf("aligned word %0d: common phase %0d LSB off the held value after a restore", release_word, move));
       release_word = -1;
@@ -750,8 +760,11 @@ package mh_tb_adapt_pkg;
       check_header();
       power_up();
       check_reset_values();
-      if (env.num_sc == 1) begin
-        env.invariants.step_against_channel = 0;
+      // The commit of check_commit_fields loads subcarriers 0 and 1, so at one or two subcarriers
+      // nothing carries the common phase across it. The step against the channel is then the walk
+      // of the channel during the hold, and it stays a check only at two subcarriers.
+      if (env.num_sc <= 2) begin
+        env.invariants.step_against_channel = env.num_sc > 1;
         fork
           watch_holds();
         join_none
@@ -764,7 +777,7 @@ package mh_tb_adapt_pkg;
       load_word = env.last_commit_word;
       clocks(words - env.word);
       check_state();
-      if (env.num_sc == 1) begin
+      if (env.num_sc <= 2) begin
         env.note($sformatf("%0d holds of the common phase checked, largest move %0d LSB", holds_checked, largest_move));
         if (last_checked <= load_word)
           env.error($sformatf("no hold of the common phase checked after the load on word %0d", load_word));
