@@ -721,14 +721,14 @@ it is usable, its block quality is at most OUTLIER_QUALITY and its
 subcarrier is not excluded. A subcarrier is excluded in clock n + 22 while it
 is acquiring, is RESTORING or has a restore request pending (see
 `Restore requests`_), because its equalizer or its skew has just changed and
-its phase may have stepped. While some subcarrier was settled in the latest
-decision clock, a fresh subcarrier (see `Health`_) is excluded as well,
-because its offset is not yet final. It also stays excluded in clocks
-B + 4 to B + 6 after a decision clock B + 3 that makes it fresh, or in which
-it was fresh and stays TRACKING, because an offset moved at that boundary
-(see `Offsets`_) reaches the mh_wavg input only in clock B + 7. An excluded
-subcarrier therefore neither anchors nor enters the average, although its
-interval statistics go on.
+its phase may have stepped. A fresh subcarrier (see `Health`_) is excluded
+in clocks B + 4 to B + 6 after a decision clock B + 3 that makes it fresh,
+or in which it was fresh and stays TRACKING, because an offset moved at that
+boundary (see `Offsets`_) reaches the mh_wavg input only in clock B + 7. An
+excluded subcarrier neither anchors nor enters the average, although its
+interval statistics go on. Outside those clocks a fresh subcarrier is not
+excluded, but its offset is not yet final, so it never enters the average
+and anchors only by rules 1, 3 and 4 below.
 
 A noisy block of a subcarrier is a usable lane of word n whose block quality
 is above VAR_THRESHOLD, seen in clock n + 22. The subcarrier is noisy from the
@@ -751,12 +751,15 @@ and its high flag is clear. The anchor is the first of:
 #. v_r, the reference's own phase in that lane, if the reference can anchor
    the lane and its weight in use W_r is not zero,
 #. v_b, where b is the lowest-numbered subcarrier other than the reference
-   that can anchor the lane and whose weight in use W_b is not zero,
+   that can anchor the lane, is not fresh and whose weight in use W_b is not
+   zero,
 #. v_r, if the reference can anchor the lane,
+#. v_h, where h is the lowest-numbered subcarrier other than the reference
+   that can anchor the lane,
 #. Psi, the common phase of lane 3 of word n - 6.
 
-The reference number, the noisy, live and high flags and the weights in use
-are read in clock n + 22, and OUTLIER_QUALITY and VAR_THRESHOLD are the
+The reference number, the noisy, live, high and fresh flags and the weights
+in use are read in clock n + 22, and OUTLIER_QUALITY and VAR_THRESHOLD are the
 fields that word n uses at the input stage (the noisy flag is cleared with
 the VAR_THRESHOLD of the per-interval steps). A subcarrier anchor follows a residual frequency without the lag of Psi. A
 reference whose blocks turn to noise stops anchoring with its first block
@@ -764,18 +767,25 @@ above VAR_THRESHOLD and stays out until an interval that is not high, and
 one whose interval was high anchors again only after a good interval. A
 reference that lost valid lanes to its own skew change keeps anchoring on the
 lanes that remain. A reference that has no weight yet yields to the weighted
-subcarriers until its weight is applied. The phase outlier test is
-made against every subcarrier anchor:
+subcarriers until its weight is applied. Rule 4 lets a restored subcarrier
+carry the common phase as soon as its re-initialized offset is in use
+whenever neither the reference nor a weighted settled subcarrier can, as when
+the only settled subcarrier dies while the others are fresh, so the common
+phase does not hold on Psi while a healthy subcarrier has usable lanes. The
+phase outlier test is made against every subcarrier anchor:
 
 .. code-block:: text
 
     delta_k = ((v_k - a_L + 512) mod 1024) - 512                      10 bits
-    keep_k  = ok_k and |delta_k| <= 4 OUTLIER_PHASE                   anchor v_r or v_b
-    keep_k  = ok_k                                                    anchor Psi
+    keep_k  = ok_k and not fresh_k and |delta_k| <= 4 OUTLIER_PHASE   anchor v_r, v_b or v_h
+    keep_k  = ok_k and not fresh_k                                    anchor Psi
     d_k     = keep_k ? delta_k : 0
 
-The weights in use W_k (21 bits, 1.0 = 2^20) are read again in clock n + 23
-for the products.
+The weights in use W_k (21 bits, 1.0 = 2^20) and fresh_k, the fresh flag of
+subcarrier k, are read again in clock n + 23 for the products. A fresh
+subcarrier can still hold weight in use from a vector computed before its
+restore, which would otherwise enter the average with an offset that is not
+final.
 
 .. code-block:: text
 
@@ -790,12 +800,12 @@ quadrant state:
 
 .. code-block:: text
 
-    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    anchor v_r or v_b, or some subcarrier contributes
+    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    anchor v_r, v_b or v_h, or some subcarrier contributes
     Phi_L = Phi'_3                                                       anchor Psi and no subcarrier contributes
 
 While every weight in use is zero, as after ``rst_n``, the common phase
-therefore follows the reference alone whenever it can anchor, and holds
-otherwise.
+therefore follows the reference whenever it can anchor, otherwise the
+lowest-numbered subcarrier that can anchor, and holds when none can.
 
 The common phase of every lane before word 0 is zero. The phase sent to
 mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096`` with c_k read in
@@ -974,8 +984,8 @@ A commit can change the skew of every subcarrier that holds the common phase
 at once. When the marker of a commit on word M is at the mh_wavg input, in
 clock M + 22, the commit is a mass skew change if the reference's live flag
 is set, the reference's skew changes, and every other subcarrier whose
-weight in use is not zero, that is not excluded in that clock and that the
-commit leaves enabled changes its skew as well. The skews are compared between the configuration and mh_wavg's own
+weight in use is not zero, that is neither excluded nor fresh in that clock
+and that the commit leaves enabled changes its skew as well. The skews are compared between the configuration and mh_wavg's own
 copy. In a mass skew change the restart flags of the subcarrier that is the
 reference in clock M + 22 set no request when they reach the mh_wavg input
 from that clock until the next commit marker.
@@ -1009,9 +1019,10 @@ one commit (mass skew change)               common phase follows its phase, and 
                                             re-initialized against it as their decisions come
 Every weighted subcarrier is excluded or    The anchor is Psi and nothing contributes, so the common
 not live for another reason (loads on all,  phase holds until the first of them is TRACKING again and
-acquiring, nothing healthy)                 its re-initialized offset is in use. With no subcarrier
-                                            settled, the fresh reference is not excluded, so from
-                                            then on it carries the common phase with that offset
+acquiring, nothing healthy)                 its re-initialized offset is in use. From then on the
+                                            reference, or by anchor rule 4 the lowest-numbered
+                                            subcarrier that can anchor, carries the common phase
+                                            with that offset
 The only subcarrier that carries the        The common phase holds at its value from the clock in
 common phase restores (NUM_SC = 1, or the   which the request is set until the re-initialized offset
 others disabled or failed)                  is in use (clock B + 7). The offset is taken against the
@@ -1028,11 +1039,19 @@ Reference
 ~~~~~~~~~
 
 In clock B + 4 the reference is chosen from the states decided in B + 3. It
-is the first that exists of: PREF_REF if it is settled, the lowest-numbered
-settled subcarrier, PREF_REF if it is live, the lowest-numbered live
-subcarrier. PREF_REF at or above NUM_SC is never chosen. A fresh
-subcarrier is therefore chosen only when no subcarrier is settled, and a
-handover to a restored PREF_REF waits for the boundary that settles it. The reference is
+is the first that exists of:
+
+#. PREF_REF if it is settled,
+#. the lowest-numbered settled subcarrier,
+#. PREF_REF if it is healthy,
+#. the lowest-numbered healthy subcarrier,
+#. PREF_REF if it is live,
+#. the lowest-numbered live subcarrier.
+
+PREF_REF at or above NUM_SC is never chosen. A fresh subcarrier is therefore
+chosen only when no subcarrier is settled, a RESTORING one only when none is
+healthy, and a handover to a restored PREF_REF waits for the boundary that
+settles it. The reference is
 live when one was found. When none is found the reference number holds and
 it is not live. The reference number and its live flag are registers, so
 every other step reads them from clock B + 5 on. After ``rst_n`` the
