@@ -107,6 +107,8 @@ module mh_wavg
   logic [NUM_SC-1:0] stage_pilot;
   logic [NUM_SC-1:0][VAR_W-1:0] variance;
   logic [NUM_SC-1:0] has_blocks;
+  logic [NUM_SC-1:0] fresh;
+  logic [NUM_SC-1:0] healthy;
   logic [NUM_SC-1:0] settled;
   logic [NUM_SC-1:0] live;
   logic [NUM_SC-1:0] active;
@@ -149,7 +151,6 @@ module mh_wavg
         .update_offset       (since_boundary[5]),
         .offset_applied      (since_boundary[6]),
         .is_reference        (reference == REF_W'(sc)),
-        .any_settled         (settled != '0),
         .locked              (fo_locked),
         .acquiring           (adapt_if.acquiring[sc]),
         .request             (restore_request[sc]),
@@ -162,6 +163,8 @@ module mh_wavg
         .track_shift         (held.track_shift),
         .variance            (variance[sc]),
         .has_blocks          (has_blocks[sc]),
+        .fresh               (fresh[sc]),
+        .healthy             (healthy[sc]),
         .settled             (settled[sc]),
         .live                (live[sc]),
         .active              (active[sc]),
@@ -176,42 +179,57 @@ module mh_wavg
     );
   end
 
-  // anchor of each lane: the weighted reference, else the lowest weighted subcarrier, else the reference, else psi
+  // anchor of each lane: the weighted reference, else the lowest weighted settled subcarrier, else the
+  // reference, else the lowest subcarrier that can anchor, else psi
   logic [NUM_SC_MAX-1:0][NUM_LANES-1:0] anchor_capable;
   lane_phase_t [NUM_SC_MAX-1:0] anchor_phase;
   logic [NUM_SC_MAX-1:0] weighted;
+  logic [NUM_SC_MAX-1:0] weighted_settled;
 
   always_comb begin
     anchor_capable = '0;
     anchor_phase = '0;
     weighted = '0;
+    weighted_settled = '0;
     for (int sc = 0; sc < NUM_SC; sc++) begin
       anchor_capable[sc] = can_anchor[sc];
       anchor_phase[sc] = in_if.phase[sc];
       weighted[sc] = weight_in_use[sc] != '0;
+      weighted_settled[sc] = weighted[sc] && !fresh[sc] && reference != REF_W'(sc);
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic   found;
+      logic   found_any;
       phase_t backup;
+      phase_t fallback;
 
-      found  = 1'b0;
+      found = 1'b0;
+      found_any = 1'b0;
       backup = psi;
+      fallback = psi;
       for (int sc = NUM_SC - 1; sc >= 0; sc--) begin
-        if (anchor_capable[sc][lane] && weighted[sc] && reference != REF_W'(sc)) begin
+        if (anchor_capable[sc][lane] && weighted_settled[sc]) begin
           found  = 1'b1;
           backup = anchor_phase[sc][lane];
+        end
+        if (anchor_capable[sc][lane] && reference != REF_W'(sc)) begin
+          found_any = 1'b1;
+          fallback  = anchor_phase[sc][lane];
         end
       end
       // a reference without weight yields to a weighted subcarrier, because its offset may be new
       if (anchor_capable[reference][lane] && (weighted[reference] || !found)) begin
         anchor_is_subcarrier[lane] = 1'b1;
         anchor[lane] = anchor_phase[reference][lane];
-      end else begin
-        anchor_is_subcarrier[lane] = found;
+      end else if (found) begin
+        anchor_is_subcarrier[lane] = 1'b1;
         anchor[lane] = backup;
+      end else begin
+        anchor_is_subcarrier[lane] = found_any;
+        anchor[lane] = fallback;
       end
     end
   end
@@ -230,7 +248,7 @@ module mh_wavg
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
       skew_changes[sc] = committed.skew[sc] != held.skew[sc];
-      carries[sc] = weight_in_use[sc] != '0 && !excluded[sc] && reference != REF_W'(sc);
+      carries[sc] = weight_in_use[sc] != '0 && !excluded[sc] && !fresh[sc] && reference != REF_W'(sc);
     end
     skew_changes_any = NUM_SC_MAX'(skew_changes);
     mass_now = reference_live && skew_changes_any[reference]
@@ -410,13 +428,17 @@ module mh_wavg
   endfunction
 
   logic [NUM_SC_MAX-1:0] settled_any;
+  logic [NUM_SC_MAX-1:0] healthy_any;
   logic [NUM_SC_MAX-1:0] live_any;
   logic [REF_W:0] lowest_settled;
+  logic [REF_W:0] lowest_healthy;
   logic [REF_W:0] lowest_live;
 
   assign settled_any = NUM_SC_MAX'(settled);
+  assign healthy_any = NUM_SC_MAX'(healthy);
   assign live_any = NUM_SC_MAX'(live);
   assign lowest_settled = lowest(settled);
+  assign lowest_healthy = lowest(healthy);
   assign lowest_live = lowest(live);
 
   always_ff @(posedge clk) begin
@@ -429,6 +451,10 @@ module mh_wavg
         reference <= REF_W'(held.pref_ref);
       end else if (lowest_settled[REF_W]) begin
         reference <= lowest_settled[REF_W-1:0];
+      end else if (healthy_any[held.pref_ref]) begin
+        reference <= REF_W'(held.pref_ref);
+      end else if (lowest_healthy[REF_W]) begin
+        reference <= lowest_healthy[REF_W-1:0];
       end else if (live_any[held.pref_ref]) begin
         reference <= REF_W'(held.pref_ref);
       end else if (lowest_live[REF_W]) begin

@@ -34,7 +34,6 @@ module mh_wavg_sc
     input  logic                        update_offset,
     input  logic                        offset_applied,
     input  logic                        is_reference,
-    input  logic                        any_settled,
     input  logic                        locked,
     input  logic                        acquiring,
     input  logic                        request,
@@ -47,6 +46,8 @@ module mh_wavg_sc
     input  logic   [               3:0] track_shift,
     output logic   [         VAR_W-1:0] variance,
     output logic                        has_blocks,
+    output logic                        fresh,
+    output logic                        healthy,
     output logic                        settled,
     output logic                        live,
     output logic                        active,
@@ -118,7 +119,7 @@ module mh_wavg_sc
       logic [LIMIT_W-1:0] magnitude;
 
       magnitude = deviation[lane][DEV_W-1] ? LIMIT_W'(-deviation[lane]) : LIMIT_W'(deviation[lane]);
-      keep[lane] = lane_ok[lane] && (!anchored[lane] || magnitude <= {1'b0, outlier_phase, 2'b00});
+      keep[lane] = lane_ok[lane] && !fresh && (!anchored[lane] || magnitude <= {1'b0, outlier_phase, 2'b00});
     end
   end
 
@@ -312,8 +313,6 @@ module mh_wavg_sc
   logic [1:0] settle;
   logic [1:0] settle_before;
   logic was_reference;
-  logic fresh;
-  logic healthy;
 
   logic low;
   logic high;
@@ -436,7 +435,7 @@ module mh_wavg_sc
       end
       settling <= to_tracking || (stays_tracking && settle != '0);
     end else if (offset_applied) begin
-      settling <= fresh && any_settled;
+      settling <= 1'b0;
     end
   end
 
@@ -447,9 +446,7 @@ module mh_wavg_sc
   assign active = settled && !decided_low;
   assign failed = state == FAILED;
 
-  // a subcarrier whose equalizer has just changed stays out of the average until its offset is final
-  // settling also covers the fresh clocks while some subcarrier is settled, so the anchor path sees no
-  // extra term
+  // a subcarrier whose equalizer has just changed stays out until its re-initialized offset is in use
   assign excluded = pending || state == RESTORING || acquiring || settling;
 
   // lanes that may anchor the average

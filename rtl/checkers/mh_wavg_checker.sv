@@ -6,19 +6,22 @@ module mh_wavg_checker
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_SC-1:0][WEIGHT_USE_W-1:0] weight_in_use,
-    input logic                                weights_zero,
-    input logic [NUM_SC-1:0][    WEIGHT_W-1:0] target,
-    input logic                                ramp_start,
-    input logic                                counting,
-    input logic                                boundary,
-    input logic                                job_capture,
-    input logic [NUM_SC-1:0]                   active,
-    input logic [NUM_SC-1:0]                   failed,
-    input logic [NUM_SC-1:0]                   settled,
-    input logic                                choose,
-    input logic [ REF_W-1:0]                   reference,
-    input logic                                reference_live
+    input logic [   NUM_SC-1:0][WEIGHT_USE_W-1:0] weight_in_use,
+    input logic                                   weights_zero,
+    input logic [   NUM_SC-1:0][    WEIGHT_W-1:0] target,
+    input logic                                   ramp_start,
+    input logic                                   counting,
+    input logic                                   boundary,
+    input logic                                   job_capture,
+    input logic [   NUM_SC-1:0]                   active,
+    input logic [   NUM_SC-1:0]                   failed,
+    input logic [   NUM_SC-1:0]                   settled,
+    input logic [   NUM_SC-1:0]                   healthy,
+    input logic [   NUM_SC-1:0][   NUM_LANES-1:0] can_anchor,
+    input logic [NUM_LANES-1:0]                   anchor_is_subcarrier,
+    input logic                                   choose,
+    input logic [    REF_W-1:0]                   reference,
+    input logic                                   reference_live
 );
 
   localparam int SUM_W = WEIGHT_USE_W + $clog2(NUM_SC_MAX) + 1;
@@ -122,24 +125,48 @@ module mh_wavg_checker
   a_reference_settled :
   assert property (choose && settled != '0 |=> settled_any[reference]);
 
+  // a restoring subcarrier becomes the reference only when none is healthy
+  logic [NUM_SC_MAX-1:0] healthy_any;
+
+  assign healthy_any = NUM_SC_MAX'(healthy);
+
+  a_reference_healthy :
+  assert property (choose && healthy != '0 |=> healthy_any[reference]);
+
+  // the common phase never falls back on psi while some subcarrier can anchor the lane
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    logic lane_capable;
+
+    always_comb begin
+      lane_capable = 1'b0;
+      for (int sc = 0; sc < NUM_SC; sc++) lane_capable |= can_anchor[sc][lane];
+    end
+
+    a_anchor_not_psi :
+    assert property (lane_capable |-> anchor_is_subcarrier[lane]);
+  end
+
 endmodule
 
 bind mh_wavg mh_wavg_checker #(
     .NUM_SC(NUM_SC)
 ) u_mh_wavg_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .weight_in_use (weight_in_use),
-    .weights_zero  (weights_zero),
-    .target        (u_weights.target[NUM_SC-1:0]),
-    .ramp_start    (since_boundary[33]),
-    .counting      (counting),
-    .boundary      (boundary),
-    .job_capture   (since_boundary[17]),
-    .active        (active),
-    .failed        (failed),
-    .settled       (settled),
-    .choose        (since_boundary[4]),
-    .reference     (reference),
-    .reference_live(reference_live)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .weight_in_use       (weight_in_use),
+    .weights_zero        (weights_zero),
+    .target              (u_weights.target[NUM_SC-1:0]),
+    .ramp_start          (since_boundary[33]),
+    .counting            (counting),
+    .boundary            (boundary),
+    .job_capture         (since_boundary[17]),
+    .active              (active),
+    .failed              (failed),
+    .settled             (settled),
+    .healthy             (healthy),
+    .can_anchor          (can_anchor),
+    .anchor_is_subcarrier(anchor_is_subcarrier),
+    .choose              (since_boundary[4]),
+    .reference           (reference),
+    .reference_live      (reference_live)
 );

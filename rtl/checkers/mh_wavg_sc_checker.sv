@@ -19,7 +19,7 @@ module mh_wavg_sc_checker
     input logic                                  noisy,
     input logic [     NUM_LANES-1:0]             can_anchor,
     input logic [                 1:0]             settle,
-    input logic                                  any_settled,
+    input logic [     NUM_LANES-1:0]             contributes,
     input logic [                 1:0]             settle_before,
     input logic                                  active,
     input logic                                  update_offset,
@@ -59,10 +59,9 @@ module mh_wavg_sc_checker
   a_noisy_no_anchor :
   assert property (noisy |-> can_anchor == '0);
 
-  // a fresh offset is never weighted, nor averaged while another subcarrier is settled, nor moved by the
-  // mixed interval after it
-  a_fresh_excluded :
-  assert property (settle != '0 && any_settled |-> excluded);
+  // a fresh offset is never weighted nor averaged, nor moved by the mixed interval after it
+  a_fresh_no_contribution :
+  assert property (settle != '0 |=> contributes == '0);
 
   a_fresh_inactive :
   assert property (settle != '0 |-> !active);
@@ -98,7 +97,7 @@ bind mh_wavg_sc mh_wavg_sc_checker u_mh_wavg_sc_checker (
     .noisy         (noisy),
     .can_anchor    (can_anchor),
     .settle        (settle),
-    .any_settled   (any_settled),
+    .contributes   (contributes),
     .settle_before (settle_before),
     .active        (active),
     .update_offset (update_offset),
