@@ -721,10 +721,11 @@ it is usable, its block quality is at most OUTLIER_QUALITY and its
 subcarrier is not excluded. A subcarrier is excluded in clock n + 22 while it
 is acquiring, is RESTORING or has a restore request pending (see
 `Restore requests`_), because its equalizer or its skew has just changed and
-its phase may have stepped. A fresh subcarrier (see `Health`_) is excluded
-in clocks B + 4 to B + 6 after a decision clock B + 3 that makes it fresh,
-or in which it was fresh and stays TRACKING, because an offset moved at that
-boundary (see `Offsets`_) reaches the mh_wavg input only in clock B + 7. An
+its phase may have stepped. A subcarrier is also excluded in clocks B + 4
+to B + 6 after a decision clock B + 3 that re-initializes or refines its
+offset (see `Offsets`_), because the new offset reaches the mh_wavg input
+only in clock B + 7. A decision that holds the offset of a fresh subcarrier
+(see `Health`_) does not exclude it. An
 excluded subcarrier neither anchors nor enters the average, although its
 interval statistics go on. Outside those clocks a fresh subcarrier is not
 excluded, but its offset is not yet final, so it never enters the average
@@ -924,6 +925,9 @@ then the subcarrier is fresh. Each subcarrier has a settle count s_k (0 to
 2), updated in the decision clock after the rules above:
 
 * s_k becomes 2 when the subcarrier becomes TRACKING from RESTORING,
+* s_k holds at 1 when the subcarrier is TRACKING before and after the
+  decision, s_k is 1, it is not the reference in the decision clock and its
+  interval is not good,
 * s_k decrements when the subcarrier is TRACKING before and after the
   decision and s_k is not zero,
 * s_k clears when the subcarrier is not TRACKING after the decision,
@@ -931,7 +935,9 @@ then the subcarrier is fresh. Each subcarrier has a settle count s_k (0 to
 
 The settle count resets to zero. A subcarrier is fresh while s_k is not
 zero, that is from the end of the decision clock that re-initializes its
-offset to the end of the second decision clock after it.
+offset to the end of the decision clock that refines it. The refinement
+needs a good interval, so a subcarrier that meets noise or a gap on that
+window stays fresh, with no weight, until a good interval refines it.
 
 A subcarrier is live when it is enabled, not acquiring and not FAILED. It is
 healthy when it is enabled, not acquiring and TRACKING, and settled when it
@@ -983,9 +989,13 @@ interval that holds a change.
 A commit can change the skew of every subcarrier that holds the common phase
 at once. When the marker of a commit on word M is at the mh_wavg input, in
 clock M + 22, the commit is a mass skew change if the reference's live flag
-is set, the reference's skew changes, and every other subcarrier whose
-weight in use is not zero, that is neither excluded nor fresh in that clock
-and that the commit leaves enabled changes its skew as well. The skews are compared between the configuration and mh_wavg's own
+is set, the reference's skew changes, and every other subcarrier that
+could carry the common phase in that clock and that the commit leaves
+enabled changes its skew as well. A subcarrier could carry the common phase
+when it is live, not noisy, not excluded and not fresh, its high flag is
+clear and its weight in use is not zero. A failed subcarrier whose weight
+is still ramping out, or a noisy one, therefore does not prevent a mass
+skew change. The skews are compared between the configuration and mh_wavg's own
 copy. In a mass skew change the restart flags of the subcarrier that is the
 reference in clock M + 22 set no request when they reach the mh_wavg input
 from that clock until the next commit marker.
@@ -1072,7 +1082,8 @@ B + 3. The first rule that applies is taken:
     c_k = (c_k + m_k) mod 4096      became TRACKING from RESTORING in B + 3      re-initialization
     c_k = c_k                       TRACKING before and after B + 3, s_k = 2
     c_k = (c_k + m_k) mod 4096      TRACKING before and after B + 3, s_k = 1,    refinement
-                                    not the reference of clock B + 3
+                                    not the reference of clock B + 3,
+                                    interval good
     c_k = (c_k + t_k) mod 4096      TRACKING before and after B + 3, s_k = 0, not the reference
     c_k = c_k                       otherwise
 
