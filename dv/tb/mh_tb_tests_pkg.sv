@@ -1322,6 +1322,125 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  // The reference dies while the subcarriers that a load restored are still fresh, at four points of
+  // their fresh window. Every step of the common phase is judged by the invariant checks.
+  class t_fresh_drop extends mh_test;
+    localparam int DROP_AFTER[4] = '{47, 62, 77, 92};
+    localparam int DEAD_WORDS = 600;
+    localparam int CASE_WORDS = 5 * SUPERFRAME_CLOCKS;
+
+    function new(mh_env env);
+      super.new(env, "t_fresh_drop");
+      min_sc = 3;
+    endfunction
+
+    // longest run of words with an unchanged common phase since the last call
+    int held_words;
+    int longest_hold;
+    int last_phase[NUM_LANES];
+
+    task watch_hold(int count);
+      bit same;
+      repeat (count) begin
+        watch(1);
+        same = 1;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          same &= int'(env.vif.common_phase[l]) == last_phase[l];
+          last_phase[l] = int'(env.vif.common_phase[l]);
+        end
+        held_words = same ? held_words + 1 : 0;
+        if (held_words > longest_hold) longest_hold = held_words;
+      end
+    endtask
+
+    task body();
+      int commit_word;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      env.truth_sc = 1;
+      power_up();
+      program_channel_taps();
+      release_datapath();
+      acquire();
+      foreach (DROP_AFTER[k]) begin
+        wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+        commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+        mh_chan_schedule(0, "valid", commit_word + DROP_AFTER[k], 0.0);
+        mh_chan_schedule(0, "valid", commit_word + DROP_AFTER[k] + DEAD_WORDS, 1.0);
+        request_commit(8'h06);
+        while (env.pending) watch(1);
+        longest_hold = 0;
+        held_words = 0;
+        watch_hold(DROP_AFTER[k] + DEAD_WORDS / 2);
+        env.note($sformatf("loads of sc 1 and 2 on word %0d, sc 0 dead from word %0d: common phase held for up to %0d words",
+                           commit_word, commit_word + DROP_AFTER[k], longest_hold));
+        watch_to(commit_word + CASE_WORDS - SUPERFRAME_CLOCKS / 2);
+      end
+      watch_to(words);
+    endtask
+  endclass
+
+  // A load of the reference is committed while every other enabled subcarrier is fresh after coming
+  // back from FAILED, once with PREF_REF 0 and once with PREF_REF 7. Every step of the common phase
+  // is judged by the invariant checks.
+  class t_fresh_reference extends mh_test;
+    localparam int NOISE_FIRST = 1500;
+    localparam int NOISE_WORDS = 710;
+    localparam int LOAD_AFTER = 2304 - NOISE_FIRST;
+    localparam int CASE_WORDS = 16 * SUPERFRAME_CLOCKS;
+    localparam bit [2:0] PREFERRED[2] = '{3'd0, 3'd7};
+
+    function new(mh_env env);
+      super.new(env, "t_fresh_reference");
+      min_sc = 2;
+    endfunction
+
+    task body();
+      int first;
+      int last_move[8];
+      int offset_seen[8];
+      string moves;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      power_up();
+      program_channel_taps();
+      write(ADDR_FAIL_CFG, 32'h33_2000);
+      release_datapath();
+      foreach (PREFERRED[k]) begin
+        first = NOISE_FIRST + k * CASE_WORDS;
+        for (int sc = 1; sc < env.num_sc; sc++) begin
+          mh_chan_schedule(sc, "noise_only", first, 1.0);
+          mh_chan_schedule(sc, "noise_only", first + NOISE_WORDS, 0.0);
+        end
+        if (k > 0) begin
+          write(ADDR_REF_CFG, 32'(PREFERRED[k]));
+          commit(8'h0);
+        end
+        watch_to(first + LOAD_AFTER - SUPERFRAME_CLOCKS / 2);
+        request_commit(8'h01);
+
+        // the last offset move of the others before the load, their re-initialization
+        last_move = '{default: -1};
+        for (int sc = 0; sc < env.num_sc; sc++) offset_seen[sc] = int'(env.vif.offset[sc]);
+        while (env.pending) begin
+          watch(1);
+          for (int sc = 1; sc < env.num_sc; sc++) begin
+            if (int'(env.vif.offset[sc]) != offset_seen[sc]) last_move[sc] = env.word;
+            offset_seen[sc] = int'(env.vif.offset[sc]);
+          end
+        end
+        moves = "";
+        for (int sc = 1; sc < env.num_sc; sc++) moves = {moves, $sformatf(" %0d", last_move[sc])};
+        env.note($sformatf("PREF_REF %0d: noise on the others from word %0d to %0d, load of sc 0 on word %0d, their offsets last moved in words%s",
+                           PREFERRED[k], first, first + NOISE_WORDS, env.last_commit_word, moves));
+        if (env.last_commit_word != first + LOAD_AFTER)
+          env.error($sformatf("load of sc 0 committed on word %0d, planned for word %0d", env.last_commit_word,
+                              first + LOAD_AFTER));
+      end
+      watch_to(words);
+    endtask
+  endclass
+
   class t_skew_reference extends mh_test;
     function new(mh_env env);
       super.new(env, "t_skew_reference");
@@ -1501,6 +1620,8 @@ package mh_tb_tests_pkg;
     t_all_fail all_fail;
     t_restore restore;
     t_restore_pi4 restore_pi4;
+    t_fresh_drop fresh_drop;
+    t_fresh_reference fresh_reference;
     t_skew_reference skew_reference;
     t_quadrant_start quadrant_start;
     t_pilot_gap pilot_gap;
@@ -1528,6 +1649,8 @@ package mh_tb_tests_pkg;
       "t_all_fail": begin all_fail = new(env); return all_fail; end
       "t_restore": begin restore = new(env); return restore; end
       "t_restore_pi4": begin restore_pi4 = new(env); return restore_pi4; end
+      "t_fresh_drop": begin fresh_drop = new(env); return fresh_drop; end
+      "t_fresh_reference": begin fresh_reference = new(env); return fresh_reference; end
       "t_skew_reference": begin skew_reference = new(env); return skew_reference; end
       "t_quadrant_start": begin quadrant_start = new(env); return quadrant_start; end
       "t_pilot_gap": begin pilot_gap = new(env); return pilot_gap; end
