@@ -379,8 +379,8 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     int good = word_at(s, t - LOCK_WORD)->locked && s->count == INTERVAL &&
                mh_asr(s->dispersion, 11) < now->cma_threshold;
 
-    if (s->degenerate && (now->mode == MODE_AUTO || now->mode == MODE_DD) && !align_busy && s->last_load < s->checked_clock &&
-        s->checked_clock > t - INTERVAL) {
+    if (s->degenerate && (now->mode == MODE_AUTO || now->mode == MODE_DD) && !align_busy &&
+        s->last_load < s->checked_clock && s->checked_clock > t - INTERVAL) {
       reseed = 1;
       for (int tap = 0; tap < MH_NUM_TAPS; tap++) {
         int xy = 1 * MH_NUM_TAPS + (MH_NUM_TAPS - 1 - tap), xx = 0 * MH_NUM_TAPS + (MH_NUM_TAPS - 1 - tap);

@@ -406,7 +406,8 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
       const mh_cfg_t *before = &word_at(a, n - 1)->cfg;
       int mass = n > 0 && a->ref_live && w->cfg.skew[ref] != before->skew[ref];
       for (int sc = 0; sc < a->num_sc && mass; sc++)
-        if (sc != ref && a->weight[sc] != 0 && !excluded[sc] && w->cfg.enable[sc] && w->cfg.skew[sc] == before->skew[sc])
+        if (sc != ref && a->weight[sc] != 0 && !excluded[sc] && w->cfg.enable[sc] &&
+            w->cfg.skew[sc] == before->skew[sc])
           mass = 0;
       a->quiet_restart = mass ? ref : -1;
     }

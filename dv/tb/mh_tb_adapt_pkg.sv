@@ -1393,8 +1393,10 @@ package mh_tb_adapt_pkg;
     function bit rows_moved(int t);
       for (int row = ROW_YX; row <= ROW_YY; row++)
         for (int tap = 0; tap < NUM_TAPS; tap++)
-          if (mh_adapt_probe("adapt_state_re", t - 1, VICTIM, row, tap) != mh_adapt_probe("adapt_state_re", t - 2, VICTIM, row, tap) ||
-              mh_adapt_probe("adapt_state_im", t - 1, VICTIM, row, tap) != mh_adapt_probe("adapt_state_im", t - 2, VICTIM, row, tap))
+          if (mh_adapt_probe("adapt_state_re", t - 1, VICTIM, row, tap) !=
+                  mh_adapt_probe("adapt_state_re", t - 2, VICTIM, row, tap) ||
+              mh_adapt_probe("adapt_state_im", t - 1, VICTIM, row, tap) !=
+                  mh_adapt_probe("adapt_state_im", t - 2, VICTIM, row, tap))
             return 1;
       return 0;
     endfunction

@@ -1292,7 +1292,7 @@ package mh_tb_tests_pkg;
         return;
       end
       step = quarter_distance(after - baseline);
-      env.note($sformatf("sc %0d restored on word %0d at pi/4 - %0d LSB: offset %0d to %0d, %0d LSB off, common phase step %0d LSB",
+      env.note($sformatf("sc %0d restored on word %0d at pi/4 - %0d LSB: offset %0d to %0d, %0d LSB off, step %0d LSB",
                          victim, commit_word, below, offset_before, offset_after, miss, step));
       if (step > PHASE_STEP_LIMIT || step < -PHASE_STEP_LIMIT)
         env.error($sformatf("sc %0d, pi/4 - %0d LSB: common phase moved %0d LSB across the restore", victim, below, step));
@@ -1431,8 +1431,9 @@ package mh_tb_tests_pkg;
         end
         moves = "";
         for (int sc = 1; sc < env.num_sc; sc++) moves = {moves, $sformatf(" %0d", last_move[sc])};
-        env.note($sformatf("PREF_REF %0d: noise on the others from word %0d to %0d, load of sc 0 on word %0d, their offsets last moved in words%s",
-                           PREFERRED[k], first, first + NOISE_WORDS, env.last_commit_word, moves));
+        env.note($sformatf("PREF_REF %0d: noise on the others from word %0d to %0d, load of sc 0 on word %0d",
+                           PREFERRED[k], first, first + NOISE_WORDS, env.last_commit_word));
+        env.note($sformatf("PREF_REF %0d: offsets of the others last moved in words%s", PREFERRED[k], moves));
         if (env.last_commit_word != first + LOAD_AFTER)
           env.error($sformatf("load of sc 0 committed on word %0d, planned for word %0d", env.last_commit_word,
                               first + LOAD_AFTER));
