@@ -144,7 +144,6 @@ typedef struct {
   int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
   int restore_pending[MH_NUM_SC], restore_wait[MH_NUM_SC];
   int settle[MH_NUM_SC]; /* settle count, fresh while not zero */
-  int any_settled;
   int unjudged_windows[MH_NUM_SC];
   int quiet_restart; /* subcarrier whose restart flags set no request after a mass skew change, or -1 */
   int settle_end[MH_NUM_SC];
@@ -209,7 +208,7 @@ typedef struct {
   int ramp_left;
   int reference, ref_live;
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC], restore_pending[MH_NUM_SC];
-  int live[MH_NUM_SC], restore_wait[MH_NUM_SC], settle[MH_NUM_SC], any_settled;
+  int live[MH_NUM_SC], restore_wait[MH_NUM_SC], settle[MH_NUM_SC];
   int noisy[MH_NUM_SC], noisy_set[MH_NUM_SC], noisy_clear[MH_NUM_SC];
   int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
   int settle_end[MH_NUM_SC];
@@ -244,13 +243,18 @@ static inline int64_t mh_mod(int64_t v, int64_t m) { int64_t r = v % m; return r
 static inline int mh_sext(uint32_t v, int bits) { return (int)((int32_t)(v << (32 - bits)) >> (32 - bits)); }
 
 /* reference choice of mh_wavg: the preferred subcarrier while settled, else the lowest settled,
-   then the same among live subcarriers; -1 when none is live */
-static inline int mh_pick_reference(int pref, int num_sc, const int *settled, const int *live)
+   then the same among healthy and among live subcarriers; -1 when none is live */
+static inline int mh_pick_reference(int pref, int num_sc, const int *settled, const int *healthy, const int *live)
 {
   if (pref < num_sc && settled[pref])
     return pref;
   for (int sc = 0; sc < num_sc; sc++)
     if (settled[sc])
+      return sc;
+  if (pref < num_sc && healthy[pref])
+    return pref;
+  for (int sc = 0; sc < num_sc; sc++)
+    if (healthy[sc])
       return sc;
   if (pref < num_sc && live[pref])
     return pref;

@@ -41,6 +41,7 @@ static void average(mh_dwavg_t *a, int n)
     double sum = 0.0;
     int contributes = 0;
     for (int sc = 0; sc < a->num_sc; sc++) {
+      w->keep[sc][lane] &= !a->settle[sc];
       if (!w->keep[sc][lane])
         continue;
       sum += a->weight[sc] * w->delta[sc][lane];
@@ -109,7 +110,6 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
   int min_valid = cfg->min_valid > 1 ? cfg->min_valid : 1;
   int fail_need = cfg->fail_count > 1 ? cfg->fail_count : 1;
   int restore_need = cfg->restore_count > 1 ? cfg->restore_count : 1;
-  int any_settled = 0;
 
   b->reference_before = a->reference;
 
@@ -166,7 +166,6 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
     b->settled[sc] = b->healthy[sc] && !a->settle[sc];
-    any_settled |= b->settled[sc];
     b->active[sc] = b->settled[sc] && !low;
     a->live[sc] = b->live[sc];
     a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
@@ -177,12 +176,11 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     if (a->restore_wait[sc] == 0)
       a->restore_pending[sc] = 0;
   }
-  a->any_settled = any_settled;
 }
 
 static void choose_reference(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t)
 {
-  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->settled, b->live);
+  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->settled, b->healthy, b->live);
 
   if (found >= 0)
     a->reference = found;
@@ -252,7 +250,7 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
     for (int sc = 0; sc < a->num_sc; sc++)
       for (int lane = 0; lane < MH_NUM_LANES; lane++) {
         int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
-                       (a->settle[sc] && a->any_settled) || t <= a->settle_end[sc];
+                       t <= a->settle_end[sc];
         int usable = ((w->lane_valid[sc] >> lane) & 1) && w->cfg.enable[sc];
         w->usable[sc][lane] = usable;
         if (usable && w->quality[sc][lane] > w->cfg.var_threshold) {
@@ -270,10 +268,13 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
       if (can[ref] && a->weight[ref] != 0.0)
         anchor = ref;
       for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
-        if (sc != ref && can[sc] && a->weight[sc] != 0.0)
+        if (sc != ref && can[sc] && a->weight[sc] != 0.0 && !a->settle[sc])
           anchor = sc;
       if (anchor < 0 && can[ref])
         anchor = ref;
+      for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
+        if (sc != ref && can[sc])
+          anchor = sc;
       w->anchor_sc[lane] = anchor;
       w->anchor[lane] = anchor >= 0 ? w->v[anchor][lane] : w->psi;
       for (int sc = 0; sc < a->num_sc; sc++) {
