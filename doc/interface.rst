@@ -208,6 +208,8 @@ Commit request during ``rst_n``                   Stays pending and is taken by 
 ``presetn`` with a request pending                The request is dropped
 Coefficient load and adaptation update            The load wins and the update is discarded
 Coefficient load and re-seed                      The load wins and the re-seed is not counted
+Commit of ADAPT_MODE frozen or CMA while the      The alignment is cancelled, and no derotation and no
+alignment after a re-seed waits or runs           restore follow
 Counter increment and clear in one clock          The counter becomes the increment of that clock, 0 or 1
 Failure, weight update and handover at one        Failure first, then the reference is chosen among the
 interval boundary                                 remaining healthy subcarriers, then the new weight vector is

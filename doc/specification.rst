@@ -199,8 +199,10 @@ A commit on word M that changes ADAPT_MODE changes the mode in use in clock
 M + 1. ``acquiring``, ``tracking`` and the mode on the status bus are decoded
 from the active configuration and the registered CMA or DD-LMS phase without
 a further register, so they also change in clock M + 1, and a status read
-shows the new mode from clock M + 2. A testbench must sample them after the
-inputs of the clock are applied.
+shows the new mode from clock M + 2. ``acquiring`` to mh_wavg is decoded in
+the same way and is also raised after a re-seed (see `Adaptation state`_). A
+testbench must sample these signals after the inputs of the clock are
+applied.
 
 Update
 ~~~~~~
@@ -427,7 +429,9 @@ under CMA. Two identical rows give the same output and error, take the same
 update and stay identical, so a subcarrier loaded or left degenerate in the
 CMA phase would otherwise carry its degenerate rows into DD-LMS. A subcarrier
 configured to frozen or CMA is not re-seeded, and its taps change only by its
-own update and by loads.
+own update and by loads. A configured mode of frozen or CMA therefore cancels
+a waiting or running alignment, as a load does (see `Loads and meeting
+points`_).
 
 After a re-seed at boundary B an alignment waits and starts at boundary
 B + 48, the third after the re-seed. The re-seeded rows are used from word
@@ -436,7 +440,8 @@ degenerate rows, and the two intervals that end at B + 32 and B + 48 hold
 only words of the re-seeded rows. The alignment then measures exactly these
 two intervals. The wait counts boundaries whatever the mode in use, so the
 alignment also starts at B + 48 after a change of phase in either direction
-at B or in the wait, unless a load cancels it.
+at B or in the wait, unless a load or a configured mode of frozen or CMA
+cancels it.
 
 Loads and meeting points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -447,6 +452,17 @@ every subcarrier whose load bit is set in that commit takes
 datapath reset is a commit on word 0 with every load bit set. A load wins over
 everything else in its clock and resets the subcarrier's adaptation control.
 
+A waiting or running alignment is also cancelled at the end of every clock in
+which the configured mode of the subcarrier is frozen or CMA, so a commit on
+word M that configures one of these modes cancels it at the end of clock
+M + 1. The coefficients are not replaced. Rows YX and YY are still held in
+clock M + 1 when the alignment runs, and from clock M + 2 they take the
+ordinary update of the mode in use of clock n + 21. No alignment starts in
+clock M + 1, even when it is the boundary that ends the wait, and no
+derotation is made in it, even when it is the last clock of the running
+alignment, so no restore follows. No re-seed can be made either, because the
+configured mode of the boundary clock rules it out.
+
 =======================================  ===============================================
 Requests that meet                       Outcome
 =======================================  ===============================================
@@ -454,6 +470,9 @@ Load and update                          The load wins and the update is discard
 Load and re-seed                         The load wins, the re-seed is not made and not
                                          counted
 Load and a waiting or running alignment  The alignment is cancelled
+Configured mode frozen or CMA and a      The alignment is cancelled at the end of the
+waiting or running alignment             clock without a start, a derotation or a
+                                         restore in that clock
 Load in automatic mode                   The subcarrier returns to the CMA phase with a
                                          count of zero
 Automatic change to DD-LMS while an      The alignment goes on waiting and starts at
@@ -484,10 +503,24 @@ mh_eq equalizes word t - 1 and every later word with the changed
 coefficients (see `mh_eq`_), and word t - 1 reaches the mh_wavg input in
 clock t + 21, 20 clocks after the ``restore`` pulse. A re-seed is followed
 80 clocks later by the restore of its alignment, and an automatic change to
-DD-LMS that starts an alignment 32 clocks later, unless a load cancels the
-alignment first. mh_wavg treats a restored subcarrier as its own
+DD-LMS that starts an alignment 32 clocks later, unless a load or a
+configured mode of frozen or CMA cancels the alignment first. mh_wavg treats
+a restored subcarrier as its own
 section describes (weight zero, offset re-initialized and refined, neither an
 anchor nor a preferred reference until that is done).
+
+After a re-seed at boundary B, ``acquiring`` is also high in clocks B + 1 to
+B + 81, up to and including the clock of the restore pulse that ends the
+alignment. A cancelled alignment ends this at the end of the clock that
+cancels it (a load, or a configured mode of frozen or CMA). The rows of a
+re-seeded subcarrier are not aligned until the end of clock B + 80, and the
+words equalized before that carry a second polarization whose phase the
+derotation will move. mh_wavg keeps the subcarrier RESTORING and excluded in
+these clocks, so its offset is not re-initialized from them, and the restore
+pulse in B + 81 starts the only wait that counts. The decision clock of
+mh_wavg does not see a restore pulse of its own clock as a pending request,
+which is why the level also covers clock B + 81. ``acquiring`` on the status
+bus and the ACQUIRING field of SC_STATE show only the mode in use.
 
 Status
 ~~~~~~
