@@ -28,6 +28,7 @@ module mh_eq_adapt
   logic [2:0] check_sc;
   logic degenerate;
   logic [NUM_SC-1:0][MODE_W-1:0] mode;
+  logic [NUM_SC-1:0] reseed_align;
 
   // commit marker in the equalizer input register
   always_ff @(posedge clk) begin
@@ -99,10 +100,11 @@ module mh_eq_adapt
         .pair        (coef_if.pair[sc]),
         .mode        (mode[sc]),
         .restore     (adapt_if.restore[sc]),
-        .reseed_pulse(status_if.reseed[sc])
+        .reseed_pulse(status_if.reseed[sc]),
+        .reseed_align(reseed_align[sc])
     );
 
-    assign adapt_if.acquiring[sc]  = mode[sc] == MODE_CMA;
+    assign adapt_if.acquiring[sc]  = mode[sc] == MODE_CMA || reseed_align[sc];
     assign status_if.acquiring[sc] = mode[sc] == MODE_CMA;
     assign status_if.tracking[sc]  = mode[sc] == MODE_DD;
   end

@@ -22,7 +22,8 @@ module mh_eq_adapt_control
     output logic              align_start,
     output logic              align_write,
     output logic              restore,
-    output logic              reseed_pulse
+    output logic              reseed_pulse,
+    output logic              reseed_align
 );
 
   localparam int TIMER_W = $clog2(ADAPT_ALIGN_CLOCKS);
@@ -48,7 +49,7 @@ module mh_eq_adapt_control
   logic [ADAPT_COUNT_W-1:0] count_target;
   logic switch_to_dd;
   logic fall_back;
-  logic reseed_mode;
+  logic align_mode;
   logic wait_done;
 
   // mode in use
@@ -70,15 +71,17 @@ module mh_eq_adapt_control
   assign fall_back = boundary && automatic_mode && dd_phase && failed;
 
   // alignment and re-seed requests
+  // A configured frozen or CMA mode cancels the alignment at the end of the clock, so the
+  // derotation is dropped while the rows stay held in that clock.
+  assign align_mode = cfg_mode == MODE_DD || automatic_mode;
   assign hold = align_state == ALIGN_RUN;
-  assign align_write = hold && align_timer == TIMER_W'(ADAPT_ALIGN_CLOCKS - 1);
-  assign reseed_mode = cfg_mode == MODE_DD || automatic_mode;
-  assign reseed = boundary && !load && reseed_pending && reseed_mode && align_state == ALIGN_IDLE;
+  assign align_write = hold && align_mode && align_timer == TIMER_W'(ADAPT_ALIGN_CLOCKS - 1);
+  assign reseed = boundary && !load && reseed_pending && align_mode && align_state == ALIGN_IDLE;
 
   // A change to DD-LMS at a re-seed or during its wait leaves the alignment to the end of the wait,
   // because the cross sums until then still hold words of the degenerate rows.
   assign wait_done = align_state == ALIGN_WAIT && align_wait == '0;
-  assign align_start = boundary && !load &&
+  assign align_start = boundary && !load && align_mode &&
       (wait_done || (switch_to_dd && align_state == ALIGN_IDLE && !reseed));
 
   always_ff @(posedge clk) begin
@@ -103,7 +106,7 @@ module mh_eq_adapt_control
       align_state <= ALIGN_IDLE;
       align_timer <= '0;
       align_wait  <= '0;
-    end else if (load) begin
+    end else if (load || !align_mode) begin
       align_state <= ALIGN_IDLE;
       align_timer <= '0;
       align_wait  <= '0;
@@ -136,6 +139,20 @@ module mh_eq_adapt_control
     end else begin
       if (check_sample) check_armed <= 1'b1;
       if (check_result && check_armed && degenerate) reseed_pending <= 1'b1;
+    end
+  end
+
+  // Rows re-seeded but not yet aligned count as acquiring up to the clock of the restore that
+  // ends the alignment, because the averaging does not see a request in its own decision clock.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reseed_align <= 1'b0;
+    end else if (load || !align_mode) begin
+      reseed_align <= 1'b0;
+    end else if (reseed) begin
+      reseed_align <= 1'b1;
+    end else if (align_state == ALIGN_IDLE) begin
+      reseed_align <= 1'b0;
     end
   end
 

@@ -31,7 +31,8 @@ module mh_eq_adapt_sc
     output coef_pair_set_t              pair,
     output logic           [MODE_W-1:0] mode,
     output logic                        restore,
-    output logic                        reseed_pulse
+    output logic                        reseed_pulse,
+    output logic                        reseed_align
 );
 
   sample_t [NUM_POL-1:0][ADAPT_WINDOW-1:0] window;
@@ -123,7 +124,8 @@ module mh_eq_adapt_sc
       .align_start  (align_start),
       .align_write  (align_write),
       .restore      (restore),
-      .reseed_pulse (reseed_pulse)
+      .reseed_pulse (reseed_pulse),
+      .reseed_align (reseed_align)
   );
 
   // second row rotation

@@ -18,7 +18,8 @@ module mh_eq_adapt_checker
     input logic                        boundary,
     input logic                        align_start,
     input logic                        restore,
-    input logic                        reseed_pulse
+    input logic                        reseed_pulse,
+    input logic                        reseed_align
 );
 
   localparam int PAIR_W = COEF_W + 1;
@@ -31,6 +32,10 @@ module mh_eq_adapt_checker
   logic reseed_q;
   logic align_write_q;
   logic [MODE_W-1:0] mode_q;
+  logic align_mode;
+  logic align_mode_q;
+  logic restore_q;
+  logic reseed_align_q;
   logic locked_q;
   logic [1:0] boundaries_since_reseed;
   coef_set_t load_coef_q;
@@ -46,10 +51,15 @@ module mh_eq_adapt_checker
     reseed_q <= reseed;
     align_write_q <= align_write;
     mode_q <= mode;
+    align_mode_q <= align_mode;
+    restore_q <= restore;
+    reseed_align_q <= reseed_align;
     locked_q <= locked;
     load_coef_q <= load_coef;
     coef_q <= coef;
   end
+
+  assign align_mode = cfg_mode == MODE_DD || cfg_mode == MODE_AUTO;
 
   // coefficient sums for the three-multiply product
   for (genvar row = 0; row < NUM_ROWS; row++) begin : g_row
@@ -110,9 +120,29 @@ module mh_eq_adapt_checker
   a_restore_after_alignment :
   assert property (@(posedge clk) disable iff (!rst_n) align_write && !load |=> restore);
 
+  // a configured frozen or CMA mode cancels the alignment
+  a_alignment_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) align_start || align_write |-> align_mode);
+
+  a_alignment_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n) was_running && hold |-> align_mode_q);
+
+  // re-seeded rows count as acquiring until the restore of their alignment
+  a_reseed_align_set :
+  assert property (@(posedge clk) disable iff (!rst_n) reseed |=> reseed_align);
+
+  a_reseed_align_restore :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_running && reseed_align_q && align_write_q && !load_q |-> reseed_align && restore);
+
+  a_reseed_align_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_running && reseed_align_q && !reseed_align |->
+      load_q || !align_mode_q || (restore_q && !hold_q));
+
   // the alignment after a re-seed measures only intervals of the re-seeded rows
   always_ff @(posedge clk) begin
-    if (!rst_n || load) begin
+    if (!rst_n || load || !align_mode) begin
       boundaries_since_reseed <= '1;
     end else if (reseed) begin
       boundaries_since_reseed <= '0;
@@ -144,5 +174,6 @@ bind mh_eq_adapt_sc mh_eq_adapt_checker u_eq_adapt_checker (
     .boundary    (boundary),
     .align_start (align_start),
     .restore     (restore),
-    .reseed_pulse(reseed_pulse)
+    .reseed_pulse(reseed_pulse),
+    .reseed_align(reseed_align)
 );
