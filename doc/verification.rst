@@ -446,7 +446,9 @@ unit_eq_adapt        mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), ran
                      mode, ``acquiring`` and ``tracking`` compared in every clock after its inputs
                      are applied, then zero samples with taps loaded at +100 and -100 under
                      LEAK_SHIFT 15 and 6, every mirrored pair of coefficients summing to 0 or -1
-                     in every clock and decayed to 15 to 35 after 1,500 updates at LEAK_SHIFT 6
+                     in every clock and decayed to 15 to 35 after 1,500 updates at LEAK_SHIFT 6.
+                     The run fails unless a configured frozen or CMA mode cancels an alignment
+                     and a re-seed raises ``acquiring`` beyond the CMA phase
 ===================  ===============================================================================
 
 The adaptation tests at NUM_SC = 8 and seed 1, from random initial state, are

@@ -72,6 +72,20 @@ module tb_eq_adapt
 
   always #1 clk = ~clk;
 
+  // alignments cancelled by a configured frozen or CMA mode, and clocks of acquiring after a re-seed
+  int cancelled[NUM_SC];
+  int reseed_acquiring[NUM_SC];
+
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_cover
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (dut.g_sc[sc].u_sc.u_control.align_state != 0 && !dut.g_sc[sc].u_sc.u_control.align_mode)
+          cancelled[sc]++;
+        if (adapt_bus.acquiring[sc] && status_bus.mode[sc] != MODE_CMA) reseed_acquiring[sc]++;
+      end
+    end
+  end
+
   // stimulus of every word, drawn ahead of its use
   int valid[RING][NUM_SC];
   int x_re[RING][NUM_SC][16];
@@ -393,6 +407,10 @@ module tb_eq_adapt
     end
     $display("unit_eq_adapt: %0d taps compared over %0d clocks, %0d restore pulses, %0d mirrored leak pairs",
              compared, TOTAL_WORDS, loads, leak_checked);
+    $display("unit_eq_adapt: %0d alignments cancelled by the configured mode, %0d clocks of acquiring after a re-seed",
+             cancelled.sum(), reseed_acquiring.sum());
+    if (cancelled.sum() == 0) error("no alignment was cancelled by a configured frozen or CMA mode");
+    if (reseed_acquiring.sum() == 0) error("acquiring never raised by a re-seed");
     if (errors == 0) $display("unit_eq_adapt PASSED");
     else $display("unit_eq_adapt FAILED with %0d errors", errors);
     $finish;
