@@ -33,6 +33,7 @@ typedef struct {
   int mu_cma, mu_dd, leak_shift;
   int cma_radius, cma_threshold, cma_intervals, degen_threshold;
   int mode_in_use;
+  int acquiring;
   int restore;
   int reseeds;
   int coef_re[MH_NUM_COEF], coef_im[MH_NUM_COEF];
@@ -56,6 +57,7 @@ typedef struct {
   int checked_clock;
   int last_load;
   int reseed_pulse;
+  int reseed_align;
   int reseeds;
   int clear_pending;
   int restore_next;
@@ -274,6 +276,8 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
   int64_t new_re[MH_NUM_COEF], new_im[MH_NUM_COEF];
   int held = s->align == ALIGN_RUNNING && t <= s->align_end;
   int align_busy = held || s->align == ALIGN_WAITING;
+  int align_idle = s->align == ALIGN_IDLE;
+  int align_mode = cfg->adapt_mode[sc] == MODE_AUTO || cfg->adapt_mode[sc] == MODE_DD;
   int reseed = 0;
 
   /* configuration of this clock */
@@ -290,6 +294,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     s->good_count = 0;
   }
   now->mode_in_use = mode_in_use(s, now->mode);
+  now->acquiring = now->mode_in_use == MODE_CMA || s->reseed_align;
   now->restore = s->restore_next;
   s->restore_next = 0;
 
@@ -361,7 +366,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
   }
 
   /* end of a running alignment */
-  if (s->align == ALIGN_RUNNING && t == s->align_end) {
+  if (align_mode && s->align == ALIGN_RUNNING && t == s->align_end) {
     int c, sn;
     mh_model_phasor(s->alpha, &c, &sn);
     for (int k = 2 * MH_NUM_TAPS; k < MH_NUM_COEF; k++) {
@@ -426,6 +431,16 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     s->degenerate = 0;
   }
 
+  /* a configured mode of frozen or CMA cancels the alignment at the end of the clock */
+  if (!align_mode)
+    s->align = ALIGN_IDLE;
+  if (load || !align_mode)
+    s->reseed_align = 0;
+  else if (reseed)
+    s->reseed_align = 1;
+  else if (align_idle)
+    s->reseed_align = 0;
+
   /* a load wins over everything else in its clock */
   if (load) {
     for (int c = 0; c < MH_NUM_COEF; c++) {
@@ -482,7 +497,7 @@ int mh_adapt_acquiring(int clock, int sc)
   s = &scs[sc];
   if (clock < 0 || clock > s->clock || clock <= s->clock - CLOCK_RING)
     return -1;
-  return clock_at(s, clock)->mode_in_use == MODE_CMA;
+  return clock_at(s, clock)->acquiring;
 }
 
 int mh_adapt_restore(int clock, int sc)
@@ -550,6 +565,7 @@ int mh_adapt_probe(const char *name, int word, int sc, int row, int tap)
   if (!strcmp(name, "adapt_state_im")) return (int)c->state_im[index];
   if (!strcmp(name, "adapt_mode")) return c->mode_in_use;
   if (!strcmp(name, "adapt_reseeds")) return c->reseeds;
+  if (!strcmp(name, "adapt_acquiring")) return c->acquiring;
   return 0;
 }
 

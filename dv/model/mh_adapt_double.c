@@ -28,6 +28,7 @@ typedef struct {
 
 typedef struct {
   int mode_in_use;
+  int acquiring;
   int restore;
 } dclock_t;
 
@@ -45,6 +46,7 @@ typedef struct {
   int degenerate;
   int checked_clock;
   int restore_next;
+  int reseed_align;
   int reseeds;
   dword_t words[WORD_RING];
   dclock_t clocks[CLOCK_RING];
@@ -159,6 +161,9 @@ void mh_dadapt_clock(int t, int sc, int failed)
   int boundary = mh_mod(t, INTERVAL) == INTERVAL - 1;
   int held = s->align == ALIGN_RUNNING && t <= s->align_end;
   int align_busy = held || s->align == ALIGN_WAITING;
+  int align_idle = s->align == ALIGN_IDLE;
+  int align_mode = mode == MODE_AUTO || mode == MODE_DD;
+  int reseed = 0;
   double complex next[MH_NUM_COEF];
 
   if (mode != MODE_AUTO) {
@@ -166,6 +171,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
     s->good_count = 0;
   }
   now->mode_in_use = mode == MODE_AUTO ? (s->dd_phase ? MODE_DD : MODE_CMA) : mode;
+  now->acquiring = now->mode_in_use == MODE_CMA || s->reseed_align;
   now->restore = s->restore_next;
   s->restore_next = 0;
 
@@ -210,7 +216,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
   }
 
   /* end of a running alignment */
-  if (s->align == ALIGN_RUNNING && t == s->align_end) {
+  if (align_mode && s->align == ALIGN_RUNNING && t == s->align_end) {
     for (int c = 2 * MH_NUM_TAPS; c < MH_NUM_COEF; c++)
       next[c] = clamp_complex(s->h[c] * cexp(-2.0 * M_PI * I * s->alpha), STATE_LIMIT);
     s->align = ALIGN_IDLE;
@@ -218,7 +224,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
   }
 
   if (boundary) {
-    int start_align = 0, reseed = 0;
+    int start_align = 0;
     int good = t >= LOCK_WORD && locked_ring[mh_mod(t - LOCK_WORD, WORD_RING)] && s->count == INTERVAL && s->dispersion / 2048.0 < dcfg.cma_threshold;
 
     if (s->degenerate && (mode == MODE_AUTO || mode == MODE_DD) && !align_busy && s->checked_clock > t - INTERVAL) {
@@ -263,6 +269,16 @@ void mh_dadapt_clock(int t, int sc, int failed)
     s->degenerate = 0;
   }
 
+  /* a configured mode of frozen or CMA cancels the alignment at the end of the clock */
+  if (!align_mode)
+    s->align = ALIGN_IDLE;
+  if (!align_mode)
+    s->reseed_align = 0;
+  else if (reseed)
+    s->reseed_align = 1;
+  else if (align_idle)
+    s->reseed_align = 0;
+
   memcpy(s->h, next, sizeof next);
 }
 
@@ -272,7 +288,7 @@ void mh_dadapt_taps(int sc, double complex *h)
     memcpy(h, dscs[sc].h, sizeof dscs[sc].h);
 }
 
-int mh_dadapt_acquiring(int clock, int sc) { return dclock_at(&dscs[sc], clock)->mode_in_use == MODE_CMA; }
+int mh_dadapt_acquiring(int clock, int sc) { return dclock_at(&dscs[sc], clock)->acquiring; }
 
 int mh_dadapt_restore(int clock, int sc) { return dclock_at(&dscs[sc], clock)->restore; }
 
