@@ -319,12 +319,21 @@ package mh_tb_pkg;
     bit [7:0] probe;
     int chan_i[16];
     int chan_q[16];
+    int chan_words[NUM_SC_MAX];
+    int chan_base[NUM_SC_MAX];
+    bit was_running;
 
     function new(int num_sc, mh_rng rng);
       this.num_sc = num_sc;
       this.rng = rng;
       silent = '0;
       probe = '0;
+    endfunction
+
+    function void new_channel(int seed);
+      mh_chan_init(num_sc, seed);
+      chan_words = '{default: 0};
+      chan_base = '{default: 0};
     endfunction
 
     function int junk_pilot();
@@ -346,6 +355,10 @@ package mh_tb_pkg;
     function void next(bit running, mh_word word);
       int valid;
       int pilot;
+      // The channel keeps its own word count through a datapath reset, while the testbench counts
+      // again from word 0, so the channel word of word 0 is kept for the phase lookups.
+      if (running && !was_running) chan_base = chan_words;
+      was_running = running;
       for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
         if (sc >= num_sc) begin
           word.valid[sc] = 0;
@@ -360,6 +373,7 @@ package mh_tb_pkg;
           junk(word, sc, 0);
         end else begin
           mh_chan_word(sc, valid, pilot, chan_i, chan_q);
+          chan_words[sc]++;
           word.valid[sc] = probe[sc] ? 1 : valid;
           word.pilot[sc] = pilot;
           for (int s = 0; s < 16; s++) begin
@@ -691,7 +705,7 @@ package mh_tb_pkg;
         any_valid = 0;
         for (int sc = 0; sc < env.num_sc; sc++) any_valid |= env.predictor.input_valid[sc][source_word%RING];
         if (!any_valid) continue;
-        difference = int'(env.vif.common_phase[l]) - phase_word(mh_chan_true_phase_at(env.truth_sc, symbol)) +
+        difference = int'(env.vif.common_phase[l]) - phase_word(mh_chan_true_phase_at(env.truth_sc, symbol + 4 * env.source.chan_base[env.truth_sc])) +
                      int'(nco_phase[source_word%RING][symbol%4]);
         if (count == 0) anchor = difference;
         sum += quarter_distance(difference - anchor);
@@ -931,7 +945,7 @@ package mh_tb_pkg;
       this.test_name = test_name;
       rng = new(seed);
       source = new(num_sc, rng);
-      mh_chan_init(num_sc, seed);
+      source.new_channel(seed);
       model = new(num_sc);
       vif.rst_n = 0;
       vif.presetn = 0;
