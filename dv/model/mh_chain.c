@@ -659,6 +659,7 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
     if (!strcmp(name, "psi")) return aw->psi;
     if (!strcmp(name, "anchor")) return aw->anchor[lane];
     if (!strcmp(name, "anchor_sc")) return aw->anchor_sc[lane];
+    if (!strcmp(name, "ref_ready")) return aw->ref_ready[lane];
     if (!strcmp(name, "delta")) return aw->delta[sc][lane];
     if (!strcmp(name, "keep")) return aw->keep[sc][lane];
     if (!strcmp(name, "common_phase")) return aw->phi[lane];

@@ -80,6 +80,7 @@ typedef struct {
   int psi;
   int anchor[MH_NUM_LANES];
   int anchor_sc[MH_NUM_LANES]; /* subcarrier that anchors the lane, -1 for Psi */
+  int ref_ready[MH_NUM_LANES];  /* the reference could anchor the lane but for its exclusion */
   int usable[MH_NUM_SC][MH_NUM_LANES];
   int ok[MH_NUM_SC][MH_NUM_LANES];
   int keep[MH_NUM_SC][MH_NUM_LANES];

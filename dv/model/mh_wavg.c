@@ -432,6 +432,9 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
         if (sc != ref && can[sc])
           anchor = sc;
       w->anchor_sc[lane] = anchor;
+      w->ref_ready[lane] = w->usable[ref][lane] && w->quality[ref][lane] <= w->cfg.outlier_quality &&
+                           w->quality[ref][lane] <= w->cfg.var_threshold && !a->noisy[ref] && a->live[ref] &&
+                           !a->high[ref];
       w->anchor[lane] = anchor >= 0 ? w->v[anchor][lane] : w->psi;
       for (int sc = 0; sc < a->num_sc; sc++) {
         int delta = wrap_quarter(w->v[sc][lane] - w->anchor[lane]);
