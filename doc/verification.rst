@@ -229,6 +229,27 @@ t_fo_wander            at the Es/N0 of the accuracy target (14.6 dB) and 150 kHz
                        channel's offset at most 0.5 MHz, and lock within 9,000 words
 t_skew_reference       four skew changes on the reference, with the channel skew changed at the
                        marker word, pilot sync restarts, no slip counted
+t_restore_pi4          the reference and another subcarrier restored with a channel phase step
+                       that puts their deviation at pi/4 less 0, 8, 32 and 64 LSB (minimum 2),
+                       the common phase as a 64-word mean against the channel moves at most
+                       pi/32 across each restore
+t_fresh_drop           loads of subcarriers 1 and 2, then the reference loses valid for 600
+                       words at four points of their fresh window (minimum 3), every step of
+                       the common phase within pi/32
+t_fresh_reference      a load of the reference committed while every other enabled subcarrier is
+                       fresh after coming back from FAILED, with PREF_REF 0 and 7 (minimum 2),
+                       every step of the common phase within pi/32
+t_mass_skew_ramp       the highest subcarrier turns to noise 80 to 112 words before a commit
+                       that changes the skew of every other subcarrier, so that it fails 4 to 45
+                       clocks before the marker with its weight still ramping out (minimum 3),
+                       no lane anchored on Psi while the reference could anchor it, at least one
+                       failure inside that range, every step within pi/32
+t_restore_burst        a load of subcarrier 1 after a channel phase step of 128, 256 and 384 LSB,
+                       with noise alone on exactly the 16 words of the window that refines its
+                       offset (minimum 2), the offset after the refinement within pi/32 of the
+                       step modulo a quarter turn, the common phase as a 64-word mean against
+                       the channel within pi/32 of its value before the weight is applied, over
+                       the four windows after it
 model_selftest         the model's own checks, run as one more result of ``make test``
 =====================  ===========================================================================
 
@@ -411,7 +432,11 @@ Test                 Stimulus and checks
 t_regs               header against the register map and the model's reset values, reset values
                      during ``rst_n``, each field alone, reserved bits, byte strobes, errors on
                      every unmapped and misaligned address, COMMIT request and load mask,
-                     COUNT_CLEAR
+                     COUNT_CLEAR. At one and two subcarriers, where its commit loads every
+                     enabled subcarrier, every hold of the common phase by a restore is
+                     checked against the channel after its release, and from the release to
+                     the next commit no lane may be anchored on Psi while the reference is
+                     live and its lane could anchor but for an exclusion
 t_cma                CMA from identity taps at 30 MHz under a rotation drawn from the seed,
                      crosstalk below 0.1
 t_auto_switch        automatic mode from identity taps with a 45 degree X/Y phase difference, a
@@ -439,6 +464,20 @@ t_adapt_delay        one valid word after silence, loop delay on the update prob
 t_reference_late     the preferred reference acquires from identity taps while the others run
                      DD-LMS, then a load on it while it is the reference, both restored before it
                      anchors the phase again
+t_reseed_wait        five re-seeds of subcarrier 2 by a degenerate load in automatic mode, with
+                     CMA_INTERVALS 1, 0 and 2 and the change to DD-LMS inside the wait or at the
+                     re-seed (minimum 3). One re-seed counted, restores only at the load, the
+                     re-seed, the change and the end of the one alignment, rows YX and YY held
+                     through the alignment and derotated at its end, ``acquiring`` of the model
+                     high exactly from B + 1 to B + 81, and the offset of the subcarrier held in
+                     every clock from B + 3 to 5 clocks after the first decision that can clear
+                     the request of the alignment's restore. Then, with DEGEN_THRESHOLD 0xFFF and
+                     the other subcarriers frozen so that the subcarrier is re-seeded every 96
+                     clocks, a commit of CMA 49 clocks after a re-seed (alignment running) and
+                     one of frozen 17 clocks after a re-seed (alignment waiting). Each must
+                     cancel the alignment with no restore after the re-seed's own, no further
+                     re-seed, SC_RESEEDS equal to the model, rows held in the cancelling clock
+                     and adapting after it under CMA or held from M + 3 when frozen
 unit_eq_adapt        mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), random words on every
                      input at the clock the schedule of the specification gives for them, commits
                      with random modes, steps, thresholds, loads and degenerate taps, a lock drop

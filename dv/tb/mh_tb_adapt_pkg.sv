@@ -428,11 +428,37 @@ package mh_tb_adapt_pkg;
     int holds_checked;
     int last_checked;
     int largest_move;
+    int anchor_from;
+    int anchor_commit;
+    int anchor_words;
+    int anchor_latest;
+    int psi_lanes;
 
     function new(mh_env env);
       super.new(env, "t_regs");
       release_word = -1;
       last_checked = -1;
+      anchor_from = -1;
+    endfunction
+
+    // From the release of a hold until the next commit, a reference that is live and whose lane
+    // could anchor but for its exclusion must anchor that lane. The commit ends the watch because a
+    // load or skew change it makes excludes the reference from clock M + 3.
+    function void check_anchor(int aligned);
+      if (anchor_from < 0 || aligned < anchor_from) return;
+      if (env.last_commit_word != anchor_commit) begin
+        env.note($sformatf("anchor watched from aligned word %0d for %0d words", anchor_from, anchor_words));
+        anchor_from = -1;
+        return;
+      end
+      anchor_words++;
+      for (int l = 0; l < NUM_LANES; l++)
+        if (mh_model_probe("anchor_sc", aligned, 0, 0, l) < 0 && mh_model_probe("ref_ready", aligned, 0, 0, l) != 0) begin
+          psi_lanes++;
+          if (psi_lanes <= 8)
+            env.error($sformatf("aligned word %0d lane %0d: anchored on psi after the release on word %0d while reference %0d could anchor",
+                                aligned, l, anchor_from, mh_model_probe("reference", aligned, 0, 0, 0)));
+        end
     endfunction
 
     function bit mean_over(int first, int last, output int mean);
@@ -469,6 +495,12 @@ package mh_tb_adapt_pkg;
         if (held_words >= HOLD_WORDS || (held_words > 0 && hold_first <= 0)) begin
           release_first = hold_first;
           release_word = aligned;
+          if (anchor_from >= 0)
+            env.note($sformatf("anchor watched from aligned word %0d for %0d words", anchor_from, anchor_words));
+          anchor_from = aligned;
+          anchor_latest = aligned;
+          anchor_commit = env.last_commit_word;
+          anchor_words = 0;
         end
         held_words = 0;
       end
@@ -494,8 +526,12 @@ package mh_tb_adapt_pkg;
       forever begin
         @(negedge env.vif.clk);
         #0.75;
-        if (env.rst_n_ctl && env.vif.checks_on && env.word - PROBE_PHASE_CLOCK >= 0)
+        if (env.rst_n_ctl && env.vif.checks_on && env.word - PROBE_PHASE_CLOCK >= 0) begin
           check_hold(env.word - PROBE_PHASE_CLOCK);
+          check_anchor(env.word - PROBE_PHASE_CLOCK);
+        end else begin
+          anchor_from = -1;
+        end
       end
     endtask
 
@@ -781,6 +817,9 @@ package mh_tb_adapt_pkg;
         env.note($sformatf("%0d holds of the common phase checked, largest move %0d LSB", holds_checked, largest_move));
         if (last_checked <= load_word)
           env.error($sformatf("no hold of the common phase checked after the load on word %0d", load_word));
+        env.note($sformatf("%0d lanes anchored on psi while the reference could anchor", psi_lanes));
+        if (anchor_latest <= load_word)
+          env.error($sformatf("no release of a hold watched for its anchor after the load on word %0d", load_word));
       end
     endtask
   endclass
@@ -830,7 +869,7 @@ package mh_tb_adapt_pkg;
           env.rst_n_ctl = 0;
           clocks(4);
         end
-        mh_chan_init(env.num_sc, seed + k);
+        env.source.new_channel(seed + k);
         mh_chan_set("linewidth_hz", 150e3);
         mh_chan_set("freq_offset_hz", k == 0 ? -20e6 : 25e6);
         mh_chan_set("pol_theta", thetas[k]);
@@ -872,7 +911,7 @@ package mh_tb_adapt_pkg;
           env.rst_n_ctl = 0;
           clocks(4);
         end
-        mh_chan_init(env.num_sc, seed + k);
+        env.source.new_channel(seed + k);
         mh_chan_set("linewidth_hz", 150e3);
         mh_chan_set("freq_offset_hz", offsets[k]);
         mh_chan_set("pol_theta", theta);
@@ -1383,6 +1422,10 @@ package mh_tb_adapt_pkg;
     localparam int MODEL_BEHIND = 2;
     localparam int INTERVALS[5] = '{1, 0, 2, 0, 1};
     localparam bit DROP[5] = '{1, 1, 1, 0, 0};
+    localparam int RESTORE_CLEAR_CLOCKS = 32;
+    localparam int BOUNDARY_BEHIND = 40;
+    localparam int DECISION_CLOCK = 31;
+    localparam int CANCEL_LEADS[2] = '{49, 17};
 
     function new(mh_env env);
       super.new(env, "t_reseed_wait");
@@ -1401,6 +1444,39 @@ package mh_tb_adapt_pkg;
       return 0;
     endfunction
 
+    // The offset must hold from the re-seed until the first decision that can clear the request of
+    // the alignment's restore. The decisions are taken from the model's boundary words. A decision
+    // up to clock B still moves the offset up to B + 2, so the hold is compared from B + 3.
+    task watch_offset(string label, int boundary);
+      int pulse = boundary + RESEED_WAIT_CLOCKS + ALIGN_CLOCKS + 1;
+      int earliest = pulse + RESTORE_CLEAR_CLOCKS;
+      int first = boundary + 3;
+      int decision = -1;
+      int seen[int];
+      int word;
+      forever begin
+        @(negedge env.vif.clk);
+        #0.75;
+        word = env.word;
+        if (word >= first) seen[word] = int'(env.vif.offset[VICTIM]);
+        if (decision < 0 && word - BOUNDARY_BEHIND + DECISION_CLOCK >= earliest &&
+            mh_model_probe("boundary", word - BOUNDARY_BEHIND, 0, 0, 0) != 0)
+          decision = word - BOUNDARY_BEHIND + DECISION_CLOCK;
+        if (decision >= 0 && word >= decision + 5) break;
+        if (word > earliest + 4 * ADAPT_INTERVAL_WORDS) begin
+          env.error($sformatf("%s: no decision of mh_wavg after clock %0d", label, earliest));
+          return;
+        end
+      end
+      for (int t = first + 1; t <= decision + 5; t++)
+        if (!seen.exists(t) || seen[t] != seen[first]) begin
+          env.error($sformatf("%s: offset of sc %0d moved from %0d in clock %0d, held until clock %0d expected",
+                              label, VICTIM, seen[first], t, decision + 5));
+          return;
+        end
+      env.note($sformatf("%s: offset %0d held in clocks %0d to %0d", label, seen[first], first, decision + 5));
+    endtask
+
     function string list_text(int values[$]);
       string text = "";
       foreach (values[k]) text = {text, $sformatf(" %0d", values[k])};
@@ -1418,6 +1494,7 @@ package mh_tb_adapt_pkg;
       int restores[$];
       int expected[$];
       bit moved[int];
+      bit acquiring[int];
       bit updated = 0;
       int t;
       string label;
@@ -1436,12 +1513,16 @@ package mh_tb_adapt_pkg;
         mh_chan_schedule(VICTIM, "valid", commit_word + 3, 1.0);
       end
       request_commit(8'(1 << VICTIM));
+      fork
+        watch_offset(label, boundary);
+      join_none
       while (env.word < align_start + ALIGN_CLOCKS + WATCH_CLOCKS / 4 + MODEL_BEHIND) begin
         clocks(1);
         t = env.word - MODEL_BEHIND;
         if (t <= commit_word) continue;
         if (mh_adapt_restore(t, VICTIM) > 0) restores.push_back(t);
         moved[t] = rows_moved(t);
+        acquiring[t] = mh_adapt_probe("adapt_acquiring", t - 1, VICTIM, 0, 0) != 0;
         if (switch_boundary < 0 && t > commit_word + 2 && mh_adapt_probe("adapt_mode", t - 1, VICTIM, 0, 0) == int'(MODE_DD))
           switch_boundary = t - 1;
       end
@@ -1480,6 +1561,114 @@ package mh_tb_adapt_pkg;
       if (!moved[align_start + ALIGN_CLOCKS])
         env.error($sformatf("%s: rows YX and YY not derotated at the end of clock %0d", label,
                             align_start + ALIGN_CLOCKS));
+
+      // acquiring to mh_wavg from the re-seed to the alignment's restore, and DD-LMS after it
+      for (t = boundary + 1; t < align_start + ALIGN_CLOCKS + WATCH_CLOCKS / 4; t++)
+        if (acquiring[t] != (t <= align_start + ALIGN_CLOCKS + 1)) begin
+          env.error($sformatf("%s: acquiring %0b in clock %0d, high in clocks %0d to %0d expected", label,
+                              acquiring[t], t, boundary + 1, align_start + ALIGN_CLOCKS + 1));
+          break;
+        end
+    endtask
+
+    // model's view of the victim in every clock, recorded beside the commits of the cancel cases
+    int record_restores[$];
+    bit record_moved[int];
+    bit record_acquiring[int];
+    int record_reseeds[int];
+
+    task record();
+      int t;
+      forever begin
+        @(negedge env.vif.clk);
+        #0.75;
+        t = env.word - MODEL_BEHIND;
+        if (t < 2) continue;
+        if (mh_adapt_restore(t, VICTIM) > 0) record_restores.push_back(t);
+        record_moved[t] = rows_moved(t);
+        record_acquiring[t] = mh_adapt_probe("adapt_acquiring", t - 1, VICTIM, 0, 0) != 0;
+        record_reseeds[t] = mh_adapt_probe("adapt_reseeds", t - 1, VICTIM, 0, 0);
+      end
+    endtask
+
+    // A degenerate threshold near one makes the subcarrier degenerate again after every alignment,
+    // so it is re-seeded every 96 clocks. This places a re-seed shortly before a superframe word,
+    // where the commit of the new mode lands. The other subcarriers are frozen so that they are
+    // not re-seeded.
+    task run_cancel_case(int mode, int lead);
+      string label = $sformatf("%s committed %0d clocks after a re-seed", mode == int'(MODE_FROZEN) ? "frozen" : "CMA", lead);
+      int chain_word;
+      int boundary = -1;
+      int cancel_word;
+      int last_clock;
+      int reseeds_read;
+      int restores[$];
+      int t;
+      for (int sc = 0; sc < env.num_sc; sc++) set_mode(sc, sc == VICTIM ? int'(MODE_DD) : int'(MODE_FROZEN));
+      write(reg_addr_of("DEGEN_CFG"), 32'hFFF);
+      wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+      chain_word = env.word + SUPERFRAME_CLOCKS / 2;
+      request_commit(8'h0);
+      while (env.word <= chain_word) clocks(1);
+      set_mode(VICTIM, mode);
+
+      // commit the new mode on the superframe word that follows a re-seed by the lead
+      while (boundary < 0 && env.word < chain_word + 4 * SUPERFRAME_CLOCKS) begin
+        clocks(1);
+        t = env.word - MODEL_BEHIND;
+        if (record_reseeds.exists(t - 2) && record_reseeds[t - 1] != record_reseeds[t - 2] &&
+            (t - 2 + lead) % SUPERFRAME_CLOCKS == 0)
+          boundary = t - 2;
+      end
+      if (boundary < 0) begin
+        env.error($sformatf("%s: no re-seed %0d clocks before a superframe word", label, lead));
+        return;
+      end
+      cancel_word = boundary + lead;
+      last_clock = boundary + RESEED_WAIT_CLOCKS + ALIGN_CLOCKS + WATCH_CLOCKS / 4;
+      request_commit(8'h0);
+      while (env.word < last_clock + MODEL_BEHIND + 1) clocks(1);
+      foreach (record_restores[k])
+        if (record_restores[k] > boundary && record_restores[k] <= last_clock) restores.push_back(record_restores[k]);
+      if (env.last_commit_word != cancel_word)
+        env.error($sformatf("%s: mode committed on word %0d, planned for word %0d", label, env.last_commit_word,
+                            cancel_word));
+      env.note($sformatf("%s: re-seed boundary %0d, commit on word %0d, restores in%s", label, boundary,
+                         cancel_word, list_text(restores)));
+
+      // the re-seed's own restore only, and no re-seed after the commit
+      if (restores.size() != 1 || restores[0] != boundary + 1)
+        env.error($sformatf("%s: restores in%s, only in %0d expected", label, list_text(restores), boundary + 1));
+      if (record_reseeds[last_clock] != record_reseeds[boundary + 1])
+        env.error($sformatf("%s: %0d re-seeds in the model up to clock %0d, %0d after the re-seed", label,
+                            record_reseeds[last_clock], last_clock, record_reseeds[boundary + 1]));
+      read_reseeds(VICTIM, reseeds_read);
+      if (reseeds_read != (record_reseeds[last_clock] & 'hFFFF))
+        env.error($sformatf("%s: SC_RESEEDS %0d, model %0d", label, reseeds_read, record_reseeds[last_clock]));
+
+      // frozen rows hold from the third clock after the commit, and the rows of a running alignment
+      // are held in the clock that cancels it and adapt under CMA after it
+      if (mode == int'(MODE_FROZEN)) begin
+        for (t = cancel_word + 3; t <= last_clock; t++)
+          if (record_moved[t]) begin
+            env.error($sformatf("%s: rows YX and YY changed in clock %0d", label, t));
+            break;
+          end
+      end else begin
+        bit updated = 0;
+        for (t = boundary + RESEED_WAIT_CLOCKS + 1; t <= cancel_word + 1; t++)
+          if (record_moved[t]) env.error($sformatf("%s: rows YX and YY changed in clock %0d of the alignment", label, t));
+        for (t = cancel_word + 2; t <= boundary + RESEED_WAIT_CLOCKS + ALIGN_CLOCKS; t++) updated |= record_moved[t];
+        if (!updated)
+          env.error($sformatf("%s: rows YX and YY held after the cancel in clock %0d", label, cancel_word + 1));
+      end
+
+      // acquiring to mh_wavg ends with the cancel unless the mode in use is CMA
+      for (t = boundary + 1; t <= last_clock; t++)
+        if (record_acquiring[t] != (mode == int'(MODE_CMA) || t <= cancel_word + 1)) begin
+          env.error($sformatf("%s: acquiring %0b in clock %0d", label, record_acquiring[t], t));
+          break;
+        end
     endtask
 
     task body();
@@ -1499,6 +1688,15 @@ package mh_tb_adapt_pkg;
         run_case(INTERVALS[k], DROP[k]);
         watch(4 * SUPERFRAME_CLOCKS);
       end
+      fork
+        record();
+      join_none
+      run_cancel_case(int'(MODE_CMA), CANCEL_LEADS[0]);
+      watch(SUPERFRAME_CLOCKS);
+      run_cancel_case(int'(MODE_FROZEN), CANCEL_LEADS[1]);
+      write(reg_addr_of("DEGEN_CFG"), reset_of("DEGEN_CFG"));
+      commit(8'h0);
+      watch(SUPERFRAME_CLOCKS);
       clocks(words - env.word);
       check_state();
     endtask

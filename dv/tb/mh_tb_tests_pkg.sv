@@ -115,6 +115,14 @@ package mh_tb_tests_pkg;
         do env.clock(); while (env.word % SUPERFRAME_CLOCKS != position);
     endtask
 
+    // clock of the mh_wavg interval boundaries modulo 16, from the latest boundary word of the model
+    function int boundary_phase();
+      for (int w = env.word - 40; w >= env.word - 60; w--)
+        if (mh_model_probe("boundary", w, 0, 0, 0) != 0) return (w + 28) % 16;
+      env.error($sformatf("word %0d: no mh_wavg interval boundary in the model's last 20 words", env.word));
+      return 0;
+    endfunction
+
     task set_sc_cfg(int sc, int skew, int soft_scale, int mode = 0);
       write(sc_addr(sc, SC_CFG), (mode << 16) | (soft_scale << 8) | skew);
     endtask
@@ -485,7 +493,7 @@ package mh_tb_tests_pkg;
       min_compared = longint'(run_words) * 5 * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
       power_up();
       foreach (offsets[k]) begin
-        mh_chan_init(env.num_sc, seed + k);
+        env.source.new_channel(seed + k);
         mh_chan_set("linewidth_hz", 150e3);
         mh_chan_set("snr_db", 18.0);
         mh_chan_set("freq_offset_hz", offsets[k]);
@@ -518,7 +526,7 @@ package mh_tb_tests_pkg;
       lane_phase_t changed;
       power_up();
       foreach (offsets[k]) begin
-        mh_chan_init(env.num_sc, seed + k);
+        env.source.new_channel(seed + k);
         mh_chan_set("freq_offset_hz", offsets[k]);
         env.source.silent = '1;
         if (k > 0) datapath_reset(4);
@@ -1442,6 +1450,222 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  // The highest subcarrier turns to noise and fails shortly before a commit that changes the skew of
+  // every other subcarrier, so its weight is still ramping out at the commit marker. A failed
+  // subcarrier cannot carry the common phase, so the reference must go on anchoring through its own
+  // skew change. The noise starts at several distances before the commit to place the failure 4 to
+  // 45 clocks before the marker.
+  class t_mass_skew_ramp extends mh_test;
+    localparam int NOISE_BEFORE[5] = '{112, 104, 96, 88, 80};
+    localparam int NOISE_WORDS = 400;
+    localparam int CASE_WORDS = 6 * SUPERFRAME_CLOCKS;
+    localparam int WATCH_WORDS = 192;
+    localparam int MARKER_CLOCK = 22;
+    localparam int LEAD_FIRST = 4;
+    localparam int LEAD_LAST = 45;
+    localparam int SKEW = 8;
+
+    function new(mh_env env);
+      super.new(env, "t_mass_skew_ramp");
+      min_sc = 3;
+    endfunction
+
+    task body();
+      int victim = env.num_sc - 1;
+      int commit_word;
+      int failed_clock;
+      int lead;
+      int weight;
+      int aligned;
+      int psi_lanes;
+      int reference_lanes;
+      int cases_in_range = 0;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      env.channel_follows_skew = 1;
+      env.truth_sc = 0;
+      power_up();
+      program_channel_taps();
+      write(ADDR_FAIL_CFG, 32'h33_2000);
+      release_datapath();
+      acquire();
+      foreach (NOISE_BEFORE[k]) begin
+        wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+        commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+        mh_chan_schedule(victim, "noise_only", commit_word - NOISE_BEFORE[k], 1.0);
+        mh_chan_schedule(victim, "noise_only", commit_word - NOISE_BEFORE[k] + NOISE_WORDS, 0.0);
+        env.symbols.ignore(victim, commit_word - NOISE_BEFORE[k], commit_word - NOISE_BEFORE[k] + NOISE_WORDS + REACQUIRE_WORDS);
+        for (int sc = 0; sc < victim; sc++) set_sc_cfg(sc, k % 2 == 0 ? SKEW : 0, 'h20);
+        request_commit(8'h0);
+
+        // failure of the victim from the model, and the anchor of every lane after the marker
+        failed_clock = -1;
+        weight = -1;
+        psi_lanes = 0;
+        reference_lanes = 0;
+        while (env.word - PROBE_PHASE_CLOCK < commit_word + WATCH_WORDS) begin
+          watch(1);
+          if (failed_clock < 0 && env.word - 40 >= commit_word - NOISE_BEFORE[k] &&
+              mh_model_probe("failed", env.word - 40, victim, 0, 0) != 0)
+            failed_clock = env.word - 40 + 28;
+          aligned = env.word - PROBE_PHASE_CLOCK;
+          if (aligned == commit_word) weight = mh_model_probe("weight", aligned, victim, 0, 0);
+          if (aligned < commit_word) continue;
+          for (int l = 0; l < NUM_LANES; l++) begin
+            if (mh_model_probe("anchor_sc", aligned, 0, 0, l) == mh_model_probe("reference", aligned, 0, 0, 0))
+              reference_lanes++;
+            else if (mh_model_probe("anchor_sc", aligned, 0, 0, l) < 0 && mh_model_probe("ref_ready", aligned, 0, 0, l) != 0) begin
+              if (psi_lanes == 0)
+                env.error($sformatf("aligned word %0d lane %0d: anchored on psi while reference %0d could anchor", aligned, l,
+                                    mh_model_probe("reference", aligned, 0, 0, 0)));
+              psi_lanes++;
+            end
+          end
+        end
+        if (env.last_commit_word != commit_word)
+          env.error($sformatf("skews committed on word %0d, planned for word %0d", env.last_commit_word, commit_word));
+        if (failed_clock < 0) begin
+          env.error($sformatf("sc %0d not failed by noise from word %0d", victim, commit_word - NOISE_BEFORE[k]));
+        end else begin
+          lead = commit_word + MARKER_CLOCK - (failed_clock - 1);
+          if (lead >= LEAD_FIRST && lead <= LEAD_LAST) cases_in_range++;
+          env.note($sformatf("noise on sc %0d from word %0d, failed at decision %0d, %0d clocks before the marker, weight %0d at the marker",
+                             victim, commit_word - NOISE_BEFORE[k], failed_clock - 1, lead, weight));
+        end
+        env.note($sformatf("skew change on word %0d: %0d lanes anchored by the reference, %0d on psi while it could anchor",
+                           commit_word, reference_lanes, psi_lanes));
+        if (psi_lanes > 0)
+          env.error($sformatf("skew change on word %0d: %0d lanes anchored on psi while the reference could anchor", commit_word, psi_lanes));
+        watch_to(commit_word + CASE_WORDS - SUPERFRAME_CLOCKS / 2);
+      end
+      if (cases_in_range == 0)
+        env.error($sformatf("no failure fell %0d to %0d clocks before a commit marker", LEAD_FIRST, LEAD_LAST));
+      watch_to(words);
+    endtask
+  endclass
+
+  // A load restores one subcarrier after a phase step of its channel, and noise alone fills exactly
+  // the window from which its offset is refined. The offset after the refinement must still match
+  // the step, and the common phase must not move when the subcarrier's weight is applied.
+  class t_restore_burst extends mh_test;
+    localparam int TARGETS[3] = '{128, 256, 384};
+    localparam int VICTIM = 1;
+    localparam int CASE_WORDS = 4 * SUPERFRAME_CLOCKS;
+    localparam int CLEAR_CLOCKS = 32;
+    localparam int WINDOW_WORDS = 16;
+    localparam int DEVIATION_WORDS = 30;
+    localparam int WEIGHT_WORD = 42;
+    localparam int MEANS = 4;
+
+    function new(mh_env env);
+      super.new(env, "t_restore_burst");
+      min_sc = 2;
+    endfunction
+
+    function real model_deviation(int sc);
+      int last = env.word - PROBE_PHASE_CLOCK;
+      real sum = 0.0;
+      for (int w = last - DEVIATION_WORDS + 1; w <= last; w++)
+        for (int l = 0; l < NUM_LANES; l++)
+          sum += real'(quarter_distance(mh_model_probe("v", w, sc, 0, l) - mh_model_probe("common_phase", w, 0, 0, l)));
+      return sum / (DEVIATION_WORDS * NUM_LANES);
+    endfunction
+
+    task wait_phase_mean(int aligned, output int mean, output bit valid);
+      while (env.word - PROBE_PHASE_CLOCK < aligned) watch(1);
+      valid = env.invariants.window_mean(aligned, mean);
+    endtask
+
+    // The load's restore pulse in clock M + 2 is cleared by the first decision 32 clocks later or
+    // more, the next boundary B1 re-initializes the offset, and the interval that ends at B1 + 32
+    // refines it. That interval holds the words whose interval stage is B1 + 17 to B1 + 32. The
+    // weight of the boundary B1 + 32 is applied in clock B1 + 65, to words from B1 + 42 on.
+    task burst_case(int target);
+      int commit_word;
+      int phase;
+      int clear_boundary;
+      int reinit_boundary;
+      int window_first;
+      int offset_before;
+      int offset_refined;
+      int offset_last;
+      int reinit_clock = -1;
+      int miss;
+      int baseline;
+      int after;
+      int pull;
+      int largest = 0;
+      bit baseline_valid;
+      bit after_valid;
+      real deviation;
+      wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+      commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+      phase = boundary_phase();
+      clear_boundary = commit_word + 2 + CLEAR_CLOCKS - 3;
+      clear_boundary += ((phase - clear_boundary) % 16 + 16) % 16;
+      reinit_boundary = clear_boundary + 16;
+      window_first = reinit_boundary + 17 - 28;
+      deviation = model_deviation(VICTIM);
+      offset_before = int'(env.vif.offset[VICTIM]);
+      mh_chan_schedule(VICTIM, "phase_step_rad", 4 * (commit_word - 4), (real'(target) - deviation) / 4096.0 * TWO_PI);
+      mh_chan_schedule(VICTIM, "noise_only", window_first, 1.0);
+      mh_chan_schedule(VICTIM, "noise_only", window_first + WINDOW_WORDS, 0.0);
+      env.symbols.ignore(VICTIM, window_first, window_first + WINDOW_WORDS + REACQUIRE_WORDS);
+      request_commit(8'(1 << VICTIM));
+
+      // the re-initialization must come at the planned boundary for the burst to cover the refinement
+      offset_last = offset_before;
+      while (env.word < reinit_boundary + 32 + 8) begin
+        watch(1);
+        if (reinit_clock < 0 && env.word > commit_word && int'(env.vif.offset[VICTIM]) != offset_last) reinit_clock = env.word;
+        offset_last = int'(env.vif.offset[VICTIM]);
+      end
+      offset_refined = int'(env.vif.offset[VICTIM]);
+      if (env.last_commit_word != commit_word)
+        env.error($sformatf("load committed on word %0d, planned for word %0d", env.last_commit_word, commit_word));
+      if (reinit_clock < reinit_boundary + 4 || reinit_clock > reinit_boundary + 7) begin
+        env.error($sformatf("step %0d LSB: offset of sc %0d first moved in clock %0d, planned after boundary %0d",
+                            target, VICTIM, reinit_clock, reinit_boundary));
+        watch_to(commit_word + CASE_WORDS - SUPERFRAME_CLOCKS / 2);
+        return;
+      end
+      miss = quarter_distance(offset_refined - offset_before - target);
+
+      // common phase against the channel before the weight is applied and in the windows after it
+      wait_phase_mean(reinit_boundary + WEIGHT_WORD - 1, baseline, baseline_valid);
+      for (int k = 1; k <= MEANS; k++) begin
+        wait_phase_mean(reinit_boundary + WEIGHT_WORD + PHASE_MEAN_WORDS * k, after, after_valid);
+        if (!baseline_valid || !after_valid) begin
+          env.error($sformatf("step %0d LSB: common phase not measured around the weight of sc %0d", target, VICTIM));
+          break;
+        end
+        pull = quarter_distance(after - baseline);
+        if (pull > largest || -pull > largest) largest = pull < 0 ? -pull : pull;
+      end
+      env.note($sformatf("step %0d LSB, load on word %0d, noise on words %0d to %0d: offset %0d to %0d, %0d LSB off, largest pull %0d LSB",
+                         target, commit_word, window_first, window_first + WINDOW_WORDS - 1, offset_before, offset_refined,
+                         miss, largest));
+      if (miss > PHASE_STEP_LIMIT || miss < -PHASE_STEP_LIMIT)
+        env.error($sformatf("step %0d LSB: offset of sc %0d %0d LSB off after the refinement", target, VICTIM, miss));
+      if (largest > PHASE_STEP_LIMIT)
+        env.error($sformatf("step %0d LSB: common phase moved %0d LSB as the weight of sc %0d was applied", target, largest,
+                            VICTIM));
+      watch_to(commit_word + CASE_WORDS - SUPERFRAME_CLOCKS / 2);
+    endtask
+
+    task body();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      env.truth_sc = 0;
+      power_up();
+      program_channel_taps();
+      release_datapath();
+      acquire();
+      foreach (TARGETS[k]) burst_case(TARGETS[k]);
+      watch_to(words);
+    endtask
+  endclass
+
   class t_skew_reference extends mh_test;
     function new(mh_env env);
       super.new(env, "t_skew_reference");
@@ -1559,7 +1783,7 @@ package mh_tb_tests_pkg;
       min_compared = longint'(words) * 2 * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
       power_up();
       foreach (offsets[k]) begin
-        mh_chan_init(env.num_sc, seed + k);
+        env.source.new_channel(seed + k);
         mh_chan_set("linewidth_hz", 150e3);
         mh_chan_set("snr_db", 14.6);
         mh_chan_set("freq_offset_hz", offsets[k]);
@@ -1624,6 +1848,8 @@ package mh_tb_tests_pkg;
     t_fresh_drop fresh_drop;
     t_fresh_reference fresh_reference;
     t_skew_reference skew_reference;
+    t_mass_skew_ramp mass_skew_ramp;
+    t_restore_burst restore_burst;
     t_quadrant_start quadrant_start;
     t_pilot_gap pilot_gap;
     t_fo_wander fo_wander;
@@ -1653,6 +1879,8 @@ package mh_tb_tests_pkg;
       "t_fresh_drop": begin fresh_drop = new(env); return fresh_drop; end
       "t_fresh_reference": begin fresh_reference = new(env); return fresh_reference; end
       "t_skew_reference": begin skew_reference = new(env); return skew_reference; end
+      "t_mass_skew_ramp": begin mass_skew_ramp = new(env); return mass_skew_ramp; end
+      "t_restore_burst": begin restore_burst = new(env); return restore_burst; end
       "t_quadrant_start": begin quadrant_start = new(env); return quadrant_start; end
       "t_pilot_gap": begin pilot_gap = new(env); return pilot_gap; end
       "t_fo_wander": begin fo_wander = new(env); return fo_wander; end

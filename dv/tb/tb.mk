@@ -1,7 +1,8 @@
 TESTS := t_smoke t_channel t_random t_valid_gaps t_latency t_commit_skew t_coef_load \
          t_fo_lock t_fo_delay t_reacquire t_resets t_apb \
          t_quadrant_start t_quadrant_disagree t_phase_wrap t_slip_one t_max_skew_tilt t_sc_dies \
-         t_reference_dies t_handover t_all_fail t_restore t_restore_pi4 t_fresh_drop t_fresh_reference t_skew_reference t_pilot_gap t_fo_wander
+         t_reference_dies t_handover t_all_fail t_restore t_restore_pi4 t_fresh_drop t_fresh_reference t_skew_reference t_pilot_gap t_fo_wander \
+         t_mass_skew_ramp t_restore_burst
 
 TB_F := dv/tb/tb.f
 
@@ -91,7 +92,8 @@ test:
 # Each test in KNOWN_FAILING fails and stands in the known issues of the README. It runs and
 # reports like any other, but its failure does not fail the target. A listed test that passes
 # is reported, so the list can be shortened.
-KNOWN_FAILING := t_random t_resets_adapt t_fresh_drop t_fresh_reference unit_slice_gap
+KNOWN_FAILING := t_random t_resets_adapt t_fresh_drop t_fresh_reference t_mass_skew_ramp t_restore_burst \
+                 unit_slice_gap
 
 test-results: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TESTS))) \
               $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS)))
