@@ -483,7 +483,9 @@ t_resets_degenerate  passes, subcarrier 1 re-seeded once, crosstalk 0.000, large
 t_adapt_delay        passes, loop delay 24 clocks                                          6 s
 t_reference_late     passes, largest common-phase step 9 LSB                               7 s
 unit_eq_adapt        passes at NUM_SC = 2, 832,048 tap comparisons over 14,860 clocks,     1 s
-                     170 restore pulses, 156,520 mirrored leak pairs
+                     207 restore pulses, 156,520 mirrored leak pairs, 2 alignments
+                     cancelled by the configured mode, 5,804 clocks of acquiring after a
+                     re-seed
 ===================  ====================================================================  ======
 
 The accuracy and slip targets with adaptation are held by the adaptation part
