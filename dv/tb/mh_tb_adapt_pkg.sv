@@ -433,6 +433,7 @@ package mh_tb_adapt_pkg;
     int anchor_words;
     int anchor_latest;
     int psi_lanes;
+    int window_psi;
 
     function new(mh_env env);
       super.new(env, "t_regs");
@@ -441,13 +442,18 @@ package mh_tb_adapt_pkg;
       anchor_from = -1;
     endfunction
 
+    function void note_anchor();
+      env.note($sformatf("anchor watched from aligned word %0d for %0d words, %0d lanes on psi while the reference could anchor",
+                         anchor_from, anchor_words, window_psi));
+    endfunction
+
     // From the release of a hold until the next commit, a reference that is live and whose lane
     // could anchor but for its exclusion must anchor that lane. The commit ends the watch because a
     // load or skew change it makes excludes the reference from clock M + 3.
     function void check_anchor(int aligned);
       if (anchor_from < 0 || aligned < anchor_from) return;
       if (env.last_commit_word != anchor_commit) begin
-        env.note($sformatf("anchor watched from aligned word %0d for %0d words", anchor_from, anchor_words));
+        note_anchor();
         anchor_from = -1;
         return;
       end
@@ -455,7 +461,8 @@ package mh_tb_adapt_pkg;
       for (int l = 0; l < NUM_LANES; l++)
         if (mh_model_probe("anchor_sc", aligned, 0, 0, l) < 0 && mh_model_probe("ref_ready", aligned, 0, 0, l) != 0) begin
           psi_lanes++;
-          if (psi_lanes <= 8)
+          window_psi++;
+          if (window_psi <= 4)
             env.error($sformatf("aligned word %0d lane %0d: anchored on psi after the release on word %0d while reference %0d could anchor",
                                 aligned, l, anchor_from, mh_model_probe("reference", aligned, 0, 0, 0)));
         end
@@ -495,12 +502,12 @@ package mh_tb_adapt_pkg;
         if (held_words >= HOLD_WORDS || (held_words > 0 && hold_first <= 0)) begin
           release_first = hold_first;
           release_word = aligned;
-          if (anchor_from >= 0)
-            env.note($sformatf("anchor watched from aligned word %0d for %0d words", anchor_from, anchor_words));
+          if (anchor_from >= 0) note_anchor();
           anchor_from = aligned;
           anchor_latest = aligned;
           anchor_commit = env.last_commit_word;
           anchor_words = 0;
+          window_psi = 0;
         end
         held_words = 0;
       end
@@ -817,6 +824,7 @@ package mh_tb_adapt_pkg;
         env.note($sformatf("%0d holds of the common phase checked, largest move %0d LSB", holds_checked, largest_move));
         if (last_checked <= load_word)
           env.error($sformatf("no hold of the common phase checked after the load on word %0d", load_word));
+        if (anchor_from >= 0) note_anchor();
         env.note($sformatf("%0d lanes anchored on psi while the reference could anchor", psi_lanes));
         if (anchor_latest <= load_word)
           env.error($sformatf("no release of a hold watched for its anchor after the load on word %0d", load_word));
