@@ -101,6 +101,7 @@ typedef struct {
   int variance[MH_NUM_SC];
   int mean[MH_NUM_SC];
   int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
+  int refined[MH_NUM_SC];
   int settled[MH_NUM_SC], settle_before[MH_NUM_SC];
   int unjudged[MH_NUM_SC];
   int reference_before;
@@ -195,6 +196,7 @@ typedef struct {
   double quality_sum[MH_NUM_SC], deviation_sum[MH_NUM_SC], base[MH_NUM_SC];
   double variance[MH_NUM_SC], mean[MH_NUM_SC];
   int restored[MH_NUM_SC], tracked[MH_NUM_SC], live[MH_NUM_SC], healthy[MH_NUM_SC], active[MH_NUM_SC];
+  int refined[MH_NUM_SC];
   int settled[MH_NUM_SC], settle_before[MH_NUM_SC];
   int reference_before;
   double weight[MH_NUM_SC];

@@ -238,13 +238,18 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     /* settle count, the refinement closes the fresh period */
     b->tracked[sc] = before == TRACKING && a->state[sc] == TRACKING;
     b->settle_before[sc] = settle;
+    b->refined[sc] = b->tracked[sc] && settle == 1 && sc != b->reference_before && good;
     if (b->restored[sc])
       a->settle[sc] = 2;
     else if (a->state[sc] != TRACKING)
       a->settle[sc] = 0;
+    else if (b->tracked[sc] && settle == 1 && sc != b->reference_before && !good)
+      a->settle[sc] = 1;
     else if (b->tracked[sc] && settle)
       a->settle[sc] = settle - 1;
-    if (b->tracked[sc] && settle)
+
+    /* only a decision that moves the offset excludes the subcarrier in B + 4 to B + 6 */
+    if (b->refined[sc])
       a->settle_end[sc] = t + 3;
 
     b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
@@ -278,7 +283,7 @@ static void move_offsets(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
   for (int sc = 0; sc < a->num_sc; sc++) {
     int m = b->mean[sc];
     int step = shift ? (int)mh_asr(m + (1 << (shift - 1)), shift) : m;
-    if (b->restored[sc] || (b->tracked[sc] && b->settle_before[sc] == 1 && sc != b->reference_before))
+    if (b->restored[sc] || b->refined[sc])
       a->offset[sc] = (int)mh_mod(a->offset[sc] + m, 4096);
     else if (b->tracked[sc] && !b->settle_before[sc] && sc != a->reference)
       a->offset[sc] = (int)mh_mod(a->offset[sc] + step, 4096);
@@ -404,8 +409,8 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
       const mh_cfg_t *before = &word_at(a, n - 1)->cfg;
       int mass = n > 0 && a->ref_live && w->cfg.skew[ref] != before->skew[ref];
       for (int sc = 0; sc < a->num_sc && mass; sc++)
-        if (sc != ref && a->weight[sc] != 0 && !excluded[sc] && !a->settle[sc] && w->cfg.enable[sc] &&
-            w->cfg.skew[sc] == before->skew[sc])
+        if (sc != ref && a->live[sc] && !a->noisy[sc] && !a->high[sc] && a->weight[sc] != 0 && !excluded[sc] &&
+            !a->settle[sc] && w->cfg.enable[sc] && w->cfg.skew[sc] == before->skew[sc])
           mass = 0;
       a->quiet_restart = mass ? ref : -1;
     }

@@ -154,13 +154,18 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
 
     b->tracked[sc] = before == TRACKING && a->state[sc] == TRACKING;
     b->settle_before[sc] = settle;
+    b->refined[sc] = b->tracked[sc] && settle == 1 && sc != b->reference_before && good;
     if (b->restored[sc])
       a->settle[sc] = 2;
     else if (a->state[sc] != TRACKING)
       a->settle[sc] = 0;
+    else if (b->tracked[sc] && settle == 1 && sc != b->reference_before && !good)
+      a->settle[sc] = 1;
     else if (b->tracked[sc] && settle)
       a->settle[sc] = settle - 1;
-    if (b->tracked[sc] && settle)
+
+    /* only a decision that moves the offset excludes the subcarrier in B + 4 to B + 6 */
+    if (b->refined[sc])
       a->settle_end[sc] = t + 3;
 
     b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
@@ -192,7 +197,7 @@ static void move_offsets(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t)
   double scale = ldexp(1.0, -interval_cfg(a, t)->track_shift);
 
   for (int sc = 0; sc < a->num_sc; sc++) {
-    if (b->restored[sc] || (b->tracked[sc] && b->settle_before[sc] == 1 && sc != b->reference_before))
+    if (b->restored[sc] || b->refined[sc])
       a->offset[sc] = turn(a->offset[sc] + b->mean[sc]);
     else if (b->tracked[sc] && !b->settle_before[sc] && sc != a->reference)
       a->offset[sc] = turn(a->offset[sc] + b->mean[sc] * scale);
