@@ -113,7 +113,7 @@ module mh_wavg
   logic [NUM_SC-1:0] live;
   logic [NUM_SC-1:0] active;
   logic [NUM_SC-1:0] failed;
-  logic [NUM_SC-1:0] excluded;
+  logic [NUM_SC-1:0] may_carry;
   logic [NUM_SC-1:0][PHASE_W-1:0] offset;
 
   logic counting;
@@ -169,7 +169,7 @@ module mh_wavg
         .live                (live[sc]),
         .active              (active[sc]),
         .failed              (failed[sc]),
-        .excluded            (excluded[sc]),
+        .may_carry           (may_carry[sc]),
         .offset              (offset[sc]),
         .out_valid           (out_if.lane_valid[sc]),
         .out_phase           (out_if.phase[sc]),
@@ -248,7 +248,7 @@ module mh_wavg
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
       skew_changes[sc] = committed.skew[sc] != held.skew[sc];
-      carries[sc] = weight_in_use[sc] != '0 && !excluded[sc] && !fresh[sc] && reference != REF_W'(sc);
+      carries[sc] = weight_in_use[sc] != '0 && may_carry[sc] && reference != REF_W'(sc);
     end
     skew_changes_any = NUM_SC_MAX'(skew_changes);
     mass_now = reference_live && skew_changes_any[reference]

@@ -52,7 +52,7 @@ module mh_wavg_sc
     output logic                        live,
     output logic                        active,
     output logic                        failed,
-    output logic                        excluded,
+    output logic                        may_carry,
     output phase_t                      offset,
 
     output logic        [NUM_LANES-1:0]            out_valid,
@@ -91,6 +91,7 @@ module mh_wavg_sc
   end
 
   // lanes that are ok on arrival
+  logic excluded;
   logic [NUM_LANES-1:0] lane_ok_now;
 
   always_comb begin
@@ -312,7 +313,7 @@ module mh_wavg_sc
   logic settling;
   logic [1:0] settle;
   logic [1:0] settle_before;
-  logic was_reference;
+  logic refining;
 
   logic low;
   logic high;
@@ -341,6 +342,13 @@ module mh_wavg_sc
   assign to_tracking = !to_restoring && !snap_unjudged && state == RESTORING && !bad;
   assign stays_tracking = !to_restoring && state == TRACKING
       && !(!snap_unjudged && bad && fail_run_up >= fail_limit);
+
+  // a fresh offset is refined only from a good interval, and a reference that was fresh is not refined
+  logic refine_due;
+  logic refine_now;
+
+  assign refine_due = stays_tracking && settle == 2'd1 && !is_reference;
+  assign refine_now = refine_due && good;
 
   // a request is taken only once the words before its change have left the next window
   assign wait_down = wait_left == '0 ? '0 : wait_left - 1'b1;
@@ -421,19 +429,21 @@ module mh_wavg_sc
     if (!rst_n) begin
       settle <= '0;
       settle_before <= '0;
-      was_reference <= 1'b0;
+      refining <= 1'b0;
       settling <= 1'b0;
     end else if (decide) begin
       settle_before <= settle;
-      was_reference <= is_reference;
+      refining <= refine_now;
       if (to_tracking) begin
         settle <= 2'd2;
+      end else if (refine_due && !good) begin
+        settle <= settle;
       end else if (stays_tracking && settle != '0) begin
         settle <= settle - 1'b1;
       end else if (!stays_tracking) begin
         settle <= '0;
       end
-      settling <= to_tracking || (stays_tracking && settle != '0);
+      settling <= to_tracking || refine_now;
     end else if (offset_applied) begin
       settling <= 1'b0;
     end
@@ -476,6 +486,9 @@ module mh_wavg_sc
     end
   end
 
+  // a subcarrier that keeps its skew stops a mass skew change only when it could take over
+  assign may_carry = live && !noisy && !high_run && !excluded && !fresh;
+
   // offset tracker
   phase_t track_step;
 
@@ -491,9 +504,7 @@ module mh_wavg_sc
   logic full_step;
   logic skip_step;
 
-  // a fresh reference was chosen with nothing settled and has carried the common phase since
-  assign full_step = became_tracking
-      || (was_tracking && state == TRACKING && settle_before == 2'd1 && !was_reference);
+  assign full_step = became_tracking || refining;
   assign skip_step = settle_before != '0 || is_reference;
 
   always_ff @(posedge clk) begin

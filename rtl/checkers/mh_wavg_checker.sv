@@ -21,7 +21,12 @@ module mh_wavg_checker
     input logic [NUM_LANES-1:0]                   anchor_is_subcarrier,
     input logic                                   choose,
     input logic [    REF_W-1:0]                   reference,
-    input logic                                   reference_live
+    input logic                                   reference_live,
+    input logic                                   marker,
+    input logic [   NUM_SC-1:0]                   skew_changes,
+    input logic [   NUM_SC-1:0]                   commit_enable,
+    input logic [   NUM_SC-1:0]                   live,
+    input logic                                   mass_now
 );
 
   localparam int SUM_W = WEIGHT_USE_W + $clog2(NUM_SC_MAX) + 1;
@@ -146,6 +151,23 @@ module mh_wavg_checker
     assert property (lane_capable |-> anchor_is_subcarrier[lane]);
   end
 
+  // a subcarrier that is not live never stops a mass skew change, whatever its weight
+  logic [NUM_SC-1:0] keepers;
+  logic [NUM_SC_MAX-1:0] skew_changes_any;
+
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      keepers[sc] = weight_in_use[sc] != '0 && !skew_changes[sc] && commit_enable[sc]
+          && reference != REF_W'(sc);
+    end
+  end
+
+  assign skew_changes_any = NUM_SC_MAX'(skew_changes);
+
+  a_mass_ignores_dead :
+  assert property (marker && reference_live && skew_changes_any[reference] && (keepers & live) == '0
+      |-> mass_now);
+
 endmodule
 
 bind mh_wavg mh_wavg_checker #(
@@ -168,5 +190,10 @@ bind mh_wavg mh_wavg_checker #(
     .anchor_is_subcarrier(anchor_is_subcarrier),
     .choose              (since_boundary[4]),
     .reference           (reference),
-    .reference_live      (reference_live)
+    .reference_live      (reference_live),
+    .marker              (in_if.marker),
+    .skew_changes        (skew_changes),
+    .commit_enable       (committed.enable),
+    .live                (live),
+    .mass_now            (mass_now)
 );

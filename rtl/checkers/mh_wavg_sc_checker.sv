@@ -18,12 +18,17 @@ module mh_wavg_sc_checker
     input logic                                  excluded,
     input logic                                  noisy,
     input logic [     NUM_LANES-1:0]             can_anchor,
-    input logic [                 1:0]             settle,
+    input logic [               1:0]             settle,
     input logic [     NUM_LANES-1:0]             contributes,
-    input logic [                 1:0]             settle_before,
+    input logic [               1:0]             settle_before,
     input logic                                  active,
     input logic                                  update_offset,
-    input logic [           PHASE_W-1:0]           offset,
+    input logic [       PHASE_W-1:0]             offset,
+    input logic [       PHASE_W-1:0]             mean_step,
+    input logic                                  settling,
+    input logic                                  good,
+    input logic                                  is_reference,
+    input logic                                  tracking,
     input logic [     NUM_LANES-1:0][QUAL_W-1:0] in_quality,
     input logic [              15:0]             anchor_quality
 );
@@ -72,6 +77,30 @@ module mh_wavg_sc_checker
   a_mixed_interval_holds :
   assert property (update_offset && settle_before == 2'd2 |=> $stable(offset));
 
+  // the exclusion after a decision comes only with a full move of the offset
+  a_exclusion_moves_offset :
+  assert property (update_offset && settling |=> offset == $past(offset + mean_step));
+
+  a_mixed_interval_included :
+  assert property (decide && settle == 2'd2 |=> !settling);
+
+  // a fresh offset is refined only from a good interval, and stays fresh until then
+  logic decided_good;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decided_good <= 1'b0;
+    end else if (decide) begin
+      decided_good <= good;
+    end
+  end
+
+  a_refine_needs_good :
+  assert property (update_offset && settle_before == 2'd1 && !decided_good |=> $stable(offset));
+
+  a_fresh_until_good :
+  assert property (decide && settle == 2'd1 && !good && !is_reference |=> settle == 2'd1 || !tracking);
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     a_block_no_anchor :
     assert property (in_quality[lane] > QUAL_W'(anchor_quality) |-> !can_anchor[lane]);
@@ -102,6 +131,11 @@ bind mh_wavg_sc mh_wavg_sc_checker u_mh_wavg_sc_checker (
     .active        (active),
     .update_offset (update_offset),
     .offset        (offset),
+    .mean_step     (phase_t'(mean_deviation)),
+    .settling      (settling),
+    .good          (good),
+    .is_reference  (is_reference),
+    .tracking      (state == TRACKING),
     .in_quality    (in_quality),
     .anchor_quality(anchor_quality)
 );
