@@ -1604,7 +1604,8 @@ package mh_tb_adapt_pkg;
     // where the commit of the new mode lands. The other subcarriers are frozen so that they are
     // not re-seeded.
     task run_cancel_case(int mode, int lead);
-      string label = $sformatf("%s committed %0d clocks after a re-seed", mode == int'(MODE_FROZEN) ? "frozen" : "CMA", lead);
+      string mode_name = mode == int'(MODE_FROZEN) ? "frozen" : "CMA";
+      string label = $sformatf("%s committed %0d clocks after a re-seed", mode_name, lead);
       int chain_word;
       int boundary = -1;
       int cancel_word;

@@ -699,7 +699,10 @@ package mh_tb_tests_pkg;
         end
       end
       if (!moved) begin
-        env.error("no weight ramp within 200 clocks");
+        string weights = "";
+        for (int sc = 0; sc < env.num_sc; sc++) weights = {weights, $sformatf(" %0d", env.vif.weight[sc])};
+        env.error($sformatf("no weight ramp within 200 clocks, weights in use%s, frequency lock %0d at word %0d", weights,
+                            mh_model_probe("locked", env.word - 40, 0, 0, 0), env.word - 40));
         return;
       end
       clocks(4);

@@ -92,8 +92,7 @@ test:
 # Each test in KNOWN_FAILING fails and stands in the known issues of the README. It runs and
 # reports like any other, but its failure does not fail the target. A listed test that passes
 # is reported, so the list can be shortened.
-KNOWN_FAILING := t_random t_resets_adapt t_fresh_drop t_fresh_reference t_mass_skew_ramp t_restore_burst \
-                 unit_slice_gap
+KNOWN_FAILING := unit_slice_gap
 
 test-results: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TESTS))) \
               $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS)))
