@@ -955,7 +955,8 @@ the new one reaches the mh_wavg input only in clock B + 7. The offset is
 therefore refined once more from the second interval after the
 re-initialization, the first that is free of them (see `Offsets`_). Until
 then the subcarrier is fresh. Each subcarrier has a settle count s_k (0 to
-2), updated in the decision clock after the rules above:
+2), updated in the decision clock after the rules above. The first case that
+applies is taken:
 
 * s_k becomes 2 when the subcarrier becomes TRACKING from RESTORING,
 * s_k holds at 1 when the subcarrier is TRACKING before and after the
@@ -967,10 +968,12 @@ then the subcarrier is fresh. Each subcarrier has a settle count s_k (0 to
 * otherwise s_k holds.
 
 The settle count resets to zero. A subcarrier is fresh while s_k is not
-zero, that is from the end of the decision clock that re-initializes its
-offset to the end of the decision clock that refines it. The refinement
-needs a good interval, so a subcarrier that meets noise or a gap on that
-window stays fresh, with no weight, until a good interval refines it.
+zero. That is from the end of the decision clock that re-initializes its
+offset to the end of the decision clock that refines it, or of the first
+decision clock with s_k at 1 in which it is the reference, which is not
+refined. The refinement needs a good interval, so a subcarrier that
+meets noise or a gap on that window stays fresh, with no weight, until a
+good interval refines it.
 
 A subcarrier is live when it is enabled, not acquiring and not FAILED. It is
 healthy when it is enabled, not acquiring and TRACKING, and settled when it
