@@ -961,7 +961,7 @@ applies is taken:
 * s_k becomes 2 when the subcarrier becomes TRACKING from RESTORING,
 * s_k holds at 1 when the subcarrier is TRACKING before and after the
   decision, s_k is 1, it is not the reference in the decision clock and its
-  interval is not good,
+  interval is bad,
 * s_k decrements when the subcarrier is TRACKING before and after the
   decision and s_k is not zero,
 * s_k clears when the subcarrier is not TRACKING after the decision,
@@ -971,9 +971,9 @@ The settle count resets to zero. A subcarrier is fresh while s_k is not
 zero. That is from the end of the decision clock that re-initializes its
 offset to the end of the decision clock that refines it, or of the first
 decision clock with s_k at 1 in which it is the reference, which is not
-refined. The refinement needs a good interval, so a subcarrier that
-meets noise or a gap on that window stays fresh, with no weight, until a
-good interval refines it.
+refined. Like the re-initialization, the refinement needs an interval that
+is not bad, so a subcarrier that meets noise or a gap on that window stays
+fresh, with no weight, until an interval that is not bad refines it.
 
 A subcarrier is live when it is enabled, not acquiring and not FAILED. It is
 healthy when it is enabled, not acquiring and TRACKING, and settled when it
@@ -1119,7 +1119,7 @@ B + 3. The first rule that applies is taken:
     c_k = c_k                       TRACKING before and after B + 3, s_k = 2
     c_k = (c_k + m_k) mod 4096      TRACKING before and after B + 3, s_k = 1,    refinement
                                     not the reference of clock B + 3,
-                                    interval good
+                                    interval not bad
     c_k = (c_k + t_k) mod 4096      TRACKING before and after B + 3, s_k = 0, not the reference
     c_k = c_k                       otherwise
 

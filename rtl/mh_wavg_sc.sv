@@ -343,12 +343,12 @@ module mh_wavg_sc
   assign stays_tracking = !to_restoring && state == TRACKING
       && !(!snap_unjudged && bad && fail_run_up >= fail_limit);
 
-  // a fresh offset is refined only from a good interval, and a reference that was fresh is not refined
+  // a fresh offset is refined only from an interval that is not bad, and a fresh reference is not refined
   logic refine_due;
   logic refine_now;
 
   assign refine_due = stays_tracking && settle == 2'd1 && !is_reference;
-  assign refine_now = refine_due && good;
+  assign refine_now = refine_due && !bad;
 
   // a request is taken only once the words before its change have left the next window
   assign wait_down = wait_left == '0 ? '0 : wait_left - 1'b1;
@@ -436,7 +436,7 @@ module mh_wavg_sc
       refining <= refine_now;
       if (to_tracking) begin
         settle <= 2'd2;
-      end else if (refine_due && !good) begin
+      end else if (refine_due && bad) begin
         settle <= settle;
       end else if (stays_tracking && settle != '0) begin
         settle <= settle - 1'b1;

@@ -26,7 +26,7 @@ module mh_wavg_sc_checker
     input logic [       PHASE_W-1:0]             offset,
     input logic [       PHASE_W-1:0]             mean_step,
     input logic                                  settling,
-    input logic                                  good,
+    input logic                                  bad,
     input logic                                  is_reference,
     input logic                                  tracking,
     input logic [     NUM_LANES-1:0][QUAL_W-1:0] in_quality,
@@ -84,22 +84,22 @@ module mh_wavg_sc_checker
   a_mixed_interval_included :
   assert property (decide && settle == 2'd2 |=> !settling);
 
-  // a fresh offset is refined only from a good interval, and stays fresh until then
-  logic decided_good;
+  // a fresh offset is never refined from a bad interval, and stays fresh until it is refined
+  logic decided_bad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      decided_good <= 1'b0;
+      decided_bad <= 1'b0;
     end else if (decide) begin
-      decided_good <= good;
+      decided_bad <= bad;
     end
   end
 
-  a_refine_needs_good :
-  assert property (update_offset && settle_before == 2'd1 && !decided_good |=> $stable(offset));
+  a_refine_not_bad :
+  assert property (update_offset && settle_before == 2'd1 && decided_bad |=> $stable(offset));
 
-  a_fresh_until_good :
-  assert property (decide && settle == 2'd1 && !good && !is_reference |=> settle == 2'd1 || !tracking);
+  a_fresh_until_refined :
+  assert property (decide && settle == 2'd1 && bad && !is_reference |=> settle == 2'd1 || !tracking);
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     a_block_no_anchor :
@@ -133,7 +133,7 @@ bind mh_wavg_sc mh_wavg_sc_checker u_mh_wavg_sc_checker (
     .offset        (offset),
     .mean_step     (phase_t'(mean_deviation)),
     .settling      (settling),
-    .good          (good),
+    .bad           (bad),
     .is_reference  (is_reference),
     .tracking      (state == TRACKING),
     .in_quality    (in_quality),
