@@ -238,12 +238,12 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     /* settle count, the refinement closes the fresh period */
     b->tracked[sc] = before == TRACKING && a->state[sc] == TRACKING;
     b->settle_before[sc] = settle;
-    b->refined[sc] = b->tracked[sc] && settle == 1 && sc != b->reference_before && good;
+    b->refined[sc] = b->tracked[sc] && settle == 1 && sc != b->reference_before && !bad;
     if (b->restored[sc])
       a->settle[sc] = 2;
     else if (a->state[sc] != TRACKING)
       a->settle[sc] = 0;
-    else if (b->tracked[sc] && settle == 1 && sc != b->reference_before && !good)
+    else if (b->tracked[sc] && settle == 1 && sc != b->reference_before && bad)
       a->settle[sc] = 1;
     else if (b->tracked[sc] && settle)
       a->settle[sc] = settle - 1;

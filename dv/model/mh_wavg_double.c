@@ -154,12 +154,12 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
 
     b->tracked[sc] = before == TRACKING && a->state[sc] == TRACKING;
     b->settle_before[sc] = settle;
-    b->refined[sc] = b->tracked[sc] && settle == 1 && sc != b->reference_before && good;
+    b->refined[sc] = b->tracked[sc] && settle == 1 && sc != b->reference_before && !bad;
     if (b->restored[sc])
       a->settle[sc] = 2;
     else if (a->state[sc] != TRACKING)
       a->settle[sc] = 0;
-    else if (b->tracked[sc] && settle == 1 && sc != b->reference_before && !good)
+    else if (b->tracked[sc] && settle == 1 && sc != b->reference_before && bad)
       a->settle[sc] = 1;
     else if (b->tracked[sc] && settle)
       a->settle[sc] = settle - 1;
