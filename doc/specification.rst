@@ -199,8 +199,10 @@ A commit on word M that changes ADAPT_MODE changes the mode in use in clock
 M + 1. ``acquiring``, ``tracking`` and the mode on the status bus are decoded
 from the active configuration and the registered CMA or DD-LMS phase without
 a further register, so they also change in clock M + 1, and a status read
-shows the new mode from clock M + 2. A testbench must sample them after the
-inputs of the clock are applied.
+shows the new mode from clock M + 2. ``acquiring`` to mh_wavg is decoded in
+the same way and is also raised after a re-seed (see `Adaptation state`_). A
+testbench must sample these signals after the inputs of the clock are
+applied.
 
 Update
 ~~~~~~
@@ -427,7 +429,9 @@ under CMA. Two identical rows give the same output and error, take the same
 update and stay identical, so a subcarrier loaded or left degenerate in the
 CMA phase would otherwise carry its degenerate rows into DD-LMS. A subcarrier
 configured to frozen or CMA is not re-seeded, and its taps change only by its
-own update and by loads.
+own update and by loads. A configured mode of frozen or CMA therefore cancels
+a waiting or running alignment, as a load does (see `Loads and meeting
+points`_).
 
 After a re-seed at boundary B an alignment waits and starts at boundary
 B + 48, the third after the re-seed. The re-seeded rows are used from word
@@ -436,7 +440,8 @@ degenerate rows, and the two intervals that end at B + 32 and B + 48 hold
 only words of the re-seeded rows. The alignment then measures exactly these
 two intervals. The wait counts boundaries whatever the mode in use, so the
 alignment also starts at B + 48 after a change of phase in either direction
-at B or in the wait, unless a load cancels it.
+at B or in the wait, unless a load or a configured mode of frozen or CMA
+cancels it.
 
 Loads and meeting points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -447,6 +452,17 @@ every subcarrier whose load bit is set in that commit takes
 datapath reset is a commit on word 0 with every load bit set. A load wins over
 everything else in its clock and resets the subcarrier's adaptation control.
 
+A waiting or running alignment is also cancelled at the end of every clock in
+which the configured mode of the subcarrier is frozen or CMA, so a commit on
+word M that configures one of these modes cancels it at the end of clock
+M + 1. The coefficients are not replaced. Rows YX and YY are still held in
+clock M + 1 when the alignment runs, and from clock M + 2 they take the
+ordinary update of the mode in use of clock n + 21. No alignment starts in
+clock M + 1, even when it is the boundary that ends the wait, and no
+derotation is made in it, even when it is the last clock of the running
+alignment, so no restore follows. No re-seed can be made either, because the
+configured mode of the boundary clock rules it out.
+
 =======================================  ===============================================
 Requests that meet                       Outcome
 =======================================  ===============================================
@@ -454,6 +470,9 @@ Load and update                          The load wins and the update is discard
 Load and re-seed                         The load wins, the re-seed is not made and not
                                          counted
 Load and a waiting or running alignment  The alignment is cancelled
+Configured mode frozen or CMA and a      The alignment is cancelled at the end of the
+waiting or running alignment             clock without a start, a derotation or a
+                                         restore in that clock
 Load in automatic mode                   The subcarrier returns to the CMA phase with a
                                          count of zero
 Automatic change to DD-LMS while an      The alignment goes on waiting and starts at
@@ -484,10 +503,24 @@ mh_eq equalizes word t - 1 and every later word with the changed
 coefficients (see `mh_eq`_), and word t - 1 reaches the mh_wavg input in
 clock t + 21, 20 clocks after the ``restore`` pulse. A re-seed is followed
 80 clocks later by the restore of its alignment, and an automatic change to
-DD-LMS that starts an alignment 32 clocks later, unless a load cancels the
-alignment first. mh_wavg treats a restored subcarrier as its own
-section describes (weight zero, offset re-initialized, not eligible as
-reference until that is done).
+DD-LMS that starts an alignment 32 clocks later, unless a load or a
+configured mode of frozen or CMA cancels the alignment first. mh_wavg treats
+a restored subcarrier as its own
+section describes (weight zero, offset re-initialized and refined, neither an
+anchor nor a preferred reference until that is done).
+
+After a re-seed at boundary B, ``acquiring`` is also high in clocks B + 1 to
+B + 81, up to and including the clock of the restore pulse that ends the
+alignment. A cancelled alignment ends this at the end of the clock that
+cancels it (a load, or a configured mode of frozen or CMA). The rows of a
+re-seeded subcarrier are not aligned until the end of clock B + 80, and the
+words equalized before that carry a second polarization whose phase the
+derotation will move. mh_wavg keeps the subcarrier RESTORING and excluded in
+these clocks, so its offset is not re-initialized from them, and the restore
+pulse in B + 81 starts the only wait that counts. The decision clock of
+mh_wavg does not see a restore pulse of its own clock as a pending request,
+which is why the level also covers clock B + 81. ``acquiring`` on the status
+bus and the ACQUIRING field of SC_STATE show only the mode in use.
 
 Status
 ~~~~~~
@@ -725,11 +758,15 @@ it is usable, its block quality is at most OUTLIER_QUALITY and its
 subcarrier is not excluded. A subcarrier is excluded in clock n + 22 while it
 is acquiring, is RESTORING or has a restore request pending (see
 `Restore requests`_), because its equalizer or its skew has just changed and
-its phase may have stepped. It also stays excluded in clocks B + 4 to B + 6
-after it became TRACKING from RESTORING in the decision clock B + 3, because
-its new offset reaches the mh_wavg input only in clock B + 7. An excluded
-subcarrier therefore neither anchors nor enters the average, although its
-interval statistics go on.
+its phase may have stepped. A subcarrier is also excluded in clocks B + 4
+to B + 6 after a decision clock B + 3 that re-initializes or refines its
+offset (see `Offsets`_), because the new offset reaches the mh_wavg input
+only in clock B + 7. A decision that holds the offset of a fresh subcarrier
+(see `Health`_) does not exclude it. An
+excluded subcarrier neither anchors nor enters the average, although its
+interval statistics go on. Outside those clocks a fresh subcarrier is not
+excluded, but its offset is not yet final, so it never enters the average
+and anchors only by rules 1, 3 and 4 below.
 
 A noisy block of a subcarrier is a usable lane of word n whose block quality
 is above VAR_THRESHOLD, seen in clock n + 22. The subcarrier is noisy from the
@@ -752,31 +789,41 @@ and its high flag is clear. The anchor is the first of:
 #. v_r, the reference's own phase in that lane, if the reference can anchor
    the lane and its weight in use W_r is not zero,
 #. v_b, where b is the lowest-numbered subcarrier other than the reference
-   that can anchor the lane and whose weight in use W_b is not zero,
+   that can anchor the lane, is not fresh and whose weight in use W_b is not
+   zero,
 #. v_r, if the reference can anchor the lane,
+#. v_h, where h is the lowest-numbered subcarrier other than the reference
+   that can anchor the lane,
 #. Psi, the common phase of lane 3 of word n - 6.
 
-The reference number, the noisy, live and high flags and the weights in use
-are read in clock n + 22, and OUTLIER_QUALITY and VAR_THRESHOLD are the
+The reference number, the noisy, live, high and fresh flags and the weights
+in use are read in clock n + 22, and OUTLIER_QUALITY and VAR_THRESHOLD are the
 fields that word n uses at the input stage (the noisy flag is cleared with
 the VAR_THRESHOLD of the per-interval steps). A subcarrier anchor follows a residual frequency without the lag of Psi. A
 reference whose blocks turn to noise stops anchoring with its first block
 above VAR_THRESHOLD and stays out until an interval that is not high, and
 one whose interval was high anchors again only after a good interval. A
 reference that lost valid lanes to its own skew change keeps anchoring on the
-lanes that remain. A reference that has just restored has no weight yet and
-yields to the weighted subcarriers until its weight is applied. The phase outlier test is
-made against every subcarrier anchor:
+lanes that remain. A reference that has no weight yet yields to the weighted
+subcarriers until its weight is applied. Rule 4 lets a restored subcarrier
+carry the common phase as soon as its re-initialized offset is in use
+whenever neither the reference nor a weighted settled subcarrier can, as when
+the only settled subcarrier dies while the others are fresh, so the common
+phase does not hold on Psi while a healthy subcarrier has usable lanes. The
+phase outlier test is made against every subcarrier anchor:
 
 .. code-block:: text
 
     delta_k = ((v_k - a_L + 512) mod 1024) - 512                      10 bits
-    keep_k  = ok_k and |delta_k| <= 4 OUTLIER_PHASE                   anchor v_r or v_b
-    keep_k  = ok_k                                                    anchor Psi
+    keep_k  = ok_k and not fresh_k and |delta_k| <= 4 OUTLIER_PHASE   anchor v_r, v_b or v_h
+    keep_k  = ok_k and not fresh_k                                    anchor Psi
     d_k     = keep_k ? delta_k : 0
 
-The weights in use W_k (21 bits, 1.0 = 2^20) are read again in clock n + 23
-for the products.
+The weights in use W_k (21 bits, 1.0 = 2^20) and fresh_k, the fresh flag of
+subcarrier k, are read again in clock n + 23 for the products. A fresh
+subcarrier can still hold weight in use from a vector computed before its
+restore, which would otherwise enter the average with an offset that is not
+final.
 
 .. code-block:: text
 
@@ -791,12 +838,12 @@ quadrant state:
 
 .. code-block:: text
 
-    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    anchor v_r or v_b, or some subcarrier contributes
+    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    anchor v_r, v_b or v_h, or some subcarrier contributes
     Phi_L = Phi'_3                                                       anchor Psi and no subcarrier contributes
 
 While every weight in use is zero, as after ``rst_n``, the common phase
-therefore follows the reference alone whenever it can anchor, and holds
-otherwise.
+therefore follows the reference whenever it can anchor, otherwise the
+lowest-numbered subcarrier that can anchor, and holds when none can.
 
 The common phase of every lane before word 0 is zero. The phase sent to
 mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096`` with c_k read in
@@ -838,11 +885,15 @@ subcarrier k:
 * D_k sums the deviation of lane 0 from the common phase over those words
   (16 bits signed), with raw = (v_k - Phi_0) mod 4096, where v_k is the phase
   of lane 0 as it entered mh_wavg and Phi_0 is the common phase of lane 0 of
-  the same word. The first usable word of the window fixes the quarter turn
-  ``q_k = ((raw + 512) mod 4096) >> 10``, and every usable word, the first
-  included, adds ``((raw - 1024 q_k + 2048) mod 4096) - 2048``, so a
-  deviation that crosses plus or minus 45 degrees during the window stays
-  continuous.
+  the same word. The first usable word of the window sets the base
+  ``f_k = raw mod 1024`` (10 bits), and every usable word, the first
+  included, adds ``((raw - f_k + 512) mod 1024) - 512``.
+
+Every deviation is thus taken relative to the first one of the window and
+wrapped by whole quarter turns, and the base is added back to the mean
+below. Blocks that noise resolves into the next quarter turn, as when the
+deviation lies near plus or minus 45 degrees, then land next to the others
+instead of splitting the sum.
 
 Variance and mean deviation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -856,8 +907,10 @@ The counts are normalized by a constant table of 16 entries,
 
     V_k = min(max((Q_k RC[n_k] + 2^15) >> 16, 16), 131071)       n_k >= 1
     M_k = (D_k RC[n_k] + 2^15) >>> 16                            n_k >= 1
-    V_k = 131071,  M_k = 0                                       n_k = 0
-    m_k = ((M_k + 512) mod 1024) - 512                           mean deviation modulo a quarter turn
+    m_k = ((f_k + M_k + 512) mod 1024) - 512                     n_k >= 1
+    V_k = 131071,  m_k = 0                                       n_k = 0
+
+m_k is the mean deviation modulo a quarter turn (10 bits signed).
 
 An interval of subcarrier k is low when ``n_k < max(MIN_VALID, 1)`` and high
 when ``V_k > VAR_THRESHOLD``, both evaluated in the decision clock B + 3.
@@ -893,12 +946,46 @@ clock B + 3. The first rule that applies is taken:
    both counts clear. A bad interval clears the restore count. Otherwise it
    holds.
 
+A decision that does not judge the subcarrier, after a quiet restart (see
+`Restore requests`_), applies rules 1 and 2 only. Otherwise its state, both
+counts and its high flag hold, whatever the interval was.
+
 After ``rst_n`` every subcarrier is RESTORING with both counts zero.
 
+The offset of a subcarrier that becomes TRACKING from RESTORING is
+re-initialized at that boundary, but the interval that ends at the next
+boundary still holds 12 words or more that carry the old offset, because
+the new one reaches the mh_wavg input only in clock B + 7. The offset is
+therefore refined once more from the second interval after the
+re-initialization, the first that is free of them (see `Offsets`_). Until
+then the subcarrier is fresh. Each subcarrier has a settle count s_k (0 to
+2), updated in the decision clock after the rules above. The first case that
+applies is taken:
+
+* s_k becomes 2 when the subcarrier becomes TRACKING from RESTORING,
+* s_k holds at 1 when the subcarrier is TRACKING before and after the
+  decision, s_k is 1, it is not the reference in the decision clock and its
+  interval is bad,
+* s_k decrements when the subcarrier is TRACKING before and after the
+  decision and s_k is not zero,
+* s_k clears when the subcarrier is not TRACKING after the decision,
+* otherwise s_k holds.
+
+The settle count resets to zero. A subcarrier is fresh while s_k is not
+zero. That is from the end of the decision clock that re-initializes its
+offset to the end of the decision clock that refines it, or of the first
+decision clock with s_k at 1 in which it is the reference, which is not
+refined. Like the re-initialization, the refinement needs an interval that
+is not bad, so a subcarrier that meets noise or a gap on that window stays
+fresh, with no weight, until an interval that is not bad refines it.
+
 A subcarrier is live when it is enabled, not acquiring and not FAILED. It is
-healthy when it is enabled, not acquiring and TRACKING. It is active when it
-is healthy and its interval was not low. Enable and acquiring are those of
-the decision clock.
+healthy when it is enabled, not acquiring and TRACKING, and settled when it
+is healthy and not fresh. It is active when it is settled and its interval
+was not low. Enable and acquiring are those of the decision clock, and
+fresh is the state after it. A restored subcarrier therefore has zero
+weight in the vectors of the boundary that re-initializes its offset and of
+the next one.
 
 Restore requests
 ~~~~~~~~~~~~~~~~
@@ -942,9 +1029,13 @@ interval that holds a change.
 A commit can change the skew of every subcarrier that holds the common phase
 at once. When the marker of a commit on word M is at the mh_wavg input, in
 clock M + 22, the commit is a mass skew change if the reference's live flag
-is set, the reference's skew changes, and every other subcarrier whose
-weight in use is not zero and that is not excluded in that clock changes its
-skew as well. The skews are compared between the configuration and mh_wavg's own
+is set, the reference's skew changes, and every other subcarrier that
+could carry the common phase in that clock and that the commit leaves
+enabled changes its skew as well. A subcarrier could carry the common phase
+when it is live, not noisy, not excluded and not fresh, its high flag is
+clear and its weight in use is not zero. A failed subcarrier whose weight
+is still ramping out, or a noisy one, therefore does not prevent a mass
+skew change. The skews are compared between the configuration and mh_wavg's own
 copy. In a mass skew change the restart flags of the subcarrier that is the
 reference in clock M + 22 set no request when they reach the mh_wavg input
 from that clock until the next commit marker.
@@ -953,6 +1044,15 @@ follows the reference's phase through its skew change instead of holding
 while every subcarrier restores, and the other subcarriers restore against
 it. In any other commit the reference restarts like the others, and the
 common phase stays with the subcarriers that keep their skew.
+
+The skew change leaves up to 63 invalid lanes in the reference's own
+output, which can make its interval low. A restart flag that sets no
+request is therefore a quiet restart, and it travels with its word to the
+interval stage (clock n + 28). The decisions on the window that holds that
+word and on the next window do not judge the subcarrier (see `Health`_).
+This is a count of windows, set to 2 when a quiet restart is at the
+interval stage and decremented in every boundary clock that finds it above
+zero, where the word of the boundary clock itself counts.
 
 The cases where several subcarriers change together therefore resolve as
 follows.
@@ -969,19 +1069,39 @@ one commit (mass skew change)               common phase follows its phase, and 
                                             re-initialized against it as their decisions come
 Every weighted subcarrier is excluded or    The anchor is Psi and nothing contributes, so the common
 not live for another reason (loads on all,  phase holds until the first of them is TRACKING again and
-acquiring, nothing healthy)                 its new offset is in use, and from then on it carries the
-                                            common phase
-Subcarriers come back one after another     Each is re-initialized against the common phase carried
-                                            by those already back
+acquiring, nothing healthy)                 its re-initialized offset is in use. From then on the
+                                            reference, or by anchor rule 4 the lowest-numbered
+                                            subcarrier that can anchor, carries the common phase
+                                            with that offset
+The only subcarrier that carries the        The common phase holds at its value from the clock in
+common phase restores (NUM_SC = 1, or the   which the request is set until the re-initialized offset
+others disabled or failed)                  is in use (clock B + 7). The offset is taken against the
+                                            held value over the window of B, so it takes up what the
+                                            channel phase did up to that window. Measured against the
+                                            channel, the common phase after the release therefore
+                                            equals the held value over that window, and only the
+                                            walk of the channel phase since then adds to it
+Subcarriers come back one after another     Each is re-initialized and refined against the common
+                                            phase carried by those already back
 ==========================================  ==========================================================
 
 Reference
 ~~~~~~~~~
 
 In clock B + 4 the reference is chosen from the states decided in B + 3. It
-is the first that exists of: PREF_REF if it is healthy, the lowest-numbered
-healthy subcarrier, PREF_REF if it is live, the lowest-numbered live
-subcarrier. PREF_REF at or above NUM_SC is never chosen. The reference is
+is the first that exists of:
+
+#. PREF_REF if it is settled,
+#. the lowest-numbered settled subcarrier,
+#. PREF_REF if it is healthy,
+#. the lowest-numbered healthy subcarrier,
+#. PREF_REF if it is live,
+#. the lowest-numbered live subcarrier.
+
+PREF_REF at or above NUM_SC is never chosen. A fresh subcarrier is therefore
+chosen only when no subcarrier is settled, a RESTORING one only when none is
+healthy, and a handover to a restored PREF_REF waits for the boundary that
+settles it. The reference is
 live when one was found. When none is found the reference number holds and
 it is not live. The reference number and its live flag are registers, so
 every other step reads them from clock B + 5 on. After ``rst_n`` the
@@ -994,19 +1114,30 @@ Offsets
 ~~~~~~~
 
 In clock B + 5 every offset moves by the mean deviation of its subcarrier,
-with the reference of clock B + 4:
+with the reference of clock B + 4 and s_k as it was before the decision in
+B + 3. The first rule that applies is taken:
 
 .. code-block:: text
 
-    c_k = (c_k + m_k) mod 4096                   became TRACKING from RESTORING in B + 3
-    c_k = (c_k + t_k) mod 4096                   TRACKING before and after B + 3, not the reference
-    t_k = m_k                                    TRACK_SHIFT = 0
-    t_k = (m_k + 2^(TRACK_SHIFT - 1)) >>> TRACK_SHIFT     TRACK_SHIFT > 0
+    c_k = (c_k + m_k) mod 4096      became TRACKING from RESTORING in B + 3      re-initialization
+    c_k = c_k                       TRACKING before and after B + 3, s_k = 2
+    c_k = (c_k + m_k) mod 4096      TRACKING before and after B + 3, s_k = 1,    refinement
+                                    not the reference of clock B + 3,
+                                    interval not bad
+    c_k = (c_k + t_k) mod 4096      TRACKING before and after B + 3, s_k = 0, not the reference
+    c_k = c_k                       otherwise
 
-The first rule applies to the reference as well, so a subcarrier that
-restores takes its full mean deviation even when it becomes the reference at
-the same boundary. Every other offset holds, which freezes the offset of a
-tracking reference. Offsets reset to zero.
+    t_k = m_k                                              TRACK_SHIFT = 0
+    t_k = (m_k + 2^(TRACK_SHIFT - 1)) >>> TRACK_SHIFT      TRACK_SHIFT > 0
+
+The re-initialization applies to the reference as well, and so does the
+refinement of a subcarrier that becomes the reference in the clock B + 4
+that follows it. A subcarrier that was already the reference while fresh
+was chosen when no subcarrier was settled, and it has carried the common
+phase with its re-initialized offset since then, so it is not refined. The
+interval between the two full means mixes the old and the new offset, so
+it moves no offset. Every other offset holds, which freezes the offset of a settled
+reference. Offsets reset to zero.
 
 Weights
 ~~~~~~~

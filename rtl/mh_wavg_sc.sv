@@ -11,6 +11,7 @@ module mh_wavg_sc
     input  logic        [NUM_LANES-1:0][ TAG_W-1:0] in_tag,
     input  logic        [NUM_LANES-1:0]             in_pilot,
     input  logic                                    in_restart,
+    input  logic                                    in_quiet,
     input  logic                                    enable,
     input  logic        [   QUAL_W-1:0]             outlier_quality,
     input  logic        [         15:0]             anchor_quality,
@@ -45,11 +46,13 @@ module mh_wavg_sc
     input  logic   [               3:0] track_shift,
     output logic   [         VAR_W-1:0] variance,
     output logic                        has_blocks,
+    output logic                        fresh,
     output logic                        healthy,
+    output logic                        settled,
     output logic                        live,
     output logic                        active,
     output logic                        failed,
-    output logic                        excluded,
+    output logic                        may_carry,
     output phase_t                      offset,
 
     output logic        [NUM_LANES-1:0]            out_valid,
@@ -88,6 +91,7 @@ module mh_wavg_sc
   end
 
   // lanes that are ok on arrival
+  logic excluded;
   logic [NUM_LANES-1:0] lane_ok_now;
 
   always_comb begin
@@ -116,7 +120,7 @@ module mh_wavg_sc
       logic [LIMIT_W-1:0] magnitude;
 
       magnitude = deviation[lane][DEV_W-1] ? LIMIT_W'(-deviation[lane]) : LIMIT_W'(deviation[lane]);
-      keep[lane] = lane_ok[lane] && (!anchored[lane] || magnitude <= {1'b0, outlier_phase, 2'b00});
+      keep[lane] = lane_ok[lane] && !fresh && (!anchored[lane] || magnitude <= {1'b0, outlier_phase, 2'b00});
     end
   end
 
@@ -139,6 +143,7 @@ module mh_wavg_sc
   typedef struct packed {
     logic usable;
     logic pilot;
+    logic quiet;
   } stage_flags_t;
 
   typedef struct packed {
@@ -155,7 +160,7 @@ module mh_wavg_sc
     end else begin
       flags_pipe <= {
         flags_pipe[STAGE_DELAY-2:0],
-        stage_flags_t'{usable: in_valid[0] && enable, pilot: |(in_valid & in_pilot)}
+        stage_flags_t'{usable: in_valid[0] && enable, pilot: |(in_valid & in_pilot), quiet: in_quiet}
       };
     end
   end
@@ -172,24 +177,24 @@ module mh_wavg_sc
   logic [BLOCK_COUNT_W-1:0] blocks;
   logic [QUAL_SUM_W-1:0] quality_sum;
   logic signed [DEV_SUM_W-1:0] deviation_sum;
-  logic [1:0] quarter;
-  logic have_quarter;
+  dev_t base;
+  logic have_base;
 
   logic take;
-  logic fresh_quarter;
-  phase_t raw;
-  logic [1:0] quarter_now;
-  phase_t track_deviation;
+  logic fresh_base;
+  dev_t raw;
+  dev_t base_now;
+  dev_t track_deviation;
   logic [BLOCK_COUNT_W-1:0] blocks_next;
   logic [QUAL_SUM_W-1:0] quality_sum_next;
   logic signed [DEV_SUM_W-1:0] deviation_sum_next;
 
   always_comb begin
     take = counting && flags_pipe[STAGE_DELAY-1].usable;
-    fresh_quarter = first_word || !have_quarter;
-    raw = data_pipe[STAGE_DELAY-1].phase - common_phase[0];
-    quarter_now = fresh_quarter ? 2'((raw + phase_t'(QUARTER_TURN / 2)) >> (PHASE_W - 2)) : quarter;
-    track_deviation = raw - {quarter_now, (PHASE_W - 2)'(0)};
+    fresh_base = first_word || !have_base;
+    raw = DEV_W'(data_pipe[STAGE_DELAY-1].phase - common_phase[0]);
+    base_now = fresh_base ? raw : base;
+    track_deviation = raw - base_now;
 
     blocks_next = first_word ? '0 : blocks;
     quality_sum_next = first_word ? '0 : quality_sum;
@@ -206,14 +211,33 @@ module mh_wavg_sc
       blocks <= '0;
       quality_sum <= '0;
       deviation_sum <= '0;
-      quarter <= '0;
-      have_quarter <= 1'b0;
+      base <= '0;
+      have_base <= 1'b0;
     end else if (counting) begin
       blocks <= blocks_next;
       quality_sum <= quality_sum_next;
       deviation_sum <= deviation_sum_next;
-      if (take && fresh_quarter) quarter <= quarter_now;
-      have_quarter <= take || (have_quarter && !first_word);
+      if (take) base <= base_now;
+      have_base <= take || (have_base && !first_word);
+    end
+  end
+
+  // the window of a quiet restart and the next one are not judged
+  logic [1:0] unjudged_left;
+  logic [1:0] unjudged_now;
+  logic snap_unjudged;
+
+  assign unjudged_now = flags_pipe[STAGE_DELAY-1].quiet ? 2'd2 : unjudged_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unjudged_left <= '0;
+      snap_unjudged <= 1'b0;
+    end else if (boundary) begin
+      unjudged_left <= unjudged_now == '0 ? '0 : unjudged_now - 1'b1;
+      snap_unjudged <= unjudged_now != '0;
+    end else begin
+      unjudged_left <= unjudged_now;
     end
   end
 
@@ -221,16 +245,19 @@ module mh_wavg_sc
   logic [BLOCK_COUNT_W-1:0] snap_blocks;
   logic [QUAL_SUM_W-1:0] snap_quality;
   logic signed [DEV_SUM_W-1:0] snap_deviation;
+  dev_t snap_base;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snap_blocks <= '0;
       snap_quality <= '0;
       snap_deviation <= '0;
+      snap_base <= '0;
     end else if (boundary) begin
       snap_blocks <= blocks_next;
       snap_quality <= quality_sum_next;
       snap_deviation <= deviation_sum_next;
+      snap_base <= take ? base_now : base;
     end
   end
 
@@ -261,11 +288,11 @@ module mh_wavg_sc
     end
   end
 
-  // the low ten bits of the mean are the mean modulo a quarter turn
+  // the low ten bits of the base plus the mean are the mean modulo a quarter turn
   always_ff @(posedge clk) begin
     variance <= variance_next;
     mean_deviation <= snap_blocks == '0 ? '0
-        : DEV_W'((deviation_product + DEV_PRODUCT_W'(ROUND_HALF)) >>> COUNT_RECIP_SHIFT);
+        : snap_base + DEV_W'((deviation_product + DEV_PRODUCT_W'(ROUND_HALF)) >>> COUNT_RECIP_SHIFT);
   end
 
   assign has_blocks = snap_blocks != '0;
@@ -284,6 +311,9 @@ module mh_wavg_sc
   logic was_tracking;
   logic became_tracking;
   logic settling;
+  logic [1:0] settle;
+  logic [1:0] settle_before;
+  logic refining;
 
   logic low;
   logic high;
@@ -302,6 +332,23 @@ module mh_wavg_sc
   assign restore_limit = restore_count == '0 ? HEALTH_COUNT_W'(1) : restore_count;
   assign fail_run_up = fail_run + 1'b1;
   assign restore_run_up = restore_run + 1'b1;
+
+  // outcome of a decision for the settle count
+  logic to_restoring;
+  logic to_tracking;
+  logic stays_tracking;
+
+  assign to_restoring = !enabled || acquiring || (pending && state != FAILED);
+  assign to_tracking = !to_restoring && !snap_unjudged && state == RESTORING && !bad;
+  assign stays_tracking = !to_restoring && state == TRACKING
+      && !(!snap_unjudged && bad && fail_run_up >= fail_limit);
+
+  // a fresh offset is refined only from an interval that is not bad, and a fresh reference is not refined
+  logic refine_due;
+  logic refine_now;
+
+  assign refine_due = stays_tracking && settle == 2'd1 && !is_reference;
+  assign refine_now = refine_due && !bad;
 
   // a request is taken only once the words before its change have left the next window
   assign wait_down = wait_left == '0 ? '0 : wait_left - 1'b1;
@@ -331,7 +378,6 @@ module mh_wavg_sc
       decided_low <= 1'b1;
       was_tracking <= 1'b0;
       became_tracking <= 1'b0;
-      settling <= 1'b0;
       high_run <= 1'b0;
     end else if (decide) begin
       decided_enable <= enabled;
@@ -339,11 +385,13 @@ module mh_wavg_sc
       decided_low <= low;
       was_tracking <= state == TRACKING;
       became_tracking <= 1'b0;
-      if (!enabled || acquiring || (pending && state != FAILED)) begin
+      if (to_restoring) begin
         state <= RESTORING;
         fail_run <= '0;
         restore_run <= '0;
         high_run <= 1'b0;
+      end else if (snap_unjudged) begin
+        // state, counts and high flag hold
       end else if (state == FAILED) begin
         if (good && restore_run_up >= restore_limit) begin
           state <= RESTORING;
@@ -368,22 +416,47 @@ module mh_wavg_sc
         fail_run <= '0;
         high_run <= 1'b0;
         became_tracking <= 1'b1;
-        settling <= 1'b1;
       end else if (good) begin
         fail_run <= '0;
         high_run <= 1'b0;
       end
+    end
+  end
+
+  // A re-initialized offset is refined from the second interval after it, because the first one
+  // still holds words that carried the old offset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle <= '0;
+      settle_before <= '0;
+      refining <= 1'b0;
+      settling <= 1'b0;
+    end else if (decide) begin
+      settle_before <= settle;
+      refining <= refine_now;
+      if (to_tracking) begin
+        settle <= 2'd2;
+      end else if (refine_due && bad) begin
+        settle <= settle;
+      end else if (stays_tracking && settle != '0) begin
+        settle <= settle - 1'b1;
+      end else if (!stays_tracking) begin
+        settle <= '0;
+      end
+      settling <= to_tracking || refine_now;
     end else if (offset_applied) begin
       settling <= 1'b0;
     end
   end
 
+  assign fresh = settle != '0;
   assign healthy = decided_enable && !decided_acquiring && state == TRACKING;
+  assign settled = healthy && !fresh;
   assign live = decided_enable && !decided_acquiring && state != FAILED;
-  assign active = healthy && !decided_low;
+  assign active = settled && !decided_low;
   assign failed = state == FAILED;
 
-  // a subcarrier whose equalizer has just changed stays out of the average until its new offset is in use
+  // a subcarrier whose equalizer has just changed stays out until its re-initialized offset is in use
   assign excluded = pending || state == RESTORING || acquiring || settling;
 
   // lanes that may anchor the average
@@ -413,6 +486,9 @@ module mh_wavg_sc
     end
   end
 
+  // a subcarrier that keeps its skew stops a mass skew change only when it could take over
+  assign may_carry = live && !noisy && !high_run && !excluded && !fresh;
+
   // offset tracker
   phase_t track_step;
 
@@ -425,13 +501,19 @@ module mh_wavg_sc
     end
   end
 
+  logic full_step;
+  logic skip_step;
+
+  assign full_step = became_tracking || refining;
+  assign skip_step = settle_before != '0 || is_reference;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offset <= '0;
     end else if (update_offset) begin
-      if (became_tracking) begin
+      if (full_step) begin
         offset <= offset + phase_t'(mean_deviation);
-      end else if (was_tracking && state == TRACKING && !is_reference) begin
+      end else if (was_tracking && state == TRACKING && !skip_step) begin
         offset <= offset + track_step;
       end
     end

@@ -94,6 +94,7 @@ static void average(mh_wavg_t *a, int n)
     int contributes = 0;
     int average_phase;
     for (int sc = 0; sc < a->num_sc; sc++) {
+      w->keep[sc][lane] &= !a->settle[sc];
       if (!w->keep[sc][lane])
         continue;
       sum += a->weight[sc] * w->delta[sc][lane];
@@ -129,6 +130,11 @@ static void interval_stage(mh_wavg_t *a, int n, int t)
   a->position = position;
   w->position = position;
 
+  if (position != 15)
+    for (int sc = 0; sc < a->num_sc; sc++)
+      if (w->quiet[sc])
+        a->unjudged_windows[sc] = 2;
+
   if (position == 0) {
     memset(a->count, 0, sizeof a->count);
     memset(a->quality_sum, 0, sizeof a->quality_sum);
@@ -140,10 +146,10 @@ static void interval_stage(mh_wavg_t *a, int n, int t)
       continue;
     raw = (int)mh_mod(w->v[sc][0] - w->phi[0], 4096);
     if (a->count[sc] == 0)
-      a->quarter[sc] = (int)(mh_mod(raw + 512, 4096) >> 10);
+      a->base[sc] = raw & 1023;
     a->count[sc]++;
     a->quality_sum[sc] += w->quality[sc][0];
-    a->deviation_sum[sc] += (int)mh_mod(raw - 1024 * a->quarter[sc] + 2048, 4096) - 2048;
+    a->deviation_sum[sc] += wrap_quarter(raw - a->base[sc]);
   }
 
   w->boundary = position == 15;
@@ -152,9 +158,15 @@ static void interval_stage(mh_wavg_t *a, int n, int t)
     memset(b, 0, sizeof *b);
     b->in_use = 1;
     b->clock = t;
+    for (int sc = 0; sc < a->num_sc; sc++) {
+      int windows = w->quiet[sc] ? 2 : a->unjudged_windows[sc];
+      b->unjudged[sc] = windows != 0;
+      a->unjudged_windows[sc] = windows > 0 ? windows - 1 : 0;
+    }
     memcpy(b->count, a->count, sizeof b->count);
     memcpy(b->quality_sum, a->quality_sum, sizeof b->quality_sum);
     memcpy(b->deviation_sum, a->deviation_sum, sizeof b->deviation_sum);
+    memcpy(b->base, a->base, sizeof b->base);
     a->rephased = 0;
   }
 }
@@ -167,7 +179,7 @@ static void variance(mh_wavg_boundary_t *b, int num_sc)
       int64_t v = ((int64_t)b->quality_sum[sc] * count_reciprocal[n] + (1 << 15)) >> 16;
       int64_t m = ((int64_t)b->deviation_sum[sc] * count_reciprocal[n] + (1 << 15)) >> 16;
       b->variance[sc] = (int)(v < 16 ? 16 : (v > 131071 ? 131071 : v));
-      b->mean[sc] = wrap_quarter((int)m);
+      b->mean[sc] = wrap_quarter(b->base[sc] + (int)m);
     } else {
       b->variance[sc] = 131071;
       b->mean[sc] = 0;
@@ -183,6 +195,8 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
   int fail_need = cfg->fail_count > 1 ? cfg->fail_count : 1;
   int restore_need = cfg->restore_count > 1 ? cfg->restore_count : 1;
 
+  b->reference_before = a->reference;
+
   for (int sc = 0; sc < a->num_sc; sc++) {
     int enable = cfg->enable[sc];
     int acquiring = io->acquiring(io->context, t, sc);
@@ -192,40 +206,61 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
     int good = lock && !low && !high;
     int before = a->state[sc];
     int count_before = a->fail_count[sc];
+    int settle = a->settle[sc];
+    int judged = !b->unjudged[sc];
 
+    /* the windows of a quiet restart take the first two rules only */
     if (!enable || acquiring || (before != FAILED && a->restore_pending[sc])) {
       a->state[sc] = RESTORING;
       a->fail_count[sc] = a->restore_count[sc] = 0;
-    } else if (before == FAILED) {
+      judged = 1;
+    } else if (judged && before == FAILED) {
       if (good && ++a->restore_count[sc] >= restore_need) {
         a->state[sc] = RESTORING;
         a->fail_count[sc] = a->restore_count[sc] = 0;
       } else if (bad) {
         a->restore_count[sc] = 0;
       }
-    } else if (bad) {
+    } else if (judged && bad) {
       if (++a->fail_count[sc] >= fail_need) {
         a->state[sc] = FAILED;
         a->fail_count[sc] = a->restore_count[sc] = 0;
       }
-    } else if (before == RESTORING) {
+    } else if (judged && before == RESTORING) {
       a->state[sc] = TRACKING;
       a->fail_count[sc] = 0;
       a->settle_end[sc] = t + 3;
       b->restored[sc] = 1;
-    } else if (good) {
+    } else if (judged && good) {
       a->fail_count[sc] = 0;
     }
 
+    /* settle count, the refinement closes the fresh period */
     b->tracked[sc] = before == TRACKING && a->state[sc] == TRACKING;
+    b->settle_before[sc] = settle;
+    b->refined[sc] = b->tracked[sc] && settle == 1 && sc != b->reference_before && !bad;
+    if (b->restored[sc])
+      a->settle[sc] = 2;
+    else if (a->state[sc] != TRACKING)
+      a->settle[sc] = 0;
+    else if (b->tracked[sc] && settle == 1 && sc != b->reference_before && bad)
+      a->settle[sc] = 1;
+    else if (b->tracked[sc] && settle)
+      a->settle[sc] = settle - 1;
+
+    /* only a decision that moves the offset excludes the subcarrier in B + 4 to B + 6 */
+    if (b->refined[sc])
+      a->settle_end[sc] = t + 3;
+
     b->live[sc] = enable && !acquiring && a->state[sc] != FAILED;
     b->healthy[sc] = enable && !acquiring && a->state[sc] == TRACKING;
-    b->active[sc] = b->healthy[sc] && !low;
+    b->settled[sc] = b->healthy[sc] && !a->settle[sc];
+    b->active[sc] = b->settled[sc] && !low;
     a->live[sc] = b->live[sc];
     a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
-    if (a->fail_count[sc] == 0)
+    if (judged && a->fail_count[sc] == 0)
       a->high[sc] = 0;
-    else if (a->fail_count[sc] == count_before + 1 && high)
+    else if (judged && a->fail_count[sc] == count_before + 1 && high)
       a->high[sc] = 1;
     if (a->restore_wait[sc] == 0)
       a->restore_pending[sc] = 0;
@@ -234,7 +269,7 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
 
 static void choose_reference(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
 {
-  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->healthy, b->live);
+  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->settled, b->healthy, b->live);
 
   if (found >= 0)
     a->reference = found;
@@ -248,9 +283,9 @@ static void move_offsets(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
   for (int sc = 0; sc < a->num_sc; sc++) {
     int m = b->mean[sc];
     int step = shift ? (int)mh_asr(m + (1 << (shift - 1)), shift) : m;
-    if (b->restored[sc])
+    if (b->restored[sc] || b->refined[sc])
       a->offset[sc] = (int)mh_mod(a->offset[sc] + m, 4096);
-    else if (b->tracked[sc] && sc != a->reference)
+    else if (b->tracked[sc] && !b->settle_before[sc] && sc != a->reference)
       a->offset[sc] = (int)mh_mod(a->offset[sc] + step, 4096);
   }
 }
@@ -374,12 +409,15 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
       const mh_cfg_t *before = &word_at(a, n - 1)->cfg;
       int mass = n > 0 && a->ref_live && w->cfg.skew[ref] != before->skew[ref];
       for (int sc = 0; sc < a->num_sc && mass; sc++)
-        if (sc != ref && a->weight[sc] != 0 && !excluded[sc] && w->cfg.skew[sc] == before->skew[sc])
+        if (sc != ref && a->live[sc] && !a->noisy[sc] && !a->high[sc] && a->weight[sc] != 0 && !excluded[sc] &&
+            !a->settle[sc] && w->cfg.enable[sc] && w->cfg.skew[sc] == before->skew[sc])
           mass = 0;
       a->quiet_restart = mass ? ref : -1;
     }
-    for (int sc = 0; sc < a->num_sc; sc++)
+    for (int sc = 0; sc < a->num_sc; sc++) {
       requests[sc] |= w->restart[sc] && sc != a->quiet_restart;
+      w->quiet[sc] = w->restart[sc] && sc == a->quiet_restart;
+    }
 
     /* anchor and deviations */
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
@@ -391,11 +429,17 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
       if (can[ref] && a->weight[ref] != 0)
         anchor = ref;
       for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
-        if (sc != ref && can[sc] && a->weight[sc] != 0)
+        if (sc != ref && can[sc] && a->weight[sc] != 0 && !a->settle[sc])
           anchor = sc;
       if (anchor < 0 && can[ref])
         anchor = ref;
+      for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
+        if (sc != ref && can[sc])
+          anchor = sc;
       w->anchor_sc[lane] = anchor;
+      w->ref_ready[lane] = w->usable[ref][lane] && w->quality[ref][lane] <= w->cfg.outlier_quality &&
+                           w->quality[ref][lane] <= w->cfg.var_threshold && !a->noisy[ref] && a->live[ref] &&
+                           !a->high[ref];
       w->anchor[lane] = anchor >= 0 ? w->v[anchor][lane] : w->psi;
       for (int sc = 0; sc < a->num_sc; sc++) {
         int delta = wrap_quarter(w->v[sc][lane] - w->anchor[lane]);

@@ -44,6 +44,7 @@ package mh_tb_adapt_pkg;
   localparam int ADAPT_INTERVAL_WORDS = PILOT_PERIOD_WORDS;
 
   import "DPI-C" function int mh_adapt_read(input int addr, input int clock);
+  import "DPI-C" function int mh_adapt_restore(input int clock, input int sc);
   import "DPI-C" function int mh_adapt_loop_delay();
 
   // gradient update and mode in use of every subcarrier, in the clock the testbench samples
@@ -408,9 +409,138 @@ package mh_tb_adapt_pkg;
 
   // every register and field through the header
   class t_regs extends mh_adapt_test;
+    // A restore keeps its subcarrier out for at least 50 words (a wait of 31 clocks, then a boundary
+    // to re-initialize), while the common phase of a lone subcarrier keeps its value by chance for up
+    // to about 36 words. A hold of 48 words or more is therefore a restore's, and so is the hold from
+    // word 0 after rst_n.
+    localparam int HOLD_WORDS = 48;
+    localparam int WINDOW_FIRST = 28;
+    localparam int WINDOW_LAST = 13;
+    localparam int AFTER_WORDS = 64;
+
+    int phase_seen[RING];
+    bit phase_seen_valid[RING];
+    int last_phase[NUM_LANES];
+    int held_words;
+    int hold_first;
+    int release_first;
+    int release_word;
+    int holds_checked;
+    int last_checked;
+    int largest_move;
+    int anchor_from;
+    int anchor_commit;
+    int anchor_words;
+    int anchor_latest;
+    int psi_lanes;
+    int window_psi;
+
     function new(mh_env env);
       super.new(env, "t_regs");
+      release_word = -1;
+      last_checked = -1;
+      anchor_from = -1;
     endfunction
+
+    function void note_anchor();
+      env.note($sformatf("anchor watched from aligned word %0d for %0d words, %0d lanes on psi while the reference could anchor",
+                         anchor_from, anchor_words, window_psi));
+    endfunction
+
+    // From the release of a hold until the next commit, a reference that is live and whose lane
+    // could anchor but for its exclusion must anchor that lane. The commit ends the watch because a
+    // load or skew change it makes excludes the reference from clock M + 3.
+    function void check_anchor(int aligned);
+      if (anchor_from < 0 || aligned < anchor_from) return;
+      if (env.last_commit_word != anchor_commit) begin
+        note_anchor();
+        anchor_from = -1;
+        return;
+      end
+      anchor_words++;
+      for (int l = 0; l < NUM_LANES; l++)
+        if (mh_model_probe("anchor_sc", aligned, 0, 0, l) < 0 && mh_model_probe("ref_ready", aligned, 0, 0, l) != 0) begin
+          psi_lanes++;
+          window_psi++;
+          if (window_psi <= 4)
+            env.error($sformatf("aligned word %0d lane %0d: anchored on psi after the release on word %0d while reference %0d could anchor",
+                                aligned, l, anchor_from, mh_model_probe("reference", aligned, 0, 0, 0)));
+        end
+    endfunction
+
+    function bit mean_over(int first, int last, output int mean);
+      int sum = 0;
+      int anchor;
+      if (first < 0 || last - first >= RING) return 0;
+      for (int n = first; n <= last; n++) if (!phase_seen_valid[n%RING]) return 0;
+      anchor = phase_seen[last%RING];
+      for (int n = first; n <= last; n++) sum += quarter_distance(phase_seen[n%RING] - anchor);
+      mean = anchor + sum / (last - first + 1);
+      return 1;
+    endfunction
+
+    // While every enabled subcarrier restores the common phase holds. The offset then takes up what
+    // the channel did up to the window of the re-initialization (words R - 28 to R - 13 for the first
+    // word R that moves again), so the common phase against the channel after R must match the held
+    // value against the channel over that window.
+    function void check_hold(int aligned);
+      int value;
+      int window;
+      int after;
+      int move;
+      bit same = 1;
+      phase_seen_valid[aligned%RING] = env.invariants.word_deviation(aligned, value);
+      phase_seen[aligned%RING] = value;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        same &= int'(env.vif.common_phase[l]) == last_phase[l];
+        last_phase[l] = int'(env.vif.common_phase[l]);
+      end
+      if (same) begin
+        if (held_words == 0) hold_first = aligned - 1;
+        held_words++;
+      end else begin
+        if (held_words >= HOLD_WORDS || (held_words > 0 && hold_first <= 0)) begin
+          release_first = hold_first;
+          release_word = aligned;
+          if (anchor_from >= 0) note_anchor();
+          anchor_from = aligned;
+          anchor_latest = aligned;
+          anchor_commit = env.last_commit_word;
+          anchor_words = 0;
+          window_psi = 0;
+        end
+        held_words = 0;
+      end
+      if (release_word < 0 || aligned != release_word + AFTER_WORDS - 1) return;
+      if (!mean_over(release_word - WINDOW_FIRST, release_word - WINDOW_LAST, window) ||
+          !mean_over(release_word, aligned, after)) begin
+        env.error($sformatf("aligned word %0d: common phase not measured around the hold", release_word));
+        release_word = -1;
+        return;
+      end
+      move = quarter_distance(after - window);
+      holds_checked++;
+      last_checked = release_word;
+      if (move > largest_move || -move > largest_move) largest_move = move < 0 ? -move : move;
+      env.note($sformatf("common phase held from aligned word %0d until %0d, %0d LSB off the held value against the channel",
+                         release_first, release_word, move));
+      if (move > PHASE_STEP_LIMIT || move < -PHASE_STEP_LIMIT)
+        env.error($sformatf("aligned word %0d: common phase %0d LSB off the held value after a restore", release_word, move));
+      release_word = -1;
+    endfunction
+
+    task watch_holds();
+      forever begin
+        @(negedge env.vif.clk);
+        #0.75;
+        if (env.rst_n_ctl && env.vif.checks_on && env.word - PROBE_PHASE_CLOCK >= 0) begin
+          check_hold(env.word - PROBE_PHASE_CLOCK);
+          check_anchor(env.word - PROBE_PHASE_CLOCK);
+        end else begin
+          anchor_from = -1;
+        end
+      end
+    endtask
 
     function reg_kind_e expected_kind(int access);
       case (access)
@@ -666,19 +796,39 @@ package mh_tb_adapt_pkg;
     endtask
 
     task body();
+      int load_word;
       mh_chan_set("snr_db", 20.0);
       mh_chan_set("linewidth_hz", 150e3);
       build_instances();
       check_header();
       power_up();
       check_reset_values();
+      // The commit of check_commit_fields loads subcarriers 0 and 1, so at one or two subcarriers
+      // nothing carries the common phase across it. The step against the channel is then the walk
+      // of the channel during the hold, and it stays a check only at two subcarriers.
+      if (env.num_sc <= 2) begin
+        env.invariants.step_against_channel = env.num_sc > 1;
+        fork
+          watch_holds();
+        join_none
+      end
       release_datapath();
       clocks(50);
       check_fields();
       check_errors();
       check_commit_fields();
+      load_word = env.last_commit_word;
       clocks(words - env.word);
       check_state();
+      if (env.num_sc <= 2) begin
+        env.note($sformatf("%0d holds of the common phase checked, largest move %0d LSB", holds_checked, largest_move));
+        if (last_checked <= load_word)
+          env.error($sformatf("no hold of the common phase checked after the load on word %0d", load_word));
+        if (anchor_from >= 0) note_anchor();
+        env.note($sformatf("%0d lanes anchored on psi while the reference could anchor", psi_lanes));
+        if (anchor_latest <= load_word)
+          env.error($sformatf("no release of a hold watched for its anchor after the load on word %0d", load_word));
+      end
     endtask
   endclass
 
@@ -727,7 +877,7 @@ package mh_tb_adapt_pkg;
           env.rst_n_ctl = 0;
           clocks(4);
         end
-        mh_chan_init(env.num_sc, seed + k);
+        env.source.new_channel(seed + k);
         mh_chan_set("linewidth_hz", 150e3);
         mh_chan_set("freq_offset_hz", k == 0 ? -20e6 : 25e6);
         mh_chan_set("pol_theta", thetas[k]);
@@ -769,7 +919,7 @@ package mh_tb_adapt_pkg;
           env.rst_n_ctl = 0;
           clocks(4);
         end
-        mh_chan_init(env.num_sc, seed + k);
+        env.source.new_channel(seed + k);
         mh_chan_set("linewidth_hz", 150e3);
         mh_chan_set("freq_offset_hz", offsets[k]);
         mh_chan_set("pol_theta", theta);
@@ -1270,6 +1420,297 @@ package mh_tb_adapt_pkg;
     endtask
   endclass
 
+  // A degenerate load in automatic mode is re-seeded in the CMA phase, and the automatic change to
+  // DD-LMS that follows inside the wait must not start the row alignment before the wait ends.
+  class t_reseed_wait extends mh_adapt_test;
+    localparam int VICTIM = 2;
+    localparam int WATCH_CLOCKS = 160;
+    localparam int RESEED_WAIT_CLOCKS = 48;
+    localparam int ALIGN_CLOCKS = 32;
+    localparam int MODEL_BEHIND = 2;
+    localparam int INTERVALS[5] = '{1, 0, 2, 0, 1};
+    localparam bit DROP[5] = '{1, 1, 1, 0, 0};
+    localparam int RESTORE_CLEAR_CLOCKS = 32;
+    localparam int BOUNDARY_BEHIND = 40;
+    localparam int DECISION_CLOCK = 31;
+    localparam int CANCEL_LEADS[2] = '{49, 17};
+
+    function new(mh_env env);
+      super.new(env, "t_reseed_wait");
+      min_sc = 3;
+    endfunction
+
+    // rows YX and YY of the model's state changed at the end of clock t
+    function bit rows_moved(int t);
+      for (int row = ROW_YX; row <= ROW_YY; row++)
+        for (int tap = 0; tap < NUM_TAPS; tap++)
+          if (mh_adapt_probe("adapt_state_re", t - 1, VICTIM, row, tap) !=
+                  mh_adapt_probe("adapt_state_re", t - 2, VICTIM, row, tap) ||
+              mh_adapt_probe("adapt_state_im", t - 1, VICTIM, row, tap) !=
+                  mh_adapt_probe("adapt_state_im", t - 2, VICTIM, row, tap))
+            return 1;
+      return 0;
+    endfunction
+
+    // The offset must hold from the re-seed until the first decision that can clear the request of
+    // the alignment's restore. The decisions are taken from the model's boundary words. A decision
+    // up to clock B still moves the offset up to B + 2, so the hold is compared from B + 3.
+    task watch_offset(string label, int boundary);
+      int pulse = boundary + RESEED_WAIT_CLOCKS + ALIGN_CLOCKS + 1;
+      int earliest = pulse + RESTORE_CLEAR_CLOCKS;
+      int first = boundary + 3;
+      int decision = -1;
+      int seen[int];
+      int word;
+      forever begin
+        @(negedge env.vif.clk);
+        #0.75;
+        word = env.word;
+        if (word >= first) seen[word] = int'(env.vif.offset[VICTIM]);
+        if (decision < 0 && word - BOUNDARY_BEHIND + DECISION_CLOCK >= earliest &&
+            mh_model_probe("boundary", word - BOUNDARY_BEHIND, 0, 0, 0) != 0)
+          decision = word - BOUNDARY_BEHIND + DECISION_CLOCK;
+        if (decision >= 0 && word >= decision + 5) break;
+        if (word > earliest + 4 * ADAPT_INTERVAL_WORDS) begin
+          env.error($sformatf("%s: no decision of mh_wavg after clock %0d", label, earliest));
+          return;
+        end
+      end
+      for (int t = first + 1; t <= decision + 5; t++)
+        if (!seen.exists(t) || seen[t] != seen[first]) begin
+          env.error($sformatf("%s: offset of sc %0d moved from %0d in clock %0d, held until clock %0d expected",
+                              label, VICTIM, seen[first], t, decision + 5));
+          return;
+        end
+      env.note($sformatf("%s: offset %0d held in clocks %0d to %0d", label, seen[first], first, decision + 5));
+    endtask
+
+    function string list_text(int values[$]);
+      string text = "";
+      foreach (values[k]) text = {text, $sformatf(" %0d", values[k])};
+      return text;
+    endfunction
+
+    // With a word dropped the change to DD-LMS falls inside the wait, without it at the re-seed itself.
+    task run_case(int intervals, bit drop);
+      int commit_word;
+      int boundary;
+      int switch_boundary = -1;
+      int align_start;
+      int reseeds_before;
+      int reseeds_after;
+      int restores[$];
+      int expected[$];
+      bit moved[int];
+      bit acquiring[int];
+      bit updated = 0;
+      int t;
+      string label;
+      label = drop ? $sformatf("CMA_INTERVALS %0d, one word dropped", intervals) : $sformatf("CMA_INTERVALS %0d", intervals);
+      write(reg_addr_of("CMA_SWITCH"), (intervals << 16) | (reset_of("CMA_SWITCH") & 32'hFFFF));
+      write_degenerate_channel_taps(VICTIM);
+      read_reseeds(VICTIM, reseeds_before);
+      wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+      commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+      boundary = commit_word + ADAPT_INTERVAL_WORDS - 1;
+      align_start = boundary + RESEED_WAIT_CLOCKS;
+
+      // one invalid word keeps the interval that ends at the re-seed from being good
+      if (drop) begin
+        mh_chan_schedule(VICTIM, "valid", commit_word + 2, 0.0);
+        mh_chan_schedule(VICTIM, "valid", commit_word + 3, 1.0);
+      end
+      request_commit(8'(1 << VICTIM));
+      fork
+        watch_offset(label, boundary);
+      join_none
+      while (env.word < align_start + ALIGN_CLOCKS + WATCH_CLOCKS / 4 + MODEL_BEHIND) begin
+        clocks(1);
+        t = env.word - MODEL_BEHIND;
+        if (t <= commit_word) continue;
+        if (mh_adapt_restore(t, VICTIM) > 0) restores.push_back(t);
+        moved[t] = rows_moved(t);
+        acquiring[t] = mh_adapt_probe("adapt_acquiring", t - 1, VICTIM, 0, 0) != 0;
+        if (switch_boundary < 0 && t > commit_word + 2 && mh_adapt_probe("adapt_mode", t - 1, VICTIM, 0, 0) == int'(MODE_DD))
+          switch_boundary = t - 1;
+      end
+      if (env.last_commit_word != commit_word)
+        env.error($sformatf("%s: load committed on word %0d, planned for word %0d", label,
+                            env.last_commit_word, commit_word));
+      read_reseeds(VICTIM, reseeds_after);
+      env.note($sformatf("%s: load on word %0d, re-seed boundary %0d, change to DD-LMS at %0d, restores in%s", label,
+                         commit_word, boundary, switch_boundary, list_text(restores)));
+      if (reseeds_after - reseeds_before != 1)
+        env.error($sformatf("%s: %0d re-seeds after the degenerate load, one expected", label,
+                            reseeds_after - reseeds_before));
+      if (drop ? switch_boundary <= boundary || switch_boundary >= align_start : switch_boundary != boundary) begin
+        env.error($sformatf("%s: change to DD-LMS at %0d, the case needs it %s %0d", label,
+                            switch_boundary, drop ? "inside the wait after" : "at", boundary));
+        return;
+      end
+
+      // load, re-seed, change to DD-LMS and the end of the one alignment
+      expected = '{commit_word + 2, boundary + 1};
+      if (drop) expected.push_back(switch_boundary + 1);
+      expected.push_back(align_start + ALIGN_CLOCKS + 1);
+      if (restores != expected)
+        env.error($sformatf("%s: restores in%s, expected in%s", label, list_text(restores),
+                            list_text(expected)));
+
+      // rows YX and YY adapt after the change, are held through the alignment and derotated at its end
+      for (t = switch_boundary + 1; t < align_start; t++) updated |= moved[t];
+      if (!updated)
+        env.error($sformatf("%s: rows YX and YY held from clock %0d", label, switch_boundary + 1));
+      for (t = align_start + 1; t < align_start + ALIGN_CLOCKS; t++)
+        if (moved[t]) begin
+          env.error($sformatf("%s: rows YX and YY changed in clock %0d of the alignment", label, t));
+          break;
+        end
+      if (!moved[align_start + ALIGN_CLOCKS])
+        env.error($sformatf("%s: rows YX and YY not derotated at the end of clock %0d", label,
+                            align_start + ALIGN_CLOCKS));
+
+      // acquiring to mh_wavg from the re-seed to the alignment's restore, and DD-LMS after it
+      for (t = boundary + 1; t < align_start + ALIGN_CLOCKS + WATCH_CLOCKS / 4; t++)
+        if (acquiring[t] != (t <= align_start + ALIGN_CLOCKS + 1)) begin
+          env.error($sformatf("%s: acquiring %0b in clock %0d, high in clocks %0d to %0d expected", label,
+                              acquiring[t], t, boundary + 1, align_start + ALIGN_CLOCKS + 1));
+          break;
+        end
+    endtask
+
+    // model's view of the victim in every clock, recorded beside the commits of the cancel cases
+    int record_restores[$];
+    bit record_moved[int];
+    bit record_acquiring[int];
+    int record_reseeds[int];
+
+    task record();
+      int t;
+      forever begin
+        @(negedge env.vif.clk);
+        #0.75;
+        t = env.word - MODEL_BEHIND;
+        if (t < 2) continue;
+        if (mh_adapt_restore(t, VICTIM) > 0) record_restores.push_back(t);
+        record_moved[t] = rows_moved(t);
+        record_acquiring[t] = mh_adapt_probe("adapt_acquiring", t - 1, VICTIM, 0, 0) != 0;
+        record_reseeds[t] = mh_adapt_probe("adapt_reseeds", t - 1, VICTIM, 0, 0);
+      end
+    endtask
+
+    // A degenerate threshold near one makes the subcarrier degenerate again after every alignment,
+    // so it is re-seeded every 96 clocks. This places a re-seed shortly before a superframe word,
+    // where the commit of the new mode lands. The other subcarriers are frozen so that they are
+    // not re-seeded.
+    task run_cancel_case(int mode, int lead);
+      string mode_name = mode == int'(MODE_FROZEN) ? "frozen" : "CMA";
+      string label = $sformatf("%s committed %0d clocks after a re-seed", mode_name, lead);
+      int chain_word;
+      int boundary = -1;
+      int cancel_word;
+      int last_clock;
+      int reseeds_read;
+      int restores[$];
+      int t;
+      for (int sc = 0; sc < env.num_sc; sc++) set_mode(sc, sc == VICTIM ? int'(MODE_DD) : int'(MODE_FROZEN));
+      write(reg_addr_of("DEGEN_CFG"), 32'hFFF);
+      wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+      chain_word = env.word + SUPERFRAME_CLOCKS / 2;
+      request_commit(8'h0);
+      while (env.word <= chain_word) clocks(1);
+      set_mode(VICTIM, mode);
+
+      // commit the new mode on the superframe word that follows a re-seed by the lead
+      while (boundary < 0 && env.word < chain_word + 4 * SUPERFRAME_CLOCKS) begin
+        clocks(1);
+        t = env.word - MODEL_BEHIND;
+        if (record_reseeds.exists(t - 2) && record_reseeds[t - 1] != record_reseeds[t - 2] &&
+            (t - 2 + lead) % SUPERFRAME_CLOCKS == 0)
+          boundary = t - 2;
+      end
+      if (boundary < 0) begin
+        env.error($sformatf("%s: no re-seed %0d clocks before a superframe word", label, lead));
+        return;
+      end
+      cancel_word = boundary + lead;
+      last_clock = boundary + RESEED_WAIT_CLOCKS + ALIGN_CLOCKS + WATCH_CLOCKS / 4;
+      request_commit(8'h0);
+      while (env.word < last_clock + MODEL_BEHIND + 1) clocks(1);
+      foreach (record_restores[k])
+        if (record_restores[k] > boundary && record_restores[k] <= last_clock) restores.push_back(record_restores[k]);
+      if (env.last_commit_word != cancel_word)
+        env.error($sformatf("%s: mode committed on word %0d, planned for word %0d", label, env.last_commit_word,
+                            cancel_word));
+      env.note($sformatf("%s: re-seed boundary %0d, commit on word %0d, restores in%s", label, boundary,
+                         cancel_word, list_text(restores)));
+
+      // the re-seed's own restore only, and no re-seed after the commit
+      if (restores.size() != 1 || restores[0] != boundary + 1)
+        env.error($sformatf("%s: restores in%s, only in %0d expected", label, list_text(restores), boundary + 1));
+      if (record_reseeds[last_clock] != record_reseeds[boundary + 1])
+        env.error($sformatf("%s: %0d re-seeds in the model up to clock %0d, %0d after the re-seed", label,
+                            record_reseeds[last_clock], last_clock, record_reseeds[boundary + 1]));
+      read_reseeds(VICTIM, reseeds_read);
+      if (reseeds_read != (record_reseeds[last_clock] & 'hFFFF))
+        env.error($sformatf("%s: SC_RESEEDS %0d, model %0d", label, reseeds_read, record_reseeds[last_clock]));
+
+      // frozen rows hold from the third clock after the commit, and the rows of a running alignment
+      // are held in the clock that cancels it and adapt under CMA after it
+      if (mode == int'(MODE_FROZEN)) begin
+        for (t = cancel_word + 3; t <= last_clock; t++)
+          if (record_moved[t]) begin
+            env.error($sformatf("%s: rows YX and YY changed in clock %0d", label, t));
+            break;
+          end
+      end else begin
+        bit updated = 0;
+        for (t = boundary + RESEED_WAIT_CLOCKS + 1; t <= cancel_word + 1; t++)
+          if (record_moved[t]) env.error($sformatf("%s: rows YX and YY changed in clock %0d of the alignment", label, t));
+        for (t = cancel_word + 2; t <= boundary + RESEED_WAIT_CLOCKS + ALIGN_CLOCKS; t++) updated |= record_moved[t];
+        if (!updated)
+          env.error($sformatf("%s: rows YX and YY held after the cancel in clock %0d", label, cancel_word + 1));
+      end
+
+      // acquiring to mh_wavg ends with the cancel unless the mode in use is CMA
+      for (t = boundary + 1; t <= last_clock; t++)
+        if (record_acquiring[t] != (mode == int'(MODE_CMA) || t <= cancel_word + 1)) begin
+          env.error($sformatf("%s: acquiring %0b in clock %0d", label, record_acquiring[t], t));
+          break;
+        end
+    endtask
+
+    task body();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 10e6);
+      mh_chan_set("pol_theta", 0.6);
+      mh_chan_set("pol_phi", 0.3);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      program_channel_taps();
+      set_all_modes(int'(MODE_AUTO));
+      release_datapath();
+      acquire();
+      foreach (INTERVALS[k]) begin
+        if (mh_adapt_probe("adapt_mode", env.word - 2, VICTIM, 0, 0) != int'(MODE_DD))
+          env.error($sformatf("sc %0d not in DD-LMS before the degenerate load", VICTIM));
+        run_case(INTERVALS[k], DROP[k]);
+        watch(4 * SUPERFRAME_CLOCKS);
+      end
+      fork
+        record();
+      join_none
+      run_cancel_case(int'(MODE_CMA), CANCEL_LEADS[0]);
+      watch(SUPERFRAME_CLOCKS);
+      run_cancel_case(int'(MODE_FROZEN), CANCEL_LEADS[1]);
+      write(reg_addr_of("DEGEN_CFG"), reset_of("DEGEN_CFG"));
+      commit(8'h0);
+      watch(SUPERFRAME_CLOCKS);
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
   function automatic mh_test create_adapt_test(string name, mh_env env);
     t_regs regs;
     t_cma cma;
@@ -1282,6 +1723,7 @@ package mh_tb_adapt_pkg;
     t_resets_degenerate resets_degenerate;
     t_adapt_delay adapt_delay;
     t_reference_late reference_late;
+    t_reseed_wait reseed_wait;
     case (name)
       "t_regs": begin regs = new(env); return regs; end
       "t_cma": begin cma = new(env); return cma; end
@@ -1294,6 +1736,7 @@ package mh_tb_adapt_pkg;
       "t_resets_degenerate": begin resets_degenerate = new(env); return resets_degenerate; end
       "t_adapt_delay": begin adapt_delay = new(env); return adapt_delay; end
       "t_reference_late": begin reference_late = new(env); return reference_late; end
+      "t_reseed_wait": begin reseed_wait = new(env); return reseed_wait; end
       default: return null;
     endcase
   endfunction

@@ -115,6 +115,14 @@ package mh_tb_tests_pkg;
         do env.clock(); while (env.word % SUPERFRAME_CLOCKS != position);
     endtask
 
+    // clock of the mh_wavg interval boundaries modulo 16, from the latest boundary word of the model
+    function int boundary_phase();
+      for (int w = env.word - 40; w >= env.word - 60; w--)
+        if (mh_model_probe("boundary", w, 0, 0, 0) != 0) return (w + 28) % 16;
+      env.error($sformatf("word %0d: no mh_wavg interval boundary in the model's last 20 words", env.word));
+      return 0;
+    endfunction
+
     task set_sc_cfg(int sc, int skew, int soft_scale, int mode = 0);
       write(sc_addr(sc, SC_CFG), (mode << 16) | (soft_scale << 8) | skew);
     endtask
@@ -485,7 +493,7 @@ package mh_tb_tests_pkg;
       min_compared = longint'(run_words) * 5 * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
       power_up();
       foreach (offsets[k]) begin
-        mh_chan_init(env.num_sc, seed + k);
+        env.source.new_channel(seed + k);
         mh_chan_set("linewidth_hz", 150e3);
         mh_chan_set("snr_db", 18.0);
         mh_chan_set("freq_offset_hz", offsets[k]);
@@ -518,7 +526,7 @@ package mh_tb_tests_pkg;
       lane_phase_t changed;
       power_up();
       foreach (offsets[k]) begin
-        mh_chan_init(env.num_sc, seed + k);
+        env.source.new_channel(seed + k);
         mh_chan_set("freq_offset_hz", offsets[k]);
         env.source.silent = '1;
         if (k > 0) datapath_reset(4);
@@ -691,7 +699,10 @@ package mh_tb_tests_pkg;
         end
       end
       if (!moved) begin
-        env.error("no weight ramp within 200 clocks");
+        string weights = "";
+        for (int sc = 0; sc < env.num_sc; sc++) weights = {weights, $sformatf(" %0d", env.vif.weight[sc])};
+        env.error($sformatf("no weight ramp within 200 clocks, weights in use%s, frequency lock %0d at word %0d", weights,
+                            mh_model_probe("locked", env.word - 40, 0, 0, 0), env.word - 40));
         return;
       end
       clocks(4);
@@ -1230,6 +1241,434 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  class t_restore_pi4 extends mh_test;
+    localparam int CASE_WORDS = 6 * SUPERFRAME_CLOCKS;
+    localparam int STEP_WORDS = 400;
+    localparam int DEVIATION_WORDS = 30;
+    localparam int PI_4 = 512;
+    localparam int BELOW[4] = '{0, 8, 32, 64};
+
+    function new(mh_env env);
+      super.new(env, "t_restore_pi4");
+      min_sc = 2;
+    endfunction
+
+    // mean deviation of a subcarrier from the common phase over the latest words that the model holds
+    function real model_deviation(int sc);
+      int last = env.word - PROBE_PHASE_CLOCK;
+      real sum = 0.0;
+      for (int w = last - DEVIATION_WORDS + 1; w <= last; w++)
+        for (int l = 0; l < NUM_LANES; l++)
+          sum += real'(quarter_distance(mh_model_probe("v", w, sc, 0, l) - mh_model_probe("common_phase", w, 0, 0, l)));
+      return sum / (DEVIATION_WORDS * NUM_LANES);
+    endfunction
+
+    // common phase against the channel, mean of the 64 words up to an aligned word
+    task wait_phase_mean(int aligned, output int mean, output bit valid);
+      while (env.word - PROBE_PHASE_CLOCK < aligned) watch(1);
+      valid = env.invariants.window_mean(aligned, mean);
+    endtask
+
+    // A tap load of the same taps restores the victim, and a channel phase step four words ahead of
+    // the commit word puts its deviation from the common phase at pi/4 less `below` LSB. The step is
+    // excluded from the average, because the request is set before that word reaches mh_wavg.
+    task restore_case(int victim, int below);
+      int target = PI_4 - below;
+      int commit_word;
+      real deviation;
+      int offset_before;
+      int offset_after;
+      int baseline;
+      int after;
+      int step;
+      int miss;
+      bit baseline_valid;
+      bit after_valid;
+      wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+      commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+      deviation = model_deviation(victim);
+      offset_before = int'(env.vif.offset[victim]);
+      mh_chan_schedule(victim, "phase_step_rad", 4 * (commit_word - 4), (real'(target) - deviation) / 4096.0 * TWO_PI);
+      request_commit(8'(1 << victim));
+      while (env.pending) watch(1);
+      if (env.last_commit_word != commit_word)
+        env.error($sformatf("load committed on word %0d, planned for word %0d", env.last_commit_word, commit_word));
+
+      wait_phase_mean(commit_word - 1, baseline, baseline_valid);
+      wait_phase_mean(commit_word + STEP_WORDS, after, after_valid);
+      offset_after = int'(env.vif.offset[victim]);
+      miss = quarter_distance(offset_after - offset_before - target);
+      if (!baseline_valid || !after_valid) begin
+        env.error($sformatf("sc %0d, pi/4 - %0d LSB: common phase not measured across the restore", victim, below));
+        return;
+      end
+      step = quarter_distance(after - baseline);
+      env.note($sformatf("sc %0d restored on word %0d at pi/4 - %0d LSB: offset %0d to %0d, %0d LSB off, step %0d LSB",
+                         victim, commit_word, below, offset_before, offset_after, miss, step));
+      if (step > PHASE_STEP_LIMIT || step < -PHASE_STEP_LIMIT)
+        env.error($sformatf("sc %0d, pi/4 - %0d LSB: common phase moved %0d LSB across the restore", victim, below, step));
+      watch_to(commit_word + CASE_WORDS - SUPERFRAME_CLOCKS / 2);
+    endtask
+
+    // The preferred reference restores at each offset, and at three subcarriers or more also one that
+    // is not the reference. The common phase is judged against the highest subcarrier, which never steps.
+    task body();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 14.58);
+      mh_chan_set("freq_offset_hz", 40e6);
+      mh_chan_set("drift_hz_per_symbol", 2.0);
+      mh_chan_set("pol_theta", 0.6);
+      mh_chan_set("pol_phi", 0.9);
+      mh_chan_set("tilt_db", 3.0);
+      env.truth_sc = env.num_sc - 1;
+      power_up();
+      program_channel_taps();
+      release_datapath();
+      acquire();
+      foreach (BELOW[k]) begin
+        restore_case(0, BELOW[k]);
+        if (env.num_sc >= 3) restore_case(1, BELOW[k]);
+      end
+      watch_to(words);
+    endtask
+  endclass
+
+  // The reference dies while the subcarriers that a load restored are still fresh, at four points of
+  // their fresh window. Every step of the common phase is judged by the invariant checks.
+  class t_fresh_drop extends mh_test;
+    localparam int DROP_AFTER[4] = '{47, 62, 77, 92};
+    localparam int DEAD_WORDS = 600;
+    localparam int CASE_WORDS = 5 * SUPERFRAME_CLOCKS;
+
+    function new(mh_env env);
+      super.new(env, "t_fresh_drop");
+      min_sc = 3;
+    endfunction
+
+    // longest run of words with an unchanged common phase since the last call
+    int held_words;
+    int longest_hold;
+    int last_phase[NUM_LANES];
+
+    task watch_hold(int count);
+      bit same;
+      repeat (count) begin
+        watch(1);
+        same = 1;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          same &= int'(env.vif.common_phase[l]) == last_phase[l];
+          last_phase[l] = int'(env.vif.common_phase[l]);
+        end
+        held_words = same ? held_words + 1 : 0;
+        if (held_words > longest_hold) longest_hold = held_words;
+      end
+    endtask
+
+    task body();
+      int commit_word;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      env.truth_sc = 1;
+      power_up();
+      program_channel_taps();
+      release_datapath();
+      acquire();
+      foreach (DROP_AFTER[k]) begin
+        wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+        commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+        mh_chan_schedule(0, "valid", commit_word + DROP_AFTER[k], 0.0);
+        mh_chan_schedule(0, "valid", commit_word + DROP_AFTER[k] + DEAD_WORDS, 1.0);
+        request_commit(8'h06);
+        while (env.pending) watch(1);
+        longest_hold = 0;
+        held_words = 0;
+        watch_hold(DROP_AFTER[k] + DEAD_WORDS / 2);
+        env.note($sformatf("loads of sc 1 and 2 on word %0d, sc 0 dead from word %0d: common phase held for up to %0d words",
+                           commit_word, commit_word + DROP_AFTER[k], longest_hold));
+        watch_to(commit_word + CASE_WORDS - SUPERFRAME_CLOCKS / 2);
+      end
+      watch_to(words);
+    endtask
+  endclass
+
+  // A load of the reference is committed while every other enabled subcarrier is fresh after coming
+  // back from FAILED, once with PREF_REF 0 and once with PREF_REF 7. Every step of the common phase
+  // is judged by the invariant checks.
+  class t_fresh_reference extends mh_test;
+    localparam int NOISE_FIRST = 1500;
+    localparam int NOISE_WORDS = 710;
+    localparam int LOAD_AFTER = 2304 - NOISE_FIRST;
+    localparam int CASE_WORDS = 16 * SUPERFRAME_CLOCKS;
+    localparam bit [2:0] PREFERRED[2] = '{3'd0, 3'd7};
+
+    function new(mh_env env);
+      super.new(env, "t_fresh_reference");
+      min_sc = 2;
+    endfunction
+
+    task body();
+      int first;
+      int last_move[8];
+      int offset_seen[8];
+      string moves;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      power_up();
+      program_channel_taps();
+      write(ADDR_FAIL_CFG, 32'h33_2000);
+      release_datapath();
+      foreach (PREFERRED[k]) begin
+        first = NOISE_FIRST + k * CASE_WORDS;
+        for (int sc = 1; sc < env.num_sc; sc++) begin
+          mh_chan_schedule(sc, "noise_only", first, 1.0);
+          mh_chan_schedule(sc, "noise_only", first + NOISE_WORDS, 0.0);
+        end
+        if (k > 0) begin
+          write(ADDR_REF_CFG, 32'(PREFERRED[k]));
+          commit(8'h0);
+        end
+        watch_to(first + LOAD_AFTER - SUPERFRAME_CLOCKS / 2);
+        request_commit(8'h01);
+
+        // the last offset move of the others before the load, their re-initialization
+        last_move = '{default: -1};
+        for (int sc = 0; sc < env.num_sc; sc++) offset_seen[sc] = int'(env.vif.offset[sc]);
+        while (env.pending) begin
+          watch(1);
+          for (int sc = 1; sc < env.num_sc; sc++) begin
+            if (int'(env.vif.offset[sc]) != offset_seen[sc]) last_move[sc] = env.word;
+            offset_seen[sc] = int'(env.vif.offset[sc]);
+          end
+        end
+        moves = "";
+        for (int sc = 1; sc < env.num_sc; sc++) moves = {moves, $sformatf(" %0d", last_move[sc])};
+        env.note($sformatf("PREF_REF %0d: noise on the others from word %0d to %0d, load of sc 0 on word %0d",
+                           PREFERRED[k], first, first + NOISE_WORDS, env.last_commit_word));
+        env.note($sformatf("PREF_REF %0d: offsets of the others last moved in words%s", PREFERRED[k], moves));
+        if (env.last_commit_word != first + LOAD_AFTER)
+          env.error($sformatf("load of sc 0 committed on word %0d, planned for word %0d", env.last_commit_word,
+                              first + LOAD_AFTER));
+      end
+      watch_to(words);
+    endtask
+  endclass
+
+  // The highest subcarrier turns to noise and fails shortly before a commit that changes the skew of
+  // every other subcarrier, so its weight is still ramping out at the commit marker. A failed
+  // subcarrier cannot carry the common phase, so the reference must go on anchoring through its own
+  // skew change. The noise starts at several distances before the commit to place the failure 4 to
+  // 45 clocks before the marker.
+  class t_mass_skew_ramp extends mh_test;
+    localparam int NOISE_BEFORE[5] = '{112, 104, 96, 88, 80};
+    localparam int NOISE_WORDS = 400;
+    localparam int CASE_WORDS = 6 * SUPERFRAME_CLOCKS;
+    localparam int WATCH_WORDS = 192;
+    localparam int MARKER_CLOCK = 22;
+    localparam int LEAD_FIRST = 4;
+    localparam int LEAD_LAST = 45;
+    localparam int SKEW = 8;
+
+    function new(mh_env env);
+      super.new(env, "t_mass_skew_ramp");
+      min_sc = 3;
+    endfunction
+
+    task body();
+      int victim = env.num_sc - 1;
+      int commit_word;
+      int failed_clock;
+      int lead;
+      int weight;
+      int aligned;
+      int psi_lanes;
+      int reference_lanes;
+      int cases_in_range = 0;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      env.channel_follows_skew = 1;
+      env.truth_sc = 0;
+      power_up();
+      program_channel_taps();
+      write(ADDR_FAIL_CFG, 32'h33_2000);
+      release_datapath();
+      acquire();
+      foreach (NOISE_BEFORE[k]) begin
+        wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+        commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+        mh_chan_schedule(victim, "noise_only", commit_word - NOISE_BEFORE[k], 1.0);
+        mh_chan_schedule(victim, "noise_only", commit_word - NOISE_BEFORE[k] + NOISE_WORDS, 0.0);
+        env.symbols.ignore(victim, commit_word - NOISE_BEFORE[k], commit_word - NOISE_BEFORE[k] + NOISE_WORDS + REACQUIRE_WORDS);
+        for (int sc = 0; sc < victim; sc++) set_sc_cfg(sc, k % 2 == 0 ? SKEW : 0, 'h20);
+        request_commit(8'h0);
+
+        // failure of the victim from the model, and the anchor of every lane after the marker
+        failed_clock = -1;
+        weight = -1;
+        psi_lanes = 0;
+        reference_lanes = 0;
+        while (env.word - PROBE_PHASE_CLOCK < commit_word + WATCH_WORDS) begin
+          watch(1);
+          if (failed_clock < 0 && env.word - 40 >= commit_word - NOISE_BEFORE[k] &&
+              mh_model_probe("failed", env.word - 40, victim, 0, 0) != 0)
+            failed_clock = env.word - 40 + 28;
+          aligned = env.word - PROBE_PHASE_CLOCK;
+          if (aligned == commit_word) weight = mh_model_probe("weight", aligned, victim, 0, 0);
+          if (aligned < commit_word) continue;
+          for (int l = 0; l < NUM_LANES; l++) begin
+            if (mh_model_probe("anchor_sc", aligned, 0, 0, l) == mh_model_probe("reference", aligned, 0, 0, 0))
+              reference_lanes++;
+            else if (mh_model_probe("anchor_sc", aligned, 0, 0, l) < 0 && mh_model_probe("ref_ready", aligned, 0, 0, l) != 0) begin
+              if (psi_lanes == 0)
+                env.error($sformatf("aligned word %0d lane %0d: anchored on psi while reference %0d could anchor", aligned, l,
+                                    mh_model_probe("reference", aligned, 0, 0, 0)));
+              psi_lanes++;
+            end
+          end
+        end
+        if (env.last_commit_word != commit_word)
+          env.error($sformatf("skews committed on word %0d, planned for word %0d", env.last_commit_word, commit_word));
+        if (failed_clock < 0) begin
+          env.error($sformatf("sc %0d not failed by noise from word %0d", victim, commit_word - NOISE_BEFORE[k]));
+        end else begin
+          lead = commit_word + MARKER_CLOCK - (failed_clock - 1);
+          if (lead >= LEAD_FIRST && lead <= LEAD_LAST) cases_in_range++;
+          env.note($sformatf("noise on sc %0d from word %0d, failed at decision %0d, %0d clocks before the marker, weight %0d at the marker",
+                             victim, commit_word - NOISE_BEFORE[k], failed_clock - 1, lead, weight));
+        end
+        env.note($sformatf("skew change on word %0d: %0d lanes anchored by the reference, %0d on psi while it could anchor",
+                           commit_word, reference_lanes, psi_lanes));
+        if (psi_lanes > 0)
+          env.error($sformatf("skew change on word %0d: %0d lanes anchored on psi while the reference could anchor", commit_word, psi_lanes));
+        watch_to(commit_word + CASE_WORDS - SUPERFRAME_CLOCKS / 2);
+      end
+      if (cases_in_range == 0)
+        env.error($sformatf("no failure fell %0d to %0d clocks before a commit marker", LEAD_FIRST, LEAD_LAST));
+      watch_to(words);
+    endtask
+  endclass
+
+  // A load restores one subcarrier after a phase step of its channel, and noise alone fills exactly
+  // the window from which its offset is refined. The offset after the refinement must still match
+  // the step, and the common phase must not move when the subcarrier's weight is applied.
+  class t_restore_burst extends mh_test;
+    localparam int TARGETS[3] = '{128, 256, 384};
+    localparam int VICTIM = 1;
+    localparam int CASE_WORDS = 4 * SUPERFRAME_CLOCKS;
+    localparam int CLEAR_CLOCKS = 32;
+    localparam int WINDOW_WORDS = 16;
+    localparam int DEVIATION_WORDS = 30;
+    localparam int WEIGHT_WORD = 42;
+    localparam int MEANS = 4;
+
+    function new(mh_env env);
+      super.new(env, "t_restore_burst");
+      min_sc = 2;
+    endfunction
+
+    function real model_deviation(int sc);
+      int last = env.word - PROBE_PHASE_CLOCK;
+      real sum = 0.0;
+      for (int w = last - DEVIATION_WORDS + 1; w <= last; w++)
+        for (int l = 0; l < NUM_LANES; l++)
+          sum += real'(quarter_distance(mh_model_probe("v", w, sc, 0, l) - mh_model_probe("common_phase", w, 0, 0, l)));
+      return sum / (DEVIATION_WORDS * NUM_LANES);
+    endfunction
+
+    task wait_phase_mean(int aligned, output int mean, output bit valid);
+      while (env.word - PROBE_PHASE_CLOCK < aligned) watch(1);
+      valid = env.invariants.window_mean(aligned, mean);
+    endtask
+
+    // The load's restore pulse in clock M + 2 is cleared by the first decision 32 clocks later or
+    // more, the next boundary B1 re-initializes the offset, and the interval that ends at B1 + 32
+    // refines it. That interval holds the words whose interval stage is B1 + 17 to B1 + 32. The
+    // weight of the boundary B1 + 32 is applied in clock B1 + 65, to words from B1 + 42 on.
+    task burst_case(int target);
+      int commit_word;
+      int phase;
+      int clear_boundary;
+      int reinit_boundary;
+      int window_first;
+      int offset_before;
+      int offset_refined;
+      int offset_last;
+      int reinit_clock = -1;
+      int miss;
+      int baseline;
+      int after;
+      int pull;
+      int largest = 0;
+      bit baseline_valid;
+      bit after_valid;
+      real deviation;
+      wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+      commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+      phase = boundary_phase();
+      clear_boundary = commit_word + 2 + CLEAR_CLOCKS - 3;
+      clear_boundary += ((phase - clear_boundary) % 16 + 16) % 16;
+      reinit_boundary = clear_boundary + 16;
+      window_first = reinit_boundary + 17 - 28;
+      deviation = model_deviation(VICTIM);
+      offset_before = int'(env.vif.offset[VICTIM]);
+      mh_chan_schedule(VICTIM, "phase_step_rad", 4 * (commit_word - 4), (real'(target) - deviation) / 4096.0 * TWO_PI);
+      mh_chan_schedule(VICTIM, "noise_only", window_first, 1.0);
+      mh_chan_schedule(VICTIM, "noise_only", window_first + WINDOW_WORDS, 0.0);
+      env.symbols.ignore(VICTIM, window_first, window_first + WINDOW_WORDS + REACQUIRE_WORDS);
+      request_commit(8'(1 << VICTIM));
+
+      // the re-initialization must come at the planned boundary for the burst to cover the refinement
+      offset_last = offset_before;
+      while (env.word < reinit_boundary + 32 + 8) begin
+        watch(1);
+        if (reinit_clock < 0 && env.word > commit_word && int'(env.vif.offset[VICTIM]) != offset_last) reinit_clock = env.word;
+        offset_last = int'(env.vif.offset[VICTIM]);
+      end
+      offset_refined = int'(env.vif.offset[VICTIM]);
+      if (env.last_commit_word != commit_word)
+        env.error($sformatf("load committed on word %0d, planned for word %0d", env.last_commit_word, commit_word));
+      if (reinit_clock < reinit_boundary + 4 || reinit_clock > reinit_boundary + 7) begin
+        env.error($sformatf("step %0d LSB: offset of sc %0d first moved in clock %0d, planned after boundary %0d",
+                            target, VICTIM, reinit_clock, reinit_boundary));
+        watch_to(commit_word + CASE_WORDS - SUPERFRAME_CLOCKS / 2);
+        return;
+      end
+      miss = quarter_distance(offset_refined - offset_before - target);
+
+      // common phase against the channel before the weight is applied and in the windows after it
+      wait_phase_mean(reinit_boundary + WEIGHT_WORD - 1, baseline, baseline_valid);
+      for (int k = 1; k <= MEANS; k++) begin
+        wait_phase_mean(reinit_boundary + WEIGHT_WORD + PHASE_MEAN_WORDS * k, after, after_valid);
+        if (!baseline_valid || !after_valid) begin
+          env.error($sformatf("step %0d LSB: common phase not measured around the weight of sc %0d", target, VICTIM));
+          break;
+        end
+        pull = quarter_distance(after - baseline);
+        if (pull > largest || -pull > largest) largest = pull < 0 ? -pull : pull;
+      end
+      env.note($sformatf("step %0d LSB, load on word %0d, noise on words %0d to %0d: offset %0d to %0d, %0d LSB off, largest pull %0d LSB",
+                         target, commit_word, window_first, window_first + WINDOW_WORDS - 1, offset_before, offset_refined,
+                         miss, largest));
+      if (miss > PHASE_STEP_LIMIT || miss < -PHASE_STEP_LIMIT)
+        env.error($sformatf("step %0d LSB: offset of sc %0d %0d LSB off after the refinement", target, VICTIM, miss));
+      if (largest > PHASE_STEP_LIMIT)
+        env.error($sformatf("step %0d LSB: common phase moved %0d LSB as the weight of sc %0d was applied", target, largest,
+                            VICTIM));
+      watch_to(commit_word + CASE_WORDS - SUPERFRAME_CLOCKS / 2);
+    endtask
+
+    task body();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 20.0);
+      env.truth_sc = 0;
+      power_up();
+      program_channel_taps();
+      release_datapath();
+      acquire();
+      foreach (TARGETS[k]) burst_case(TARGETS[k]);
+      watch_to(words);
+    endtask
+  endclass
+
   class t_skew_reference extends mh_test;
     function new(mh_env env);
       super.new(env, "t_skew_reference");
@@ -1649,7 +2088,7 @@ package mh_tb_tests_pkg;
       min_compared = longint'(words) * 2 * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
       power_up();
       foreach (offsets[k]) begin
-        mh_chan_init(env.num_sc, seed + k);
+        env.source.new_channel(seed + k);
         mh_chan_set("linewidth_hz", 150e3);
         mh_chan_set("snr_db", 14.6);
         mh_chan_set("freq_offset_hz", offsets[k]);
@@ -1710,7 +2149,12 @@ package mh_tb_tests_pkg;
     t_handover handover;
     t_all_fail all_fail;
     t_restore restore;
+    t_restore_pi4 restore_pi4;
+    t_fresh_drop fresh_drop;
+    t_fresh_reference fresh_reference;
     t_skew_reference skew_reference;
+    t_mass_skew_ramp mass_skew_ramp;
+    t_restore_burst restore_burst;
     t_quadrant_start quadrant_start;
     t_pilot_gap pilot_gap;
     t_fo_wander fo_wander;
@@ -1740,7 +2184,12 @@ package mh_tb_tests_pkg;
       "t_handover": begin handover = new(env); return handover; end
       "t_all_fail": begin all_fail = new(env); return all_fail; end
       "t_restore": begin restore = new(env); return restore; end
+      "t_restore_pi4": begin restore_pi4 = new(env); return restore_pi4; end
+      "t_fresh_drop": begin fresh_drop = new(env); return fresh_drop; end
+      "t_fresh_reference": begin fresh_reference = new(env); return fresh_reference; end
       "t_skew_reference": begin skew_reference = new(env); return skew_reference; end
+      "t_mass_skew_ramp": begin mass_skew_ramp = new(env); return mass_skew_ramp; end
+      "t_restore_burst": begin restore_burst = new(env); return restore_burst; end
       "t_quadrant_start": begin quadrant_start = new(env); return quadrant_start; end
       "t_pilot_gap": begin pilot_gap = new(env); return pilot_gap; end
       "t_fo_wander": begin fo_wander = new(env); return fo_wander; end
