@@ -145,3 +145,145 @@ paths at the top. The cells of the adaptation unit are mostly the gradient
 products and coefficient update (160,515 cells per subcarrier in
 mh_eq_adapt_coef). The summary of ``make synth`` gives every module and path.
 
+Layout
+------
+
+``make pnr`` takes every unit through the stock OpenROAD flow on ASAP7, from
+synthesis to the routed and extracted database, and then checks its netlist
+against its RTL. The whole block is far above the 30,000 cells that route in
+about an hour on these machines, and a run of 60,000 cells needs about
+18 GB, so each unit is synthesized as its own top with its own parameters
+and laid out alone. Every unit shares ``syn/config.mk`` and
+``syn/constraint.sdc``. A unit with interface ports gets a thin wrapper in
+``syn/units`` that instantiates its interfaces at its own NUM_SC and brings
+every signal out to a flat port, because the top of a layout cannot carry an
+interface port and an interface at the top would keep its default width.
+
+Units
+~~~~~
+
+The units are listed in ``PNR_UNITS`` of ``syn/pnr.mk`` as entries of the
+form top:NUM_SC, with ``-`` for a top without the parameter. ``make pnr``
+runs every entry, and ``make pnr PNR_UNITS=mh_slice_sc:-`` runs one.
+
+====================  ======  ========  ==============================================
+Top                   NUM_SC  Cells     Contents and reason for the size
+====================  ======  ========  ==============================================
+mh_csr_layout         1       6,777     mh_csr whole, at its smallest size
+mh_eq_mult                    2,866     one complex multiply of the equalizer
+mh_eq_sum                     7,367     the tap sum of one butterfly output
+mh_bps_lane                   5,413     the window sum of one test phase
+mh_fo_loop                    4,722     the loop filter and NCO of mh_fo
+mh_fo_angle                   5,133     the angle of the summed detector output
+mh_eq_adapt_delay             50,424    the sample window delay of one subcarrier
+mh_eq_adapt_error             23,737    the error and step of one subcarrier
+mh_eq_adapt_stats             51,235    the cross sums of one subcarrier
+mh_eq_adapt_control           206       the mode control of one subcarrier
+mh_eq_adapt_align             17,707    the row alignment of one subcarrier
+mh_fo_derotator               35,491    the derotation of one subcarrier
+mh_fo_detector                48,837    the fourth-power detector of one
+                                        subcarrier
+mh_wavg_layout        2       36,295    mh_wavg whole, the smallest size with a
+                                        reference handover
+mh_slice_sc                   56,265    one subcarrier of the slicer, whole
+mh_align_sc                   15,023    one subcarrier of the alignment, whole,
+                                        with its 10 register-file macros
+====================  ======  ========  ==============================================
+
+Cells are counted after synthesis. A unit that is instantiated once per
+subcarrier is laid out as one instance, which is one subcarrier's share of
+the block. mh_slice_sc and mh_align_sc are laid out whole. mh_wavg and
+mh_csr are shared by all subcarriers and are laid out at the smallest size
+that still exercises their logic. The equalizer, the phase search and the
+frequency loop are laid out as their parts. One butterfly output of mh_eq_sc
+is 14 complex multiplies and their sum, and one subcarrier of mh_bps_sc is
+16 window sums with 64 rotators and the arg-min. mh_fo contains one
+fourth-power detector per subcarrier, so mh_fo_detector needs no wrapper to
+be laid out as one subcarrier's share.
+
+One subcarrier of the adaptation (mh_eq_adapt_sc) is about 304,000 cells,
+the sum of its parts, and its coefficient update mh_eq_adapt_coef alone is
+160,515. Neither fits the memory of these machines, so the adaptation is
+laid out as its other parts, and mh_eq_adapt_coef has no layout. Its timing
+is known from synthesis only (see Results under Synthesis and timing).
+
+Constraints and pass criteria
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit is laid out with the clock and boundary constraints of synthesis.
+For hold, inputs also have a minimum input delay of 50 ps and outputs a
+minimum output delay of 0 ps. The reset exception is removed before
+placement, as in synthesis. Timing is checked at the slow corner (``WC``)
+and the fast corner (``BC``) on the extracted parasitics of the routed
+design.
+
+A unit passes when every net with two or more pins is routed, the detailed
+router reports no violation, the worst setup and hold slack at both corners
+is zero or more, and its gate-level check passes. ``syn/signoff.tcl`` writes
+these figures for each unit, and ``syn/pnr_summary.py`` reads them into one
+table and fails on a missing report, a line it cannot parse or a failing
+unit.
+
+Gate-level check
+~~~~~~~~~~~~~~~~
+
+Each routed netlist is simulated in Icarus Verilog with the ASAP7 RVT cell
+models against its own RTL, which Yosys reads, flattens and writes out under
+another name. Both start from x. The testbench holds the resets low for
+16 clocks with random inputs, then drives random inputs for 2,000 clocks and
+compares every output of the netlist with the RTL after every clock. An
+output bit that is x, or that differs from the RTL, fails the check.
+
+A copy of the synthesized mh_csr netlist in which one ``AND2x2`` cell was
+replaced by an ``OR2x2`` failed the check at four of six positions tried.
+The other two were not reached by random APB traffic within 2,000 clocks,
+because random addresses seldom decode to a register.
+
+Results
+~~~~~~~
+
+Slack is in ps after detailed routing on the extracted parasitics. Cells
+count every placed instance except fillers, and utilization is their area
+over the core area. Every unit in the table has every net routed and no
+negative slack at either corner, so its total negative slack is zero.
+
+====================  ========  =======  ========  =======  ========  =====  =====  ===  ==========
+Unit                  Setup WC  Hold WC  Setup BC  Hold BC  Area um2  Util   Cells  DRC  Gate check
+====================  ========  =======  ========  =======  ========  =====  =====  ===  ==========
+mh_csr_layout         391.8     31.8     793.2     27.5     1,139     47.6   9,039  0    pass
+mh_eq_mult            665.3     51.3     1,215.1   45.2     358       41.8   3,176  0    pass
+mh_eq_sum             671.8     30.6     1,220.3   29.9     1,119     44.5   8,905  0    pass
+mh_bps_lane           1,073.2   26.3     1,435.7   32.0     747       43.1   6,172  0    pass
+mh_fo_loop            500.5     19.2     1,147.9   27.5     570       40.9   4,795  0    pass
+mh_fo_angle           310.0     37.2     1,054.5   40.0     583       40.4   5,073  0    pass
+mh_eq_adapt_control   689.9     34.7     921.5     42.7     29        47.0   281    0    pass
+====================  ========  =======  ========  =======  ========  =====  =====  ===  ==========
+
+The other units have no routed result. On a machine shared with other
+builds the runs went at a fraction of the usual 30,000 cells an hour, so
+only some of them reached routing. The table gives the last stage each run
+finished and its best figure, taken from the flow's report of that stage
+at the slow corner.
+
+=====================  =====================  ========  =======
+Unit                   Last stage finished    Setup WC  Hold WC
+=====================  =====================  ========  =======
+mh_fo_derotator        global route           212.9     45.0
+mh_align_sc            clock tree synthesis   1,075.1   10.1
+mh_slice_sc            global placement       487.3
+mh_wavg_layout         synthesis
+mh_eq_adapt_align      synthesis
+mh_eq_adapt_error      synthesis
+mh_eq_adapt_delay      synthesis
+mh_eq_adapt_stats      synthesis
+mh_fo_detector         synthesis
+=====================  =====================  ========  =======
+
+The first pass of the detailed router left 5,191 violations in
+mh_fo_derotator, and the run was stopped in its second pass. An earlier run
+of mh_slice_sc, before the single pilot sequence and at 58,513 cells,
+finished global routing without overflow and without a setup or hold
+violation, with 207.6 ps of setup slack and 10.1 ps of hold slack at the
+slow corner after clock tree synthesis. mh_align_sc places its 10 macros
+with their halos of 2 um. A hold figure is reported from clock tree
+synthesis on.

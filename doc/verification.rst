@@ -688,92 +688,5 @@ will once they pass.
 Layout
 ------
 
-``make pnr`` takes every unit through the stock OpenROAD flow on ASAP7, from
-synthesis to the routed and extracted database. The whole block is far
-above the 30,000 cells that route in about an hour on these machines, so
-each unit is synthesized as its own top with its own parameters and laid
-out at a reduced size. Every unit shares ``syn/config.mk`` and
-``syn/constraint.sdc``. A unit with interface ports gets a thin wrapper in
-``syn/units`` that instantiates its interfaces at its own NUM_SC and brings
-every signal out to a flat port, because the top of a layout cannot carry an
-interface port and an interface at the top would keep its default width.
-
-====================  ======  ========  =============================================
-Top                   NUM_SC  Cells     Contents
-====================  ======  ========  =============================================
-mh_csr_layout         1       6,777     mh_csr whole
-mh_eq_mult                    2,866     one complex multiply of the equalizer
-mh_eq_sum                     7,367     the tap sum of one butterfly output
-mh_bps_lane                   5,413     the window sum of one test phase
-mh_fo_loop                    4,722     the loop filter and NCO of mh_fo
-mh_fo_angle                   5,133     the angle of the summed detector output
-mh_eq_adapt_sc                          one subcarrier of the adaptation
-mh_fo_derotator               35,063    the derotation of one subcarrier
-mh_wavg_layout        2       35,755    mh_wavg whole, the smallest size with a
-                                        reference handover
-mh_slice_sc                             one subcarrier of the slicer
-mh_align_sc                             one subcarrier of the alignment
-====================  ======  ========  =============================================
-
-Cells are counted after synthesis. The equalizer, the phase search and the
-frequency loop are laid out as their parts. One butterfly output of mh_eq_sc
-is 14 complex multiplies and their sum, and one subcarrier of mh_bps_sc is
-16 window sums with 64 rotators and the arg-min. mh_fo at NUM_SC = 1 is
-102,420 cells, of which the fourth-power detector of one subcarrier alone
-is 48,495, so the detector is not laid out.
-
-The constraints hold for every unit. The clock ``clk`` has a period of
-2,222 ps (450 MHz). Every input except the clock has an input delay of at
-most 555 ps and at least 50 ps, and every output an output delay of at most
-555 ps and at least 0 ps. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and
-outputs load 4 fF. The resets are not buffered before placement, so their
-paths are excluded until the floorplan is written and are timed like data
-from placement on. Timing is checked at the slow corner (``WC``) and the fast
-corner (``BC``) on the extracted parasitics of the routed design.
-
-A unit passes when every net with two or more pins is routed, the detailed
-router reports no violation, the worst setup and hold slack at both corners
-is zero or more, and its gate-level check passes. ``syn/signoff.tcl`` writes
-these figures for each unit, and ``syn/pnr_summary.py`` reads them into one
-table and fails on a missing report, a line it cannot parse or a failing
-unit.
-
-Gate-level check
-~~~~~~~~~~~~~~~~
-
-Each routed netlist is simulated in Icarus Verilog with the ASAP7 RVT cell
-models against its own RTL, which Yosys reads, flattens and writes out under
-another name. Both start from x. The testbench holds the resets low for
-16 clocks with random inputs, then drives random inputs for 2,000 clocks and
-compares every output of the netlist with the RTL after every clock. An
-output bit that is x, or that differs from the RTL, fails the check.
-
-A copy of the synthesized mh_csr netlist in which one ``AND2x2`` cell was
-replaced by an ``OR2x2`` failed the check at four of six positions tried.
-The other two were not reached by random APB traffic within 2,000 clocks,
-because random addresses seldom decode to a register.
-
-Results
-~~~~~~~
-
-Slack is in ps after detailed routing on the extracted parasitics. TNS is
-the worse of the two corners. Cells count every placed instance except
-fillers, and utilization is their area over the core area.
-
-=================  ========  =======  ========  =======  =========  ========  ========  =====  ======  ===  ==========
-Unit               Setup WC  Hold WC  Setup BC  Hold BC  Setup TNS  Hold TNS  Area um2  Util   Cells   DRC  Gate check
-=================  ========  =======  ========  =======  =========  ========  ========  =====  ======  ===  ==========
-mh_csr_layout      391.8     31.8     793.2     27.5     0.0        0.0       1,139     47.6   9,039   0    pass
-mh_eq_mult         665.3     51.3     1,215.1   45.2     0.0        0.0       358       41.8   3,176   0    pass
-mh_eq_sum          671.8     30.6     1,220.3   29.9     0.0        0.0       1,119     44.5   8,905   0    pass
-mh_bps_lane        1,073.2   26.3     1,435.7   32.0     0.0        0.0       747       43.1   6,172   0    pass
-mh_fo_loop         500.5     19.2     1,147.9   27.5     0.0        0.0       570       40.9   4,795   0    pass
-mh_fo_angle        310.0     37.2     1,054.5   40.0     0.0        0.0       583       40.4   5,073   0    pass
-=================  ========  =======  ========  =======  =========  ========  ========  =====  ======  ===  ==========
-
-Every net of these units is routed. The other units have no routed result
-yet. mh_wavg_layout reached global routing with a worst setup slack of
-+97.5 ps at the slow corner and no negative slack, and its detailed routing
-was stopped before it finished. mh_eq_adapt_sc, mh_fo_derotator,
-mh_slice_sc and mh_align_sc have not been laid out. Until mh_ram_1r1w maps
-its arrays to the register-file macros, mh_align_sc is laid out with flops.
+Every unit is laid out and its routed netlist is checked against its RTL
+as described in Implementation, section Layout.

@@ -6,8 +6,13 @@ PNR_UNITS ?= \
 	mh_bps_lane:- \
 	mh_fo_loop:- \
 	mh_fo_angle:- \
-	mh_eq_adapt_sc:- \
+	mh_eq_adapt_delay:- \
+	mh_eq_adapt_error:- \
+	mh_eq_adapt_stats:- \
+	mh_eq_adapt_control:- \
+	mh_eq_adapt_align:- \
 	mh_fo_derotator:- \
+	mh_fo_detector:- \
 	mh_wavg_layout:2 \
 	mh_slice_sc:- \
 	mh_align_sc:-
