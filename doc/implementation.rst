@@ -269,8 +269,8 @@ at the slow corner.
 Unit                   Last stage finished    Setup WC  Hold WC
 =====================  =====================  ========  =======
 mh_fo_derotator        global route           212.9     45.0
-mh_align_sc            clock tree synthesis   1,075.1   10.1
-mh_slice_sc            global placement       487.3
+mh_align_sc            global route           970.6     15.9
+mh_slice_sc            detailed placement     485.7
 mh_wavg_layout         synthesis
 mh_eq_adapt_align      synthesis
 mh_eq_adapt_error      synthesis
@@ -280,7 +280,9 @@ mh_fo_detector         synthesis
 =====================  =====================  ========  =======
 
 The first pass of the detailed router left 5,191 violations in
-mh_fo_derotator, and the run was stopped in its second pass. An earlier run
+mh_fo_derotator, and the run was stopped in its second pass at 2,754.
+mh_align_sc was stopped in the pin access of the detailed router, and
+mh_slice_sc in clock tree synthesis. An earlier run
 of mh_slice_sc, before the single pilot sequence and at 58,513 cells,
 finished global routing without overflow and without a setup or hold
 violation, with 207.6 ps of setup slack and 10.1 ps of hold slack at the
