@@ -340,6 +340,106 @@ Review of the changes
        the wait after a re-seed starts the row alignment early, on cross
        sums that still hold words of the degenerate rows.
      - Low
-     - Not fixed. The reset value of CMA_INTERVALS is well above 1, and the
-       case stands in the known issues.
-     - No test programs CMA_INTERVALS below 2 with a re-seed.
+     - The alignment after a re-seed starts at B + 48 whatever CMA_INTERVALS
+       is. An automatic change to DD-LMS at the re-seed boundary or inside
+       the wait makes its own restore but starts no alignment.
+     - ``t_reseed_wait`` (CMA_INTERVALS 0, 1 and 2, with and without a
+       dropped word, restore pulses and held rows checked against the
+       specification) and the alignment assertions of mh_eq_adapt's checker.
+
+Review of the restore, re-seed and pilot rules
+----------------------------------------------
+
+The rules that replaced the offset re-initialization, the reference choice
+after a restore, the re-seed modes and the pilot candidates were reviewed
+from the requirements and the specification only. No fault was found in
+the pilot rules. The cases worked there were gaps of a source that loses
+symbols and of one that pauses, in acquisition and in sync, a slip at the
+first pilot after each kind of gap on one and on both polarizations, a
+strobe on an invalid word at a skew restart in both directions, a datapath
+reset, a subcarrier disabled and enabled again, and a mass skew change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 30
+     - The only settled subcarrier, the reference, dies while the others
+       are fresh after a load. They stay excluded because a subcarrier was
+       settled at the latest decision, so the anchor falls to Psi with
+       nothing contributing, and the common phase held for up to 59 words
+       and stepped by up to 458 LSB at the release.
+     - High
+     - A fresh subcarrier is excluded only in the three clocks after a
+       decision that moves its offset, and it never enters the average.
+       A new anchor rule before Psi takes the lowest-numbered subcarrier
+       that can anchor the lane.
+     - ``t_fresh_drop`` (the reference loses valid at four points of the
+       fresh window) and the anchor assertion of mh_wavg's checker (Psi
+       never anchors a lane that some subcarrier can anchor).
+   * - 31
+     - A restoring preferred reference is chosen over fresh subcarriers,
+       because a restoring subcarrier is live. The common phase held until
+       the fresh ones settled, 29 to 45 words, with steps up to 440 LSB.
+     - High
+     - The reference is chosen from the settled subcarriers, then the
+       healthy ones, then the live ones, the preferred reference first in
+       each group.
+     - ``t_fresh_reference`` (PREF_REF 0 and 7) and the reference assertion
+       of mh_wavg's checker.
+   * - 32
+     - A fresh reference was excluded for three clocks after each of the
+       two decisions that follow its re-initialization, although neither
+       moves its offset. With nothing else to anchor, the common phase held
+       twice more after every restore, with steps up to 128 LSB.
+     - Medium
+     - The exclusion after a decision applies only when that decision
+       re-initializes or refines the offset.
+     - ``t_regs`` at NUM_SC 1 and 2 (no lane anchored on Psi while the
+       reference can anchor it) and the exclusion assertion of mh_wavg_sc's
+       checker.
+   * - 33
+     - A failed subcarrier whose weight is still ramping out counted as one
+       that keeps its skew, so a commit that changes every other skew was
+       not a mass skew change and the common phase held for about 60 words.
+     - Medium
+     - Only a subcarrier that could carry the common phase (live, not
+       noisy, high flag clear, weighted, not excluded, settled and left
+       enabled) keeps a commit from being a mass skew change.
+     - ``t_mass_skew_ramp`` and the mass skew assertion of mh_wavg's
+       checker.
+   * - 34
+     - The refinement of a re-initialized offset took the full mean of a
+       noisy interval and moved the offset by up to 324 LSB.
+     - Medium
+     - An offset is refined only from an interval that is not bad, the
+       test that a re-initialization uses. Otherwise the subcarrier stays
+       fresh until such an interval. Requiring a good interval instead
+       would keep every subcarrier fresh until the frequency loop locks.
+     - ``t_restore_burst`` (noise on exactly the refining window) and the
+       refinement assertions of mh_wavg_sc's checker.
+   * - 35
+     - A subcarrier configured to frozen or CMA after a re-seed still had
+       rows YX and YY derotated by the waiting alignment.
+     - Low
+     - A configured mode of frozen or CMA cancels a waiting or running
+       alignment at the end of the clock, with no derotation and no restore
+       pulse.
+     - ``unit_eq_adapt`` (cancels while waiting and while running). No
+       top-level test, because a commit comes at least 241 clocks after the
+       re-seed that a load causes.
+   * - 36
+     - After a re-seed the offset was re-initialized from words of the
+       unaligned rows 1 to 16 clocks before the alignment rotated them, and
+       then again after it.
+     - Low
+     - ``acquiring`` stays raised from the re-seed to the clock of the
+       alignment's restore pulse, so the subcarrier stays RESTORING and
+       excluded and is re-initialized once, from aligned words.
+     - ``t_reseed_wait`` and the acquiring assertions of mh_eq_adapt's
+       checker and unit bench.
