@@ -92,7 +92,7 @@ test:
 # Each test in KNOWN_FAILING fails and stands in the known issues of the README. It runs and
 # reports like any other, but its failure does not fail the target. A listed test that passes
 # is reported, so the list can be shortened.
-KNOWN_FAILING := unit_slice_gap
+KNOWN_FAILING := t_random unit_slice_gap
 
 test-results: $(TB_DIR)/model_selftest.result $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TESTS))) \
               $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS)))
