@@ -346,7 +346,7 @@ t_fo_wander        rms error of FO_FREQ against the offset from    passes, 0.252
 t_fo_lock          lock within 9,000 words                         passes, 822, 594, 258, 754 and 646 words
 unit_align_wavg    phase to mh_slice held during the reference's   passes, at most 15.2 LSB
                    gap under a 4 MHz ramp
-t_random           common phase step at most 64 LSB                fails, 370 LSB at aligned word 8687 after the
+t_random           common phase step at most 64 LSB                fails, 68 LSB at aligned word 8719 after the
                                                                    commit that changes every skew
 unit_slice_gap     one slip pulse per slip, also for a slip at     fails, 22 pulses for 9 slips, because a slip at
                    the first pilot after a gap                     the first pilot after a gap can be taken for the
@@ -493,11 +493,7 @@ unit_eq_adapt        mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), ran
 The adaptation tests at NUM_SC = 8 and seed 1, from random initial state, are
 bit exact to the model on every output symbol, on the coefficient state in
 every clock and on every status read. Their outcome is given below with the
-wall time of each on a shared machine. t_resets_adapt fails on three common-phase steps and on its
-re-seed check. Subcarrier 1, loaded with degenerate taps in automatic mode,
-stays in its CMA phase for about 2,500 words after ``presetn``, where no
-re-seed is made, and its rows separate there without one. It reaches DD-LMS
-separated (crosstalk 0.025), so no re-seed is counted.
+wall time of each on a shared machine.
 
 ===================  ====================================================================  ======
 Test                 Result at NUM_SC = 8                                                  Time
@@ -514,9 +510,7 @@ t_degenerate         passes, one re-seed per subcarrier, crosstalk at most 0.001
 t_leakage            passes, BER at most 1.0e-4 with the reset steps                       11 s
 t_coef_load_adapt    passes, an unrelated commit moves the taps of a subcarrier by 60 to   7 s
                      89 LSB in all, largest common-phase step 2 LSB
-t_resets_adapt       fails, common-phase steps of 498 LSB during the re-acquisition after    10 s
-                     ``rst_n``, 456 LSB after the degenerate load and 313 LSB when
-                     subcarrier 1 reaches DD-LMS, no re-seed of subcarrier 1 (above)
+t_resets_adapt       passes, largest common-phase step 4 LSB                               10 s
 t_resets_degenerate  passes, subcarrier 1 re-seeded once, crosstalk 0.000, largest          7 s
                      common-phase step 8 LSB
 t_adapt_delay        passes, loop delay 24 clocks                                          6 s
