@@ -23,11 +23,11 @@ demapper with a fixed latency of 40 clocks at 450 MHz.
 | Unit | Function |
 |---|---|
 | mh_eq | eight 2x2 butterflies, 7 T/2-spaced taps, 12-bit coefficients, three real multiplies per complex product, every product registered |
-| mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0 with one rounded gradient per component, DD-LMS steps only while the frequency loop is locked, sign-and-magnitude leakage, frozen, CMA, DD-LMS and automatic modes, row alignment from word-by-word fourth-power cross sums over two intervals, degenerate-solution check with re-seed and a wait of two intervals before the alignment, per-subcarrier loads, adaptation loop delay of 24 clocks |
+| mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0 with one rounded gradient per component, DD-LMS steps only while the frequency loop is locked, sign-and-magnitude leakage, frozen, CMA, DD-LMS and automatic modes, row alignment from word-by-word fourth-power cross sums over two intervals, degenerate-solution check with re-seed in DD-LMS and in both phases of automatic mode, a wait of two intervals before the alignment, an alignment cancelled by a change to frozen or CMA, per-subcarrier loads, adaptation loop delay of 24 clocks |
 | mh_fo | fourth-power differential detector over every included subcarrier, one symbol apart while acquiring and four symbols apart in lock, second-order loop with acquisition and tracking gains and a gear shift of the proportional gain after lock, integral cleared when lock sets, lock detector, one NCO with four lane phasors |
 | mh_bps | 16 test phases over a quarter turn, joint over both polarizations, centered 32-symbol window, arg-min and quality, +t and -t rotations from shared products |
 | mh_align | unwrap, symbol-granular skew of 0 to 63 symbols with restart on a skew change, per-lane phases, valids and pilot flags, offset removal, data delay in register-file macros |
-| mh_wavg | per-lane weighted average of the resolved phases against an anchor chain (reference, else the lowest weighted subcarrier that can anchor, else the common phase six words before), noisy and high flags that stop a subcarrier anchoring, restore requests with a wait that covers the skew, the reference kept through a mass skew change, reciprocal weights from the decision-error variance, 16-step ramp with an exact sum, failure and restore, offset trackers, reference selection and handover, SNR estimate |
+| mh_wavg | per-lane weighted average of the resolved phases against an anchor chain (reference, else the lowest weighted subcarrier that can anchor, else the common phase six words before), noisy and high flags that stop a subcarrier anchoring, restore requests with a wait that covers the skew, offsets re-initialized against the window's first block and refined one interval later, fresh subcarriers kept out of the average until refined, the reference chosen from settled, then healthy, then live subcarriers, the reference kept through a mass skew change, reciprocal weights from the decision-error variance, 16-step ramp with an exact sum, failure and restore, offset trackers, reference selection and handover, SNR estimate |
 | mh_slice | phasor derotation, per-polarization pilot acquisition and cycle-slip correction on one pilot sequence per polarization that steps at every source strobe, also across valid gaps, 16QAM Gray decisions, soft scaling, output balance to 40 clocks |
 | mh_csr | complete register map, shadow and active configuration, commit at superframe boundaries, both resets, status, slip and re-seed counters, adapted-tap readback |
 | mh_ram_1r1w | arrays of at most 4,096 bits in flops, larger ones tiled over the ASAP7 register-file macros, with simulation models of the macros |
@@ -68,29 +68,32 @@ in every clock.
 
 | Quantity | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Latency at skew d = 0, 1, 2, 3, 17, 63 symbols | 40 clocks plus d symbols | 40 + floor((l + d) / 4) clocks for every input lane l, lane (l + d) mod 4 | `make test` (t_latency) |
+| Latency at skew d = 0, 1, 2, 3, 17, 63 symbols | 40 clocks plus d symbols | 40 + floor((l + d) / 4) clocks for every input lane l, lane (l + d) mod 4, and proved for every clock at NUM_SC = 1 with skew changes, unbounded | `make test` (t_latency), `make formal` (latency.lanes, .allowed, .start) |
 | Frequency loop delay | at most 16 clocks | 14 clocks | `make test` (t_fo_delay) |
 | Adaptation loop delay | at most 24 clocks | 24 clocks | `make test` (t_adapt_delay) |
 | Frequency lock from -100, -50, 0, +50, +100 MHz | within 9,000 clocks | 822, 594, 258, 754, 646 clocks | `make test` (t_fo_lock) |
-| Relock after all subcarriers lost valid for 2,000 clocks and the offset moved by 30 MHz | within 9,000 clocks | 385 clocks | `make test` (t_reacquire) |
+| Relock after all subcarriers lost valid for 2,000 clocks and the offset moved by 30 MHz | within 9,000 clocks | 509 clocks | `make test` (t_reacquire) |
 | Frequency wander after lock, words 4,000 to 16,384 at +40 and -75 MHz | at most 0.5 MHz rms (the test's own limit) | 0.252 and 0.193 MHz rms, against 2.98 and 2.50 MHz rms with the loop of the previous release | `make test` (t_fo_wander) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
-| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 64 LSB in every passing test, 370 LSB in t_random and up to 498 LSB in t_resets_adapt (known issues) | `make test` |
+| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every test but t_random, 91 LSB in t_random (known issue) | `make test` |
 | Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB (seed 21) | `make accuracy` |
 | Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.27 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
 | Uncorrected cycle slips per 2^22 symbols per subcarrier, fixed taps | at most 1 | 0 in each of the three runs (16, 32 and 0 output slips, all corrected) | `make accuracy` |
 | Longest slip correction, fixed taps | within 64 symbols | 46, 57 and 0 symbols | `make accuracy` |
 | Es/N0 for a double-precision BER of 1e-2 with adaptation from identity taps (automatic mode on every subcarrier, both models adapting, 65,536 warm-up words) | set by the search | 12.78 dB (seed 21) | `make accuracy` |
-| Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.23 %, -0.28 %, -0.34 % (seeds 21, 22, 23 at 12.78 dB) | `make accuracy` |
+| Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.24 % (seed 21 on the final model), -0.28 % and -0.34 % (seeds 22 and 23 on the model before the restore and re-seed rules of this release) at 12.78 dB | `make accuracy` |
 | Uncorrected cycle slips with adaptation | at most 1 | 0 in each of the three runs (41, 32 and 20 output slips, all corrected) | `make accuracy` |
 | Longest slip correction with adaptation | within 64 symbols | 62, 63 and 59 symbols | `make accuracy` |
 | Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 792 s of `make ci` | `make mutants` |
-| Formal properties | proved | 10 properties: csr.idle, csr.wait, csr.marker, wavg.interval and slice_pilot.residual, .slip and .hold unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing | `make formal` |
+| Formal properties | proved | 14 properties: csr.idle, csr.wait, csr.marker, wavg.interval, slice_pilot.residual, .slip, .hold and .sequence and latency.lanes, .allowed and .start unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing | `make formal` |
 | Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.7 % (2,085 of 2,133), branches 96.7 % (908 of 939), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
 
 `make accuracy` runs the C model alone, the fixed-tap and the adaptation
 parts after each other, for about 15 minutes on one core, and is not part of
-CI. Seeds 22 and 23 were run with `ACCURACY_ARGS="1048576 14.58 22"` and,
+CI. Seed 21 was rerun on the final model (+0.27 % with fixed taps, -0.24 %
+with adaptation). The slip figures with adaptation for seed 21 are from the
+model with the restore rules before the last three review fixes, and seeds
+22 and 23 were not rerun in this release. Seeds 22 and 23 were run with `ACCURACY_ARGS="1048576 14.58 22"` and,
 for the adaptation part alone, `ACCURACY_ARGS="1048576 12.78 22 0 2"`.
 
 ### Synthesis
@@ -126,17 +129,17 @@ read multiplexer (psel to prdata) has +756.0 ps.
 
 | Item | Reason |
 |---|---|
-| `t_random` fails | After the commit that changes nearly every skew, the preferred reference, newly enabled by the same commit, is restored and takes over the anchor when its weight is applied, and the common phase steps by 370 LSB against the pi/32 limit of 64 (seed 1). Two rounds of the anchor and restore rules took it from 393 to 381 and 370 LSB. |
-| `t_resets_adapt` fails | After each reset the restores that follow move the common phase by 498, 456 and 313 LSB. Subcarrier 1, left at a degenerate solution by `presetn`, goes back to CMA in automatic mode and separates there (crosstalk 0.025) without a re-seed, while the test asks for one; the specification re-seeds only in DD-LMS. |
-| Design review 29 is not fixed | With CMA_INTERVALS below 2 an automatic change to DD-LMS inside the wait after a re-seed starts the row alignment early. |
-| Cases without a test | No test loads rotated taps at skew 63 or raises the reference's skew by 63 in a mass skew change, which design review 23 and 24 fix. With FAIL_COUNT at 1 a low interval of the reference's own skew gap still fails it in a mass skew change. |
-| Small sizes | At NUM_SC = 2 t_random moves the common phase by 121 LSB and t_fo_wander measures 1.386 MHz rms at 40 MHz, because the averages run over two subcarriers only. t_regs moves it by 147 LSB at NUM_SC = 1 and 132 LSB at NUM_SC = 2, because a lone subcarrier that restores leaves the common phase held until its offset is in use. CI runs NUM_SC = 8, and the mutant rows of mh_csr are caught by unit_csr. |
+| `t_random` fails | The common phase steps 91 LSB against the pi/32 limit of 64 (seed 1, NUM_SC = 8) after the commit that changes nearly every skew, and 437 LSB at NUM_SC = 2. The restore, anchor and reference rules of this release took it from 370 LSB. A model-only run found that with valid gaps, a channel skew and a +40 MHz offset together the frequency loop reports lock about 2.4 MHz off and the symbol error rate of the chain rises to 22 % for some seeds, in the model and the RTL alike. So this corner is a data error of the frequency loop, and its cause is not found. |
+| Small sizes | At NUM_SC = 2 `t_regs` fails its check of the common phase against the channel by 128 LSB, because its commit loads both subcarriers and nothing carries the common phase through the restore, while the new check of continuity against the held value passes (4 and 2 LSB). At NUM_SC = 2 `t_fo_wander` measures 1.386 MHz rms at +40 MHz, and `t_resets` sees no weight ramp within 200 clocks after its datapath reset, because the frequency loop has not locked again (it fails the same way on the previous release). CI runs NUM_SC = 8. |
 | Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
-| Latency proof not written | A whole-block harness at NUM_SC = 1 for the latency invariant did not finish converting the design within 15 minutes. The latency is checked by the scoreboard and the bound latency checker in every test. |
+| Re-seed in configured CMA | A degenerate subcarrier is re-seeded in DD-LMS and in both phases of automatic mode, never in configured CMA or frozen, because `t_resets_degenerate` requires a degenerate subcarrier configured to CMA to stay as it is across `presetn`. |
+| Step measure during the reference's gap | The common phase is compared with the reference subcarrier's channel phase, so no step is measured while the reference has its own skew gap (`t_mass_skew_fail` measures none there). The per-word check of the common phase still runs. |
 | Weight-sum proof bounded | `wavg_weights.sum` is bounded at 52 clocks. Unbounded and deeper runs gave no result within 15 minutes. |
-| mh_eq_adapt_coef misses its input budget | Timed alone with the budget of 555 ps at its ports, the gradient register behind the `window` input misses by 88.4 ps (total -12,978 ps), since each gradient component now sums two products and a rounding constant in one clock. The same path timed inside mh_eq_adapt_sc against the module's timing model meets, and mh_eq_adapt_sc has +132.0 ps. No attempt was made on it in this release. `make synth` reports it in its summary and does not fail on it. |
-| Layout incomplete | `make pnr` laid out mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, and the loop filter and angle of mh_fo, each routed with no DRC violation, positive setup and hold slack at both corners and a passing gate-level check. mh_wavg (NUM_SC = 2) reached global route with +97.5 ps, and mh_eq_adapt_sc, mh_fo_derotator, mh_slice_sc, mh_align_sc with its macros and the fourth-power detector of mh_fo (48,495 cells for one subcarrier) were not laid out. No top-level test was run on a netlist, only the gate-level check of each laid-out unit against its RTL. |
+| Mutant proofs without eqy | The rows settled by equivalence are proved with the Yosys equivalence passes (equiv_make, equiv_simple, equiv_induct) at the row's scope, the engine that eqy's sat strategy drives, rather than through eqy. Through eqy at the top scope one proof outlasted the CI time. |
+| mh_eq_adapt_coef misses its input budget | Timed alone with the budget of 555 ps at its ports, the gradient register behind the `window` input misses by 88.4 ps, while the same path inside mh_eq_adapt_sc meets (+132.0 ps), because `window` comes from a register of mh_eq_adapt_delay there. The layout that would settle it cannot be made on these machines (below). `make synth` reports it and does not fail on it. |
+| Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, and the mode control of the adaptation, each with no DRC violation, positive setup and hold slack at both corners and a passing gate-level check. mh_wavg is laid out at NUM_SC = 2, the smallest size with a reference handover, the slicer and the skew delay as one subcarrier each, the fourth-power detector as mh_fo_detector alone (one subcarrier's share), and the adaptation as its parts, because one subcarrier of it is about 304,000 cells and its coefficient update alone 160,515, more than these machines can lay out. On the shared machine mh_fo_derotator (35,491 cells) and mh_align_sc (15,023 cells and 10 register-file macros placed with their halos) reached detailed routing with +212.9 and +970.6 ps of setup slack after global route, and mh_slice_sc (56,265 cells) reached clock tree synthesis. mh_wavg, mh_fo_detector and the delay, error, stats and align parts of the adaptation were synthesized only. No top-level test was run on a netlist. The figures are in the implementation document, section Layout. |
+| Synthesis not rerun | `make synth` of the full-size design was not rerun on this release's RTL. The figures above are from the previous release. The new anchor rule adds one 2:1 select to the top's worst path (alignment phase to the anchor choice, +83.6 ps before), which was not timed. |
 | Cell count far above plan | 8.49 million cells at full size against about 2 million planned. |
-| CI time over budget | With `taskset -c 0,1` on this shared machine at a load average of 12 to 19, lint, elab and the tests in the coverage build took 1,148 s against the 10 minutes of the requirements, and `make ci` took 2,350 s against 30 minutes, of which the mutants took 792 s and the formal proofs 406 s. The run used 4,128 s of processor time. No figure on an idle two-core machine was taken. |
+| CI time over budget | With `taskset -c 0,1` on the shared machine at a load average of 12 to 19, lint, elab and the tests in the coverage build took 1,148 s against the 10 minutes of the requirements, and `make ci` took 2,350 s against 30 minutes, of which the mutants took 792 s and the formal proofs 306 to 406 s. The run used 4,128 s of processor time, so two cores cannot finish it in 30 minutes. |
 | Repeated code | The three macro models in `rtl/macros` differ only in their sizes. |
-| Release 1.0 not cut | The known failures above break the pi/32 invariant and the 64-symbol slip correction in corner cases, so the block is not tagged as a release. |
+| Release 1.0 not cut | `t_random` shows a data error in a corner of the frequency loop, and the layout of the large units is not complete, so the block is not tagged as a release. |
