@@ -130,7 +130,7 @@ read multiplexer (psel to prdata) has +756.0 ps.
 | Item | Reason |
 |---|---|
 | `t_random` fails | The common phase steps 91 LSB against the pi/32 limit of 64 (seed 1, NUM_SC = 8) after the commit that changes nearly every skew, and 437 LSB at NUM_SC = 2. The restore, anchor and reference rules of this release took it from 370 LSB. A model-only run found that with valid gaps, a channel skew and a +40 MHz offset together the frequency loop reports lock about 2.4 MHz off and the symbol error rate of the chain rises to 22 % for some seeds, in the model and the RTL alike. So this corner is a data error of the frequency loop, and its cause is not found. |
-| Small sizes | At NUM_SC = 2 `t_regs` fails its check of the common phase against the channel by 128 LSB, because its commit loads both subcarriers and nothing carries the common phase through the restore, while the new check of continuity against the held value passes (4 and 2 LSB). At NUM_SC = 2 `t_fo_wander` measures 1.386 MHz rms at +40 MHz, and `t_resets` sees no weight ramp within 200 clocks after its datapath reset, because the frequency loop has not locked again (it fails the same way on the previous release). CI runs NUM_SC = 8. |
+| Small sizes | At NUM_SC = 2 `t_regs` fails its check of the common phase against the channel by 128 LSB, because its commit loads both subcarriers and nothing carries the common phase through the restore, while the new check of continuity against the held value passes (4 and 2 LSB). At NUM_SC = 1 `t_regs` passes (three holds, at most 23 LSB off the held value against the channel). At NUM_SC = 2 `t_fo_wander` measures 1.386 MHz rms at +40 MHz. `t_resets` reports no weight ramp within 200 clocks after its datapath reset at NUM_SC = 1 (the one weight is already whole) and at NUM_SC = 2 (the frequency loop has not locked again, as on the previous release), and the cause was not traced. CI runs NUM_SC = 8. |
 | Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
 | Re-seed in configured CMA | A degenerate subcarrier is re-seeded in DD-LMS and in both phases of automatic mode, never in configured CMA or frozen, because `t_resets_degenerate` requires a degenerate subcarrier configured to CMA to stay as it is across `presetn`. |
 | Step measure during the reference's gap | The common phase is compared with the reference subcarrier's channel phase, so no step is measured while the reference has its own skew gap (`t_mass_skew_fail` measures none there). The per-word check of the common phase still runs. |
