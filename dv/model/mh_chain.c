@@ -273,8 +273,10 @@ static void frequency_loop(int m)
       in_band_count = 0;
     }
   } else {
+    /* empty words keep the in-band count because a gap on every subcarrier must not restart lock */
     out_band_count++;
-    in_band_count = 0;
+    if (out_band_count >= (cfg->lock_count ? cfg->lock_count : 1))
+      in_band_count = 0;
   }
   {
     int count = cfg->lock_count ? cfg->lock_count : 1;

@@ -177,7 +177,8 @@ static void detect(int m)
     }
   } else {
     out_band_count++;
-    in_band_count = 0;
+    if (out_band_count >= (cfg.lock_count ? cfg.lock_count : 1))
+      in_band_count = 0;
   }
   {
     int count = cfg.lock_count ? cfg.lock_count : 1;
