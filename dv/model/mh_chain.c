@@ -213,6 +213,7 @@ static void frequency_loop(int m)
   int f = m >= 14 ? (int)mh_asr(at(m - 14)->loop_f, 8) : 0;
   int64_t sum_re = 0, sum_im = 0;
   int included = 0;
+  int in_band = 0;
   int excluded = m >= 6 && at(m - 6)->locked ? mh_wavg_failed(&wavg, m + 12) : 0;
   int four = m >= 11 && at(m - 11)->locked;
 
@@ -265,33 +266,32 @@ static void frequency_loop(int m)
     loop_r = mh_sat(loop_r + mh_asr((int64_t)e * (1 << 10), ki), 32);
     loop_f = mh_sat(loop_f + mh_asr((int64_t)e * (1 << 14), kp) + mh_asr(loop_r, 8), 32);
     smooth = smooth + mh_asr(((int64_t)e * 64) - smooth, 6);
-    if (smooth <= band && smooth >= -band) {
-      in_band_count++;
-      out_band_count = 0;
-    } else {
-      out_band_count++;
-      in_band_count = 0;
-    }
-  } else {
-    /* empty words keep the in-band count because a gap on every subcarrier must not restart lock */
-    out_band_count++;
-    if (out_band_count >= (cfg->lock_count ? cfg->lock_count : 1))
-      in_band_count = 0;
+    in_band = smooth <= band && smooth >= -band;
   }
   {
     int count = cfg->lock_count ? cfg->lock_count : 1;
     int locked_before = locked;
-    if (in_band_count > count)
-      in_band_count = count;
-    if (out_band_count > count)
-      out_band_count = count;
-    if (in_band_count >= count) {
-      if (!locked && mh_model_option("fo_clear_r", -1) > 0)
-        loop_r = 0;
-      locked = 1;
+
+    /* lock counters */
+    if (in_band) {
+      in_band_count = in_band_count < count ? in_band_count + 1 : count;
+      out_band_count = 0;
+      if (in_band_count == count) {
+        if (!locked && mh_model_option("fo_clear_r", -1) > 0)
+          loop_r = 0;
+        locked = 1;
+      }
+    } else {
+      out_band_count = out_band_count < count ? out_band_count + 1 : count;
+
+      /* a word without terms keeps the in-band count until the loop drops lock */
+      if (out_band_count == count) {
+        in_band_count = 0;
+        locked = 0;
+      } else if (included) {
+        in_band_count = 0;
+      }
     }
-    if (out_band_count >= count)
-      locked = 0;
 
     /* gear shift of the proportional gain */
     if (!locked_before) {

@@ -141,6 +141,7 @@ static void detect(int m)
   dword_t *w = at(m), *prev = at(m - 1);
   double complex sum = 0.0;
   int included = 0;
+  int in_band = 0;
   int excluded = m >= 6 && at(m - 6)->locked ? mh_dwavg_failed(&wavg, m + 12) : 0;
   int four = m >= 11 && at(m - 11)->locked;
 
@@ -168,30 +169,29 @@ static void detect(int m)
     loop_r += e * ldexp(1.0, -(ki + 12));
     loop_f += e * ldexp(1.0, -kp) + loop_r;
     smooth += (e - smooth) / 64.0;
-    if (fabs(smooth) <= band) {
-      in_band_count++;
-      out_band_count = 0;
-    } else {
-      out_band_count++;
-      in_band_count = 0;
-    }
-  } else {
-    out_band_count++;
-    if (out_band_count >= (cfg.lock_count ? cfg.lock_count : 1))
-      in_band_count = 0;
+    in_band = fabs(smooth) <= band;
   }
   {
     int count = cfg.lock_count ? cfg.lock_count : 1;
     int locked_before = locked;
-    if (in_band_count >= count) {
-      in_band_count = count;
-      if (!locked && mh_model_option("fo_clear_r", -1) > 0)
-        loop_r = 0.0;
-      locked = 1;
-    }
-    if (out_band_count >= count) {
-      out_band_count = count;
-      locked = 0;
+
+    /* lock counters */
+    if (in_band) {
+      in_band_count = in_band_count < count ? in_band_count + 1 : count;
+      out_band_count = 0;
+      if (in_band_count == count) {
+        if (!locked && mh_model_option("fo_clear_r", -1) > 0)
+          loop_r = 0.0;
+        locked = 1;
+      }
+    } else {
+      out_band_count = out_band_count < count ? out_band_count + 1 : count;
+      if (out_band_count == count) {
+        in_band_count = 0;
+        locked = 0;
+      } else if (included) {
+        in_band_count = 0;
+      }
     }
     if (!locked_before) {
       gear = cfg.acq_kp;
