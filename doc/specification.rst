@@ -606,14 +606,24 @@ angle 4, loop filter 1, NCO 1 and phasor table 1. A, F and R reset to zero.
 
 Lock. A smoothed residual ``M <- M + (((e[n] << 6) - M) >>> 6)`` is updated on
 words with c[n] true. A word is in band when c[n] is true and
-``|M| <= LOCK_BAND << 6``. Two counters count consecutive words in band and
-out of band, and the lock flag sets when the in-band count reaches
-``LOCK_COUNT`` and clears when the out-of-band count does. A word without any
-included term counts as out of band, so a loop that has lost all its inputs
-drops lock and readmits every enabled subcarrier with the acquisition gains.
-The lock counters saturate at ``LOCK_COUNT``, and a count of zero acts as one.
-The lock flag is reported as frequency lock and selects the gains from the next
-word on.
+``|M| <= LOCK_BAND << 6``. Every other word, including a word with c[n]
+false, is out of band. An in-band count and an out-of-band count saturate at
+``LOCK_COUNT``, and a ``LOCK_COUNT`` of zero acts as one. Both reset to zero
+with the lock flag, and after every word they change as follows:
+
+1. A word in band increments the in-band count and clears the out-of-band
+   count. The lock flag sets when the in-band count is ``LOCK_COUNT`` after
+   the word.
+2. A word out of band increments the out-of-band count. When the out-of-band
+   count is ``LOCK_COUNT`` after the word, the lock flag clears and the
+   in-band count is cleared. Otherwise the in-band count is cleared when
+   c[n] is true and left unchanged when c[n] is false.
+
+A word without any included term, such as one with a gap on every contributing
+subcarrier, therefore does not restart the lock count. A loop that has lost
+all its inputs still drops lock after ``LOCK_COUNT`` words and readmits every
+enabled subcarrier with the acquisition gains. The lock flag is reported as
+frequency lock and selects the gains from the next word on.
 
 Integral reset. In the word whose update sets the lock flag, R is cleared
 after the loop filter update (F keeps its update). R then holds the integral
