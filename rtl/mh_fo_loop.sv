@@ -204,7 +204,9 @@ module mh_fo_loop
         if (in_reach && !locked) drift <= '0;
       end else begin
         out_count <= out_reach ? count_limit : out_count + LOCK_COUNT_W'(1);
-        in_count  <= '0;
+        // A word without terms keeps the in-band count, because with few subcarriers and valid gaps
+        // such words come often enough to keep the loop from ever locking.
+        if (contribute || out_reach) in_count <= '0;
         if (out_reach) locked <= 1'b0;
       end
     end

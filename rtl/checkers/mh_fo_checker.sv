@@ -19,6 +19,8 @@ module mh_fo_checker
     input logic signed [FREQ_W-1:0] status_freq,
     input logic loop_update,
     input logic loop_in_band,
+    input logic loop_out_reach,
+    input logic [LOCK_COUNT_W-1:0] loop_in_count,
     input logic [GAIN_W-1:0] loop_gear
 );
 
@@ -68,6 +70,14 @@ module mh_fo_checker
   a_lock_fall :
   assert property ($fell(status_locked) && $past(rst_n) |-> !$past(loop_in_band));
 
+  // a word without terms keeps the in-band count until the out-of-band count reaches its limit
+  a_empty_hold :
+  assert property (!loop_update && !loop_out_reach |=> $stable(loop_in_count));
+  a_empty_clear :
+  assert property (!loop_in_band && loop_out_reach |=> loop_in_count == '0);
+  a_out_clear :
+  assert property (loop_update && !loop_in_band |=> loop_in_count == '0);
+
   // in lock the gear only steps up by one, after an included word
   logic [GAIN_W-1:0] gear_before;
   logic locked_before;
@@ -88,21 +98,23 @@ endmodule
 bind mh_fo mh_fo_checker #(
     .NUM_SC(NUM_SC)
 ) u_mh_fo_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .in_valid     (in_if.lane_valid),
-    .in_pilot     (in_if.pilot),
-    .in_tag       (in_if.tag),
-    .in_marker    (in_if.marker),
-    .out_valid    (out_if.lane_valid),
-    .out_pilot    (out_if.pilot),
-    .out_tag      (out_if.tag),
-    .out_marker   (out_if.marker),
-    .nco_locked   (nco_if.locked),
-    .nco_freq     (nco_if.freq),
-    .status_locked(status_if.fo_locked),
-    .status_freq  (status_if.fo_freq),
-    .loop_update  (u_loop.contribute),
-    .loop_in_band (u_loop.in_band),
-    .loop_gear    (u_loop.gear)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (in_if.lane_valid),
+    .in_pilot      (in_if.pilot),
+    .in_tag        (in_if.tag),
+    .in_marker     (in_if.marker),
+    .out_valid     (out_if.lane_valid),
+    .out_pilot     (out_if.pilot),
+    .out_tag       (out_if.tag),
+    .out_marker    (out_if.marker),
+    .nco_locked    (nco_if.locked),
+    .nco_freq      (nco_if.freq),
+    .status_locked (status_if.fo_locked),
+    .status_freq   (status_if.fo_freq),
+    .loop_update   (u_loop.contribute),
+    .loop_in_band  (u_loop.in_band),
+    .loop_out_reach(u_loop.out_reach),
+    .loop_in_count (u_loop.in_count),
+    .loop_gear     (u_loop.gear)
 );
