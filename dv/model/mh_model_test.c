@@ -801,6 +801,51 @@ static void test_lock(int fo_gain)
   }
 }
 
+/*
+ * Two enabled subcarriers with valid gaps leave about one word in 25 without any
+ * included term. The loop must still lock and hold it, because such a word keeps the
+ * in-band count.
+ */
+static void test_lock_gaps(void)
+{
+  const double offsets[2] = {40e6, -40e6};
+
+  printf("lock, subcarriers 0 and 1 with valid gaps at probability 0.2\n");
+  printf("  offset MHz  lock word  losses  empty words\n");
+  for (int k = 0; k < 2; k++) {
+    io_t io;
+    int lock_word = -1, losses = 0, empty = 0, words = 0;
+
+    mh_chan_init(NUM_SC, 200 + k);
+    mh_chan_set("snr_db", 20.0);
+    mh_chan_set("linewidth_hz", TARGET_LINEWIDTH_HZ);
+    mh_chan_set("freq_offset_hz", offsets[k]);
+    for (int sc = 0; sc < NUM_SC; sc++)
+      mh_chan_set_sc(sc, "valid_gap_prob", 0.2);
+    model_start(-1);
+    mh_model_shadow_write(0x00C, 0x03, 0xF);
+    program_taps();
+    mh_model_datapath_reset();
+
+    for (int n = 0; n < LOCK_DEADLINE + LOCK_HOLD_WORDS + MH_MODEL_LAG; n++) {
+      chan_word(&io);
+      model_step(&io);
+      if (!io.valid[0] && !io.valid[1])
+        empty++;
+      if (n >= MH_MODEL_LAG) {
+        track_lock(n - MH_MODEL_LAG, io.locked, &lock_word, &losses);
+        words++;
+      }
+    }
+    printf("  %10.0f  %9d  %6d  %11d\n", offsets[k] / 1e6, lock_word, losses, empty);
+    CHECK(empty > words / 100, "offset %.0f MHz: only %d of %d words have a gap on both subcarriers", offsets[k] / 1e6,
+          empty, words);
+    CHECK(lock_word >= 0 && lock_word < LOCK_DEADLINE,
+          "offset %.0f MHz, valid gaps: no lock held from before word %d (held from %d)", offsets[k] / 1e6, LOCK_DEADLINE,
+          lock_word);
+  }
+}
+
 /* fixed against double chain on the target channel */
 static void test_ber(double offset)
 {
@@ -863,6 +908,8 @@ int main(int argc, char **argv)
     if (!set_options(argc, argv, 3))
       return 2;
     test_lock(argc > 2 ? (int)strtol(argv[2], NULL, 0) : -1);
+  } else if (argc > 1 && !strcmp(argv[1], "lock_gaps")) {
+    test_lock_gaps();
   } else {
     test_units();
     test_lfsr();
@@ -877,6 +924,7 @@ int main(int argc, char **argv)
     test_unit_wavg();
     test_sc_dies();
     test_lock(-1);
+    test_lock_gaps();
     test_ber(0.0);
     test_ber(30e6);
   }
