@@ -192,6 +192,12 @@ t_commit_skew          skew increases and decreases committed mid-traffic, also 
                        returns on each changed subcarrier, no slip counted
 t_coef_load            an unrelated commit keeps the taps, a commit with one load bit reloads one
 t_fo_lock              lock from -100, -50, 0, 50 and 100 MHz within 9,000 clocks, status bit exact
+t_fo_lock_gaps         subcarriers 0 and 1 enabled alone, valid gap probability 0.2 on each (the
+                       source of 0 loses its symbols, that of 1 pauses), 150 kHz per laser,
+                       20 dB, +40 and -60 MHz, lock within 9,000 words and held to the end of
+                       each 20,000-word phase, every FO_FREQ read from 8,500 words after lock
+                       (the end of the gear shift) within the reset lock band (14.06 MHz) of
+                       the offset
 t_fo_delay             probe of the frequency loop delay on the applied NCO phase
 t_reacquire            all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
 t_resets               each reset alone in mid-traffic, an access in the first clock after each,

@@ -511,6 +511,108 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  class t_fo_lock_gaps extends mh_test;
+    // the lock band at the reset LOCK_BAND of 2048, in 2^-18 turn per symbol
+    localparam real LOCK_BAND_HZ = 2048.0 / 262144.0 * 1.8e9;
+    localparam real SYMBOL_RATE = 1.8e9;
+    localparam int FREQ_BITS = 24;
+    localparam real GAP_PROB = 0.2;
+    // The gear shift reaches the tracking gain 8,064 included words after lock, and about one
+    // word in 25 has no term here. Until then F may be more than the lock band off, because the
+    // band bounds the smoothed residual M and not F.
+    localparam int TRACK_WORDS = 8500;
+
+    function new(mh_env env);
+      super.new(env, "t_fo_lock_gaps");
+      words = 20_000;
+    endfunction
+
+    // Only subcarriers 0 and 1 are enabled, so that about one word in 25 has a gap on every
+    // contributing subcarrier and carries no detector term. Subcarrier 0 loses the symbols of
+    // its gaps and subcarrier 1 pauses over them.
+    task body();
+      real offsets[2] = '{40e6, -60e6};
+      int skews[2] = '{22, 39};
+      int enabled = env.num_sc < 2 ? env.num_sc : 2;
+      bit [7:0] enable = 8'((1 << enabled) - 1);
+      mh_apb_item item;
+      real error_hz;
+      real worst;
+      int worst_word;
+      real sum;
+      real square_sum;
+      int samples;
+      int reads;
+      longint invalid_before;
+      min_compared = longint'(words) * 2 * NUM_LANES * NUM_POL * env.num_sc * 6 / 10;
+      power_up();
+      write(ADDR_SC_ENABLE, {24'h0, enable});
+      for (int sc = 0; sc < enabled; sc++) set_sc_cfg(sc, skews[sc], 'h20);
+
+      foreach (offsets[k]) begin
+        env.source.new_channel(seed + k);
+        mh_chan_set("linewidth_hz", 150e3);
+        mh_chan_set("snr_db", 20.0);
+        mh_chan_set("freq_offset_hz", offsets[k]);
+        for (int sc = 0; sc < enabled; sc++) begin
+          mh_chan_set_sc(sc, "valid_gap_prob", GAP_PROB);
+          mh_chan_set_sc(sc, "skew_symbols", real'(skews[sc]));
+        end
+        mh_chan_set_sc(0, "pilot_runs_on", 1.0);
+        invalid_before = env.invalid_lanes_seen;
+        if (k > 0) datapath_reset(4);
+        else release_datapath();
+        env.clear_lock_tracking();
+
+        // status and frequency reads to the end of the phase
+        worst = 0.0;
+        sum = 0.0;
+        square_sum = 0.0;
+        samples = 0;
+        reads = 0;
+        while (env.word < words) begin
+          item = post(0, reads % 2 == 0 ? ADDR_STATUS : ADDR_FO_FREQ);
+          finish_item(item);
+          reads++;
+          if (item.addr != ADDR_FO_FREQ || !env.last_lock_read) continue;
+          if (item.done_word - STATUS_DELAY < env.first_lock_word + TRACK_WORDS) continue;
+          error_hz = real'(sext(item.rdata, FREQ_BITS)) * SYMBOL_RATE / 16777216.0 - offsets[k];
+          if ((error_hz < 0.0 ? -error_hz : error_hz) > (worst < 0.0 ? -worst : worst)) begin
+            worst = error_hz;
+            worst_word = item.done_word - STATUS_DELAY;
+          end
+          sum += error_hz;
+          square_sum += error_hz * error_hz;
+          samples++;
+        end
+
+        // lock in time and held
+        if (env.first_lock_word < 0)
+          env.error($sformatf("offset %0.0f MHz: no lock in %0d words", offsets[k] / 1e6, words));
+        else if (env.first_lock_word > 9000)
+          env.error($sformatf("offset %0.0f MHz: lock after %0d words", offsets[k] / 1e6, env.first_lock_word));
+        if (env.first_lock_word >= 0 && (env.unlock_seen || !env.last_lock_read))
+          env.error($sformatf("offset %0.0f MHz: FO_LOCK read clear after it had set", offsets[k] / 1e6));
+
+        // frequency after lock
+        if (env.first_lock_word >= 0 && samples == 0)
+          env.error($sformatf("offset %0.0f MHz: no frequency read at the tracking gain", offsets[k] / 1e6));
+        else if (samples > 0 && (worst < 0.0 ? -worst : worst) > LOCK_BAND_HZ)
+          env.error($sformatf("offset %0.0f MHz: frequency %0.3f MHz off at word %0d at the tracking gain, lock band %0.3f MHz",
+                              offsets[k] / 1e6, worst / 1e6, worst_word, LOCK_BAND_HZ / 1e6));
+        if (env.invalid_lanes_seen - invalid_before < longint'(words) * enabled * NUM_LANES / 10)
+          env.error($sformatf("offset %0.0f MHz: only %0d invalid output lanes, the gaps did not reach the output",
+                              offsets[k] / 1e6, env.invalid_lanes_seen - invalid_before));
+        if (samples > 0)
+          env.note($sformatf("offset %0.0f MHz: FO_LOCK set from word %0d, frequency error at the tracking gain %0.3f MHz mean, %0.3f MHz rms, largest %0.3f MHz over %0d reads",
+                             offsets[k] / 1e6, env.first_lock_word, sum / samples / 1e6,
+                             $sqrt(square_sum / samples) / 1e6, worst / 1e6, samples));
+        else
+          env.note($sformatf("offset %0.0f MHz: no frequency read at the tracking gain", offsets[k] / 1e6));
+      end
+    endtask
+  endclass
+
   class t_fo_delay extends mh_test;
     function new(mh_env env);
       super.new(env, "t_fo_delay");
@@ -2136,6 +2238,7 @@ package mh_tb_tests_pkg;
     t_commit_skew commit_skew;
     t_coef_load coef_load;
     t_fo_lock fo_lock;
+    t_fo_lock_gaps fo_lock_gaps;
     t_fo_delay fo_delay;
     t_reacquire reacquire;
     t_resets resets;
@@ -2171,6 +2274,7 @@ package mh_tb_tests_pkg;
       "t_commit_skew": begin commit_skew = new(env); return commit_skew; end
       "t_coef_load": begin coef_load = new(env); return coef_load; end
       "t_fo_lock": begin fo_lock = new(env); return fo_lock; end
+      "t_fo_lock_gaps": begin fo_lock_gaps = new(env); return fo_lock_gaps; end
       "t_fo_delay": begin fo_delay = new(env); return fo_delay; end
       "t_reacquire": begin reacquire = new(env); return reacquire; end
       "t_resets": begin resets = new(env); return resets; end
