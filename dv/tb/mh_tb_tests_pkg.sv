@@ -544,7 +544,8 @@ package mh_tb_tests_pkg;
       int samples;
       int reads;
       longint invalid_before;
-      min_compared = longint'(words) * 2 * NUM_LANES * NUM_POL * env.num_sc * 6 / 10;
+      // the output lanes of a disabled subcarrier are invalid
+      min_compared = longint'(words) * 2 * NUM_LANES * NUM_POL * enabled * 6 / 10;
       power_up();
       write(ADDR_SC_ENABLE, {24'h0, enable});
       for (int sc = 0; sc < enabled; sc++) set_sc_cfg(sc, skews[sc], 'h20);
