@@ -443,3 +443,39 @@ reset, a subcarrier disabled and enabled again, and a mass skew change.
        excluded and is re-initialized once, from aligned words.
      - ``t_reseed_wait`` and the acquiring assertions of mh_eq_adapt's
        checker and unit bench.
+
+Found in verification
+---------------------
+
+A model run of a failing random test, worked one factor at a time, showed
+a fault in the lock rule of the frequency loop. The changed rule was read
+against the requirements by a verifier who wrote none of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 37
+     - A word without any included detector term counted as out of band and
+       cleared the in-band count. With two contributing subcarriers and a
+       valid gap probability of 0.2 on each, about 4 % of the words have no
+       term, the longest in-band run was 153 words against a LOCK_COUNT of
+       256, and lock never set. The loop stayed at the acquisition gains,
+       1 to 4 MHz off on average, and the symbol error rate reached 20 to
+       40 %. The same happens at NUM_SC 1.
+     - High
+     - A word without terms increments the out-of-band count and leaves the
+       in-band count as it is. The in-band count is cleared by an
+       out-of-band word that has terms, or when the out-of-band count
+       reaches LOCK_COUNT, so a loop that loses every input still drops
+       lock after LOCK_COUNT words. Item 11 of the second review is
+       superseded.
+     - ``t_fo_lock_gaps`` (two subcarriers enabled with gaps of both kinds,
+       lock within 9,000 words at +40 and -60 MHz, fails on the old rule),
+       the model self-test, and the lock assertions of mh_fo's checker.
+

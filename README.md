@@ -24,7 +24,7 @@ demapper with a fixed latency of 40 clocks at 450 MHz.
 |---|---|
 | mh_eq | eight 2x2 butterflies, 7 T/2-spaced taps, 12-bit coefficients, three real multiplies per complex product, every product registered |
 | mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0 with one rounded gradient per component, DD-LMS steps only while the frequency loop is locked, sign-and-magnitude leakage, frozen, CMA, DD-LMS and automatic modes, row alignment from word-by-word fourth-power cross sums over two intervals, degenerate-solution check with re-seed in DD-LMS and in both phases of automatic mode, a wait of two intervals before the alignment, an alignment cancelled by a change to frozen or CMA, per-subcarrier loads, adaptation loop delay of 24 clocks |
-| mh_fo | fourth-power differential detector over every included subcarrier, one symbol apart while acquiring and four symbols apart in lock, second-order loop with acquisition and tracking gains and a gear shift of the proportional gain after lock, integral cleared when lock sets, lock detector, one NCO with four lane phasors |
+| mh_fo | fourth-power differential detector over every included subcarrier, one symbol apart while acquiring and four symbols apart in lock, second-order loop with acquisition and tracking gains and a gear shift of the proportional gain after lock, integral cleared when lock sets, lock detector that keeps its in-band count over words without any detector term, one NCO with four lane phasors |
 | mh_bps | 16 test phases over a quarter turn, joint over both polarizations, centered 32-symbol window, arg-min and quality, +t and -t rotations from shared products |
 | mh_align | unwrap, symbol-granular skew of 0 to 63 symbols with restart on a skew change, per-lane phases, valids and pilot flags, offset removal, data delay in register-file macros |
 | mh_wavg | per-lane weighted average of the resolved phases against an anchor chain (reference, else the lowest weighted subcarrier that can anchor, else the common phase six words before), noisy and high flags that stop a subcarrier anchoring, restore requests with a wait that covers the skew, offsets re-initialized against the window's first block and refined one interval later, fresh subcarriers kept out of the average until refined, the reference chosen from settled, then healthy, then live subcarriers, the reference kept through a mass skew change, reciprocal weights from the decision-error variance, 16-step ramp with an exact sum, failure and restore, offset trackers, reference selection and handover, SNR estimate |
@@ -72,6 +72,7 @@ in every clock.
 | Frequency loop delay | at most 16 clocks | 14 clocks | `make test` (t_fo_delay) |
 | Adaptation loop delay | at most 24 clocks | 24 clocks | `make test` (t_adapt_delay) |
 | Frequency lock from -100, -50, 0, +50, +100 MHz | within 9,000 clocks | 822, 594, 258, 754, 646 clocks | `make test` (t_fo_lock) |
+| Frequency lock with two subcarriers enabled and a valid gap probability of 0.2 on each, +40 and -60 MHz | within 9,000 clocks | 650 and 2,930 clocks | `make test` (t_fo_lock_gaps) |
 | Relock after all subcarriers lost valid for 2,000 clocks and the offset moved by 30 MHz | within 9,000 clocks | 509 clocks | `make test` (t_reacquire) |
 | Frequency wander after lock, words 4,000 to 16,384 at +40 and -75 MHz | at most 0.5 MHz rms (the test's own limit) | 0.252 and 0.193 MHz rms, against 2.98 and 2.50 MHz rms with the loop of the previous release | `make test` (t_fo_wander) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
@@ -129,7 +130,7 @@ read multiplexer (psel to prdata) has +756.0 ps.
 
 | Item | Reason |
 |---|---|
-| `t_random` fails | The common phase steps 91 LSB against the pi/32 limit of 64 (seed 1, NUM_SC = 8) after the commit that changes nearly every skew, and 437 LSB at NUM_SC = 2. The restore, anchor and reference rules of this release took it from 370 LSB. A model-only run found that with valid gaps, a channel skew and a +40 MHz offset together the frequency loop reports lock about 2.4 MHz off and the symbol error rate of the chain rises to 22 % for some seeds, in the model and the RTL alike. So this corner is a data error of the frequency loop, and its cause is not found. |
+| `t_random` fails | The common phase steps 91 LSB against the pi/32 limit of 64 (seed 1, NUM_SC = 8) after the commit that changes nearly every skew, and 437 LSB at NUM_SC = 2. The restore, anchor and reference rules of this release took it from 370 LSB. A model run traced the loss of tracking behind it to the lock rule of the frequency loop, which never locked under valid gaps with few subcarriers (design review 37). That rule is fixed, but t_random still fails with the same figures, and a second cause was not found. Its random lock settings (LOCK_BAND down to 200, LOCK_COUNT up to 1,024) also lock in only a quarter of the seeds tried, because the specification gives no lower bound for LOCK_BAND. |
 | Small sizes | At NUM_SC = 2 `t_regs` fails its check of the common phase against the channel by 128 LSB, because its commit loads both subcarriers and nothing carries the common phase through the restore, while the new check of continuity against the held value passes (4 and 2 LSB). At NUM_SC = 1 `t_regs` passes (three holds, at most 23 LSB off the held value against the channel). At NUM_SC = 2 `t_fo_wander` measures 1.386 MHz rms at +40 MHz. `t_resets` reports no weight ramp within 200 clocks after its datapath reset at NUM_SC = 1 (the one weight is already whole) and at NUM_SC = 2 (the frequency loop has not locked again, as on the previous release), and the cause was not traced. CI runs NUM_SC = 8. |
 | Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
 | Re-seed in configured CMA | A degenerate subcarrier is re-seeded in DD-LMS and in both phases of automatic mode, never in configured CMA or frozen, because `t_resets_degenerate` requires a degenerate subcarrier configured to CMA to stay as it is across `presetn`. |
@@ -142,4 +143,4 @@ read multiplexer (psel to prdata) has +756.0 ps.
 | Cell count far above plan | 8.49 million cells at full size against about 2 million planned. |
 | CI time over budget | With `taskset -c 0,1` on the shared machine at a load average of 12 to 19, lint, elab and the tests in the coverage build took 1,148 s against the 10 minutes of the requirements, and `make ci` took 2,350 s against 30 minutes, of which the mutants took 792 s and the formal proofs 306 to 406 s. The run used 4,128 s of processor time, so two cores cannot finish it in 30 minutes. |
 | Repeated code | The three macro models in `rtl/macros` differ only in their sizes. |
-| Release 1.0 not cut | `t_random` shows a data error in a corner of the frequency loop, and the layout of the large units is not complete, so the block is not tagged as a release. |
+| Release 1.0 not cut | `t_random` still breaks the pi/32 invariant, and the layout of the large units is not complete, so the block is not tagged as a release. |
