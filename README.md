@@ -85,9 +85,9 @@ in every clock.
 | Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.24 % (seed 21 on the final model), -0.28 % and -0.34 % (seeds 22 and 23 on the model before the restore and re-seed rules of this release) at 12.78 dB | `make accuracy` |
 | Uncorrected cycle slips with adaptation | at most 1 | 0 in each of the three runs (41, 32 and 20 output slips, all corrected) | `make accuracy` |
 | Longest slip correction with adaptation | within 64 symbols | 62, 63 and 59 symbols | `make accuracy` |
-| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 792 s of `make ci` | `make mutants` |
+| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 472 s of `make ci` | `make mutants` |
 | Formal properties | proved | 14 properties: csr.idle, csr.wait, csr.marker, wavg.interval, slice_pilot.residual, .slip, .hold and .sequence and latency.lanes, .allowed and .start unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing | `make formal` |
-| Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.7 % (2,085 of 2,133), branches 96.7 % (908 of 939), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
+| Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.8 % (2,108 of 2,156), branches 96.8 % (913 of 943), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
 
 `make accuracy` runs the C model alone, the fixed-tap and the adaptation
 parts after each other, for about 15 minutes on one core, and is not part of
@@ -141,6 +141,6 @@ read multiplexer (psel to prdata) has +756.0 ps.
 | Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, and the mode control of the adaptation, each with no DRC violation, positive setup and hold slack at both corners and a passing gate-level check. mh_wavg is laid out at NUM_SC = 2, the smallest size with a reference handover, the slicer and the skew delay as one subcarrier each, the fourth-power detector as mh_fo_detector alone (one subcarrier's share), and the adaptation as its parts, because one subcarrier of it is about 304,000 cells and its coefficient update alone 160,515, more than these machines can lay out. On the shared machine mh_fo_derotator (35,491 cells) and mh_align_sc (15,023 cells and 10 register-file macros placed with their halos) reached detailed routing with +212.9 and +970.6 ps of setup slack after global route, and mh_slice_sc (56,265 cells) reached clock tree synthesis. mh_wavg, mh_fo_detector and the delay, error, stats and align parts of the adaptation were synthesized only. No top-level test was run on a netlist. The figures are in the implementation document, section Layout. |
 | Synthesis not rerun | `make synth` of the full-size design was not rerun on this release's RTL. The figures above are from the previous release. The new anchor rule adds one 2:1 select to the top's worst path (alignment phase to the anchor choice, +83.6 ps before), which was not timed. |
 | Cell count far above plan | 8.49 million cells at full size against about 2 million planned. |
-| CI time over budget | With `taskset -c 0,1` on the shared machine at a load average of 12 to 19, lint, elab and the tests in the coverage build took 1,148 s against the 10 minutes of the requirements, and `make ci` took 2,350 s against 30 minutes, of which the mutants took 792 s and the formal proofs 306 to 406 s. The run used 4,128 s of processor time, so two cores cannot finish it in 30 minutes. |
+| Lint, test and elab over their budget | `.ci/run` on a clean clone with an empty HOME, pinned to two cores while other work ran on the rest of the machine, took 1,659 s in all, inside the 30 minutes. Of that, lint, elab and the tests in the coverage build took 984 s against the 10 minutes of the requirements, the formal proofs 201 s and the mutants 472 s. |
 | Repeated code | The three macro models in `rtl/macros` differ only in their sizes. |
 | Release 1.0 not cut | `t_random` still breaks the pi/32 invariant, and the layout of the large units is not complete, so the block is not tagged as a release. |
