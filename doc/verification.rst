@@ -328,30 +328,28 @@ of the skews and by the frequency error times that difference.
 Skew and slip results
 ---------------------
 
-The table gives seed 1 of the tests that change skews or count slips, with
-the channel following the committed skews. The largest common-phase step is
-the one that the common phase step check measures.
+The table gives seed 1 at NUM_SC = 8 of the tests that change skews or count
+slips, with the channel following the committed skews, from the coverage
+build of ``make ci``. The largest common-phase step is the one that the
+common phase step check measures.
 
-=================  ==========================================  =========================================
-Test               NUM_SC = 2                                  NUM_SC = 8
-=================  ==========================================  =========================================
-t_commit_skew      passes, largest step 6 LSB                  passes, largest step 56 LSB
-t_skew_reference   passes, largest step 17 LSB                 passes, largest step 6 LSB
-t_random           fails, step of 121 LSB after the second     fails, step of 382 LSB after the second
-                   configuration (against subcarrier 0)        configuration (against subcarrier 1)
-t_apb              passes, largest step 9 LSB                  passes, largest step 26 LSB
-t_slip_one         passes                                      passes
-=================  ==========================================  =========================================
+=================  =========================================
+Test               NUM_SC = 8
+=================  =========================================
+t_commit_skew      passes, largest step 34 LSB
+t_skew_reference   passes, largest step 13 LSB
+t_random           fails, step of 91 LSB after the commit that
+                   changes every skew
+t_apb              passes, largest step 22 LSB
+t_slip_one         passes
+=================  =========================================
 
-t_random changes the skew of every subcarrier in one commit. At NUM_SC = 8
-the reference keeps anchoring through that commit, as the mass skew change
-of the specification has it, and the common phase stays where it was until
-subcarrier 0, enabled by the same commit and restored, becomes the reference
-and takes over the anchor when its weight is applied (aligned word 8543).
-The common phase then steps by about 230 LSB in one word, and the offsets of
-the weighted subcarriers follow it over the next 150 words. At NUM_SC = 2
-t_fo_wander also fails on its run at 40 MHz (1.386 MHz rms, 0.472 MHz rms at
--75 MHz), because the detector averages over two subcarriers only.
+t_random changes the skew of every subcarrier in one commit. It fails at
+NUM_SC = 8 with a step of 91 LSB and at NUM_SC = 2 with 437 LSB. Its random
+lock settings can keep the frequency loop from locking, and the cause of the
+step was not found. At NUM_SC = 2 t_fo_wander also fails on its run at
+40 MHz (1.386 MHz rms, 0.472 MHz rms at -75 MHz), because the detector
+averages over two subcarriers only.
 
 Continuity, gap and frequency results
 -------------------------------------
