@@ -1344,16 +1344,12 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
-  class t_restore_pi4 extends mh_test;
-    localparam int CASE_WORDS = 6 * SUPERFRAME_CLOCKS;
-    localparam int STEP_WORDS = 400;
+  // a restored subcarrier's deviation in the model and the common phase against the channel
+  class mh_restore_test extends mh_test;
     localparam int DEVIATION_WORDS = 30;
-    localparam int PI_4 = 512;
-    localparam int BELOW[4] = '{0, 8, 32, 64};
 
-    function new(mh_env env);
-      super.new(env, "t_restore_pi4");
-      min_sc = 2;
+    function new(mh_env env, string name);
+      super.new(env, name);
     endfunction
 
     // mean deviation of a subcarrier from the common phase over the latest words that the model holds
@@ -1371,6 +1367,18 @@ package mh_tb_tests_pkg;
       while (env.word - PROBE_PHASE_CLOCK < aligned) watch(1);
       valid = env.invariants.window_mean(aligned, mean);
     endtask
+  endclass
+
+  class t_restore_pi4 extends mh_restore_test;
+    localparam int CASE_WORDS = 6 * SUPERFRAME_CLOCKS;
+    localparam int STEP_WORDS = 400;
+    localparam int PI_4 = 512;
+    localparam int BELOW[4] = '{0, 8, 32, 64};
+
+    function new(mh_env env);
+      super.new(env, "t_restore_pi4");
+      min_sc = 2;
+    endfunction
 
     // A tap load of the same taps restores the victim, and a channel phase step four words ahead of
     // the commit word puts its deviation from the common phase at pi/4 less `below` LSB. The step is
@@ -1653,13 +1661,12 @@ package mh_tb_tests_pkg;
   // A load restores one subcarrier after a phase step of its channel, and noise alone fills exactly
   // the window from which its offset is refined. The offset after the refinement must still match
   // the step, and the common phase must not move when the subcarrier's weight is applied.
-  class t_restore_burst extends mh_test;
+  class t_restore_burst extends mh_restore_test;
     localparam int TARGETS[3] = '{128, 256, 384};
     localparam int VICTIM = 1;
     localparam int CASE_WORDS = 4 * SUPERFRAME_CLOCKS;
     localparam int CLEAR_CLOCKS = 32;
     localparam int WINDOW_WORDS = 16;
-    localparam int DEVIATION_WORDS = 30;
     localparam int WEIGHT_WORD = 42;
     localparam int MEANS = 4;
 
@@ -1667,20 +1674,6 @@ package mh_tb_tests_pkg;
       super.new(env, "t_restore_burst");
       min_sc = 2;
     endfunction
-
-    function real model_deviation(int sc);
-      int last = env.word - PROBE_PHASE_CLOCK;
-      real sum = 0.0;
-      for (int w = last - DEVIATION_WORDS + 1; w <= last; w++)
-        for (int l = 0; l < NUM_LANES; l++)
-          sum += real'(quarter_distance(mh_model_probe("v", w, sc, 0, l) - mh_model_probe("common_phase", w, 0, 0, l)));
-      return sum / (DEVIATION_WORDS * NUM_LANES);
-    endfunction
-
-    task wait_phase_mean(int aligned, output int mean, output bit valid);
-      while (env.word - PROBE_PHASE_CLOCK < aligned) watch(1);
-      valid = env.invariants.window_mean(aligned, mean);
-    endtask
 
     // The load's restore pulse in clock M + 2 is cleared by the first decision 32 clocks later or
     // more, the next boundary B1 re-initializes the offset, and the interval that ends at B1 + 32
