@@ -1469,3 +1469,195 @@ Drift                                  0 Hz per symbol, programmable
 Power tilt                             0 dB, 6 dB in the tilt corner case
 SNR                                    the value that gives BER 1e-2 in the double-precision model
 =====================================  =============================================
+
+Configuration ranges
+--------------------
+
+Every configuration field is accepted at every value. At every value the
+latency stays fixed, the weights in use sum to 2^20 or are all zero, a
+disabled subcarrier has zero weight, and no unit can stall. The legal ranges
+below are those over which the figures of this specification hold at NUM_SC
+8 and at the lowest Es/N0 of the channel, 12.78 dB, where the
+double-precision model reaches a BER of 1e-2 with adaptation (14.58 dB with
+fixed taps). Outside a range the table gives what stops working.
+
+Frequency detector noise
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every term of the detector in `mh_fo`_ is ``t = a conj(a')``, where
+``a = r^4`` is the fourth power of a received symbol r = s + n and a' that of
+the symbol L[n] symbols earlier. With the 16QAM levels at plus or minus 1 and
+3 (Es = 10), the mean of a is E[s^4] = -68 at every Es/N0, because the noise
+moments it involves vanish for circular noise. The mean of t is therefore
+4,624 along the residual angle. Its spread comes mostly from the product of
+the fluctuations w = a - E[a] of the two fourth powers. At 12.78 dB,
+Var(Re w) = 31,700 and E[(Im w)^2] = 14,300, so one term spreads several
+times its mean. The sum S of a word over N included subcarriers holds 8N
+terms, so its mean grows as 8N and its spread as sqrt(8N). At N = 8 and
+12.78 dB the mean of S is 296,000 and its components have standard
+deviations of 330,000 (along the mean) and 245,000 (across it). The angle
+of S is then far from its small-noise regime, so its rms and its slope G
+(the mean of e for a small residual, divided by the residual) are evaluated
+from the distribution of S. One LSB of e is 2^-18 turn per symbol, or 6.87
+kHz.
+
+======  ========  ===========================  ======  ===========================  ======
+N       Es/N0     sigma_e acquiring (L = 1)    G       sigma_e in lock (L = 4)      G
+======  ========  ===========================  ======  ===========================  ======
+8       12.78 dB  12,020 LSB (82.5 MHz)        0.73    2,917 LSB (20.0 MHz)         0.79
+2       12.78 dB  16,189 LSB (111.2 MHz)       0.33    3,970 LSB (27.3 MHz)         0.42
+1       12.78 dB  17,424 LSB (119.6 MHz)       0.21    4,292 LSB (29.5 MHz)         0.31
+8       14.58 dB  11,051 LSB (75.9 MHz)        0.77    2,661 LSB (18.3 MHz)         0.84
+2       14.58 dB  15,857 LSB (108.9 MHz)       0.40    3,867 LSB (26.6 MHz)         0.46
+1       14.58 dB  17,233 LSB (118.3 MHz)       0.26    4,243 LSB (29.1 MHz)         0.37
+======  ========  ===========================  ======  ===========================  ======
+
+The noise is white from word to word (consecutive words correlate by less
+than 0.03). It falls as 1/sqrt(N) only while the mean of S exceeds its
+spread. As N falls it approaches the rms of an angle spread evenly over the
+detector range (18,900 LSB acquiring, 4,730 LSB in lock), and G falls
+towards zero. The fixed-point model, measured at zero offset with the loop
+held at its weakest gains, gives 12,280, 16,120 and 17,350 LSB acquiring
+and 3,040, 3,940 and 4,260 LSB in lock at N = 8, 2 and 1 and 12.78 dB. These
+include the lasers' frequency noise, 2 pi 300 kHz T rad^2 per symbol, which
+amounts to sigma_L = 4.6 MHz (670 LSB) per word.
+
+Loop gains
+~~~~~~~~~~
+
+With the slope G, the loop filter of `mh_fo`_ has the gains
+``Kp = G 2^-kp`` and ``Ki = G 2^-(ki + 12)`` per word. For the bandwidths
+below, the continuous second-order approximation holds:
+
+.. code-block:: text
+
+    wn      = sqrt(Ki)                                     rad per word
+    zeta    = Kp / (2 wn) = sqrt(G) 2^((ki - 2 kp + 10) / 2)
+    2 BL    = wn (zeta + 1 / (4 zeta))                     cycles per word, two-sided
+    sigma_F = sqrt((sigma_e / G)^2 + sigma_L^2) sqrt(2 BL) frequency wander, rms
+
+Acquisition. The loop delay of 14 words makes the proportional loop unstable
+at kp 3 and below and leaves a phase margin of 42, 66, 78 and 84 degrees at
+kp 4, 5, 6 and 7. The jitter of the acquisition loop, about
+``sigma_e sqrt(2^-kp / (2 G))``, is 8.5, 6.0, 4.3 and 3.0 MHz at kp 6 to 9
+(N = 8, 12.78 dB), and the pull-in from 100 MHz, about
+``2^kp / G ln(100 MHz G / 14 MHz) + 78`` words with 78 words for the
+smoother and the loop delay, takes 222, 367, 656 and 1,233 words. ACQ_KP is
+legal from 7, the smallest value whose jitter fits the largest lock band
+(see `Lock detector bounds`_), to 9, which leaves 7,500 words of the
+9,000-clock target for the lock count. ACQ_KI from ``2 ACQ_KP - 10`` gives
+zeta of at least sqrt(G), 0.85 at N = 8, so the pull-in does not overshoot.
+The integral is cleared when lock sets, so a weak integral costs nothing.
+
+Tracking. The frequency error of the NCO turns the phase over one 32-symbol
+window of the phase search by 2 pi Delta_f 32 T. Kept below a tenth of the
+lasers' own phase variance over the window (2 pi 300 kHz 32 T = 0.034
+rad^2), it limits the wander to 0.52 MHz rms. At N = 8 and 12.78 dB
+(sigma_e / G = 25.3 MHz) the formulas give:
+
+======  =========================================================================
+TRK_KP  sigma_F in MHz rms and zeta, by TRK_KI
+======  =========================================================================
+10      0.65 and 0.63 (9), 0.53 and 1.78 (12), 0.51 and 5.0 (15)
+11      0.54 and 0.44 (10), 0.46 and 0.63 (11), 0.41 and 0.89 (12), 0.36 and 2.5 (15)
+12      0.38 and 0.44 (12), 0.32 and 0.63 (13), 0.29 and 0.89 (14), 0.27 and 1.26 (15)
+13      0.27 and 0.44 (14), 0.23 and 0.63 (15)
+14      0.24 and 0.31 (15)
+======  =========================================================================
+
+TRK_KP is legal from 11 to 13 and TRK_KI from ``2 TRK_KP - 11`` to 15, which
+keeps zeta at 0.63 or more and sigma_F at 0.46 MHz or less. At TRK_KP 10
+the wander is within 3% of the limit at best, and at TRK_KP 14 zeta stays
+below 0.5. The gear shift reaches TRK_KP ``2^TRK_KP - 2^ACQ_KP`` included words
+after lock, and the wander figures hold from then on.
+
+Lock detector bounds
+~~~~~~~~~~~~~~~~~~~~
+
+M / 64 is the residual smoothed with a coefficient of 1/64. For white e its
+standard deviation is ``sigma_M = sigma_e / sqrt(127)`` and it correlates by
+63/64 from one word to the next. Lock sets with the first run of LOCK_COUNT
+consecutive words with ``|M / 64| <= LOCK_BAND``. For a Gaussian process of
+this correlation, the wait for a run of C words within plus or minus
+k sigma_M exceeds 7,500 words with a probability below 1% when k is at least
+the value below. The 7,500 words are the 9,000-clock target less the
+pull-in at ACQ_KP 9.
+
+==================  ======
+LOCK_COUNT C        k
+==================  ======
+64 to 128           1.0
+129 to 256          1.5
+257 to 512          2.0
+513 to 1,024        2.5
+1,025 to 2,048      3.0
+==================  ======
+
+sigma_M at 12.78 dB with N included subcarriers, in LSB of LOCK_BAND:
+
+========  =====  =====  =====  =====  =====  =====  =====  =====
+N         1      2      3      4      5      6      7      8
+========  =====  =====  =====  =====  =====  =====  =====  =====
+sigma_M   1,543  1,435  1,350  1,277  1,215  1,158  1,111  1,063
+========  =====  =====  =====  =====  =====  =====  =====  =====
+
+The lower bound of LOCK_BAND is ``k(LOCK_COUNT) sigma_M(N)``. With all eight
+subcarriers included it is 1,063 up to a LOCK_COUNT of 128, then 1,595,
+2,126, 2,658 and 3,189 at 256, 512, 1,024 and 2,048. With fewer included
+subcarriers it grows by sigma_M(N) / sigma_M(8), which is 1.35 at N = 2 and
+1.45 at N = 1, much less than sqrt(8 / N), because the detector is near its
+noise limit. The reset values (LOCK_BAND 2,048, LOCK_COUNT 256) meet the
+bound for N of 3 or more. Closing the loop at the acquisition gains lowers
+sigma_M by less than 10% (986 against 1,088 LSB measured at N = 8), so the
+bound holds for the closed loop.
+
+LOCK_COUNT has a lower bound of 64 words, the time constant of the smoother.
+A shorter run rests on a single excursion of M and can set lock while the
+pull-in error is still at the band edge. Its upper bound of 2,048 is the
+largest count for which a band within the limits below meets the target.
+
+LOCK_BAND has an upper bound of 4,096. A word in band allows a loop error of
+up to LOCK_BAND / G, to which the acquisition loop adds its jitter (874 LSB
+rms at ACQ_KP 7, N = 8 and 12.78 dB). From lock on, the four-symbol detector
+covers plus or minus 8,192 LSB (56.25 MHz) and aliases beyond that by 16,384
+LSB (112.5 MHz). At 4,096 an error at the band edge still lies about three
+standard deviations of the jitter inside that range (4,096 / 0.73 + 3 x 874
+is about 8,200). At N = 2 the slope of 0.33 moves this limit below the lower
+bound, and no band meets both.
+
+Legal ranges
+~~~~~~~~~~~~
+
+N is the number of included subcarriers, k(C) and sigma_M(N) are those of
+`Lock detector bounds`_.
+
+==============  ========================  ==============================  ==========================================
+Field           Legal range               Reason                          Outside the range
+==============  ========================  ==============================  ==========================================
+ACQ_KP          7 to 9                    stability with the 14-word      Below 4 the loop oscillates and never
+                                          delay, jitter at lock, pull-in  locks. At 4 to 6 lock can hand the
+                                          time                            four-symbol detector an error outside
+                                                                          its range. Above 9 lock from 100 MHz
+                                                                          can take longer than 9,000 clocks
+ACQ_KI          2 ACQ_KP - 10 to 15       damping of the pull-in          The pull-in overshoots and lock comes
+                                                                          later. With ACQ_KP 9 and ACQ_KI 0 the
+                                                                          loop is unstable and never locks
+TRK_KP          11 to 13, and not below   wander of 0.52 MHz, damping     Below 11 the wander can exceed
+                ACQ_KP                                                    0.52 MHz and the accuracy figures are
+                                                                          not guaranteed. Above 13 the tracking
+                                                                          loop is underdamped and settles slowly
+TRK_KI          2 TRK_KP - 11 to 15       damping of the tracking loop    The loop rings after lock and the
+                                                                          wander grows
+LOCK_BAND       k(LOCK_COUNT) sigma_M(N)  lock within 9,000 clocks at     Below, lock sets late or never. The loop
+                to 4,096                  12.78 dB, error at lock inside  then keeps the acquisition gains and the
+                                          the four-symbol range           one-symbol detector, DD-LMS does not
+                                                                          adapt and no interval is good or bad.
+                                                                          Above, lock can set on an error outside
+                                                                          the four-symbol range, and the loop can
+                                                                          settle 112.5 MHz off with lock set
+LOCK_COUNT      64 to 2,048               smoother time constant,         Below 64, lock can set on one excursion
+                                          lock target                     of M during the pull-in. Above 2,048 no
+                                                                          legal band meets the target, and a loss
+                                                                          of lock is reported only after
+                                                                          LOCK_COUNT words. 0 acts as 1
+==============  ========================  ==============================  ==========================================
