@@ -1586,7 +1586,7 @@ pull-in at ACQ_KP 9.
 ==================  ======
 LOCK_COUNT C        k
 ==================  ======
-64 to 128           1.0
+up to 128           1.0
 129 to 256          1.5
 257 to 512          2.0
 513 to 1,024        2.5
@@ -1602,8 +1602,8 @@ sigma_M   1,543  1,435  1,350  1,277  1,215  1,158  1,111  1,063
 ========  =====  =====  =====  =====  =====  =====  =====  =====
 
 The lower bound of LOCK_BAND is ``k(LOCK_COUNT) sigma_M(N)``. With all eight
-subcarriers included it is 1,063 up to a LOCK_COUNT of 128, then 1,595,
-2,126, 2,658 and 3,189 at 256, 512, 1,024 and 2,048. With fewer included
+subcarriers included it is 1,595 up to a LOCK_COUNT of 256, then 2,126,
+2,658 and 3,189 up to 512, 1,024 and 2,048. With fewer included
 subcarriers it grows by sigma_M(N) / sigma_M(8), which is 1.35 at N = 2 and
 1.45 at N = 1, much less than sqrt(8 / N), because the detector is near its
 noise limit. The reset values (LOCK_BAND 2,048, LOCK_COUNT 256) meet the
@@ -1611,10 +1611,25 @@ bound for N of 3 or more. Closing the loop at the acquisition gains lowers
 sigma_M by less than 10% (986 against 1,088 LSB measured at N = 8), so the
 bound holds for the closed loop.
 
-LOCK_COUNT has a lower bound of 64 words, the time constant of the smoother.
-A shorter run rests on a single excursion of M and can set lock while the
-pull-in error is still at the band edge. Its upper bound of 2,048 is the
-largest count for which a band within the limits below meets the target.
+The lower bound of LOCK_COUNT comes from the start of the smoother. M is
+zero after a datapath reset and rises towards G times the error with a time
+constant of 64 words, so the first LOCK_COUNT words can be in band whatever
+the offset. Lock on such a run is safe only when the pull-in has brought
+every offset up to 100 MHz inside the range of the four-symbol detector by
+then, with three standard deviations of the acquisition jitter sigma_Fa to
+spare:
+
+.. code-block:: text
+
+    LOCK_COUNT >= 14 + 2^ACQ_KP ln(100 MHz / (56.25 MHz - 3 sigma_Fa)) / G
+
+With G = 0.68, the slope between 50 and 100 MHz at N = 8 and 12.78 dB, this
+is 195, 329 and 579 words at ACQ_KP 7, 8 and 9. With a shorter count, lock
+can set on the rising M of an offset beyond 56 MHz, and the loop then
+settles on an alias 112.5 MHz off with lock set. The upper bound of 2,048 is
+the largest count for which a band within the limits below meets the
+target. At N of 2 or less, k sigma_M exceeds the upper band limit above a
+LOCK_COUNT of 1,024.
 
 LOCK_BAND has an upper bound of 4,096. A word in band allows a loop error of
 up to LOCK_BAND / G, to which the acquisition loop adds its jitter (874 LSB
@@ -1655,9 +1670,11 @@ LOCK_BAND       k(LOCK_COUNT) sigma_M(N)  lock within 9,000 clocks at     Below,
                                                                           Above, lock can set on an error outside
                                                                           the four-symbol range, and the loop can
                                                                           settle 112.5 MHz off with lock set
-LOCK_COUNT      64 to 2,048               smoother time constant,         Below 64, lock can set on one excursion
-                                          lock target                     of M during the pull-in. Above 2,048 no
-                                                                          legal band meets the target, and a loss
-                                                                          of lock is reported only after
-                                                                          LOCK_COUNT words. 0 acts as 1
+LOCK_COUNT      195, 329 or 579 (ACQ_KP   pull-in inside the four-symbol  Below, lock can set on the rising M
+                7, 8 or 9) to 2,048       range before a run can end,     after a reset while the error is beyond
+                                          lock target                     56 MHz, and the loop settles 112.5 MHz
+                                                                          off with lock set. Above 2,048 no legal
+                                                                          band meets the target, and a loss of
+                                                                          lock is reported only after LOCK_COUNT
+                                                                          words. 0 acts as 1
 ==============  ========================  ==============================  ==========================================
