@@ -1640,41 +1640,245 @@ standard deviations of the jitter inside that range (4,096 / 0.73 + 3 x 874
 is about 8,200). At N = 2 the slope of 0.33 moves this limit below the lower
 bound, and no band meets both.
 
+Phase averaging and health
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The phase of a block carries the quantization of the test phases, which are
+64 LSB apart (18.5 LSB rms), and the estimation noise of its 64 symbols. At
+12.78 dB that noise is about ``1 / sqrt(2 x 64 Es/N0)`` = 0.020 rad (13 LSB),
+and decision errors raise it to about 20 LSB. The deviation of one
+subcarrier's block from another's is then about 38 LSB rms. The fixed-point
+model gives 45 LSB, with 0.12% of the deviations beyond 192 LSB and 0.03%
+beyond 256 LSB. The mean deviation m_k of an interval averages 16 blocks
+whose windows overlap (92 symbols in all) against the common phase, and
+spreads by about 16 LSB (23 LSB in the fixed-point model).
+
+The quality of a block sums the squared distances of 32 symbols over four
+components and divides by 16. At 12.78 dB the noise per component is 1,080
+in the scale of `Number formats`_, which decision errors shorten to 956 on
+average, so a healthy block has a quality of about 7,650. The fixed-point
+model gives 8,100, because the residual phase error adds to it, with a
+spread of 940 per block and 560 for the mean of an interval. A subcarrier
+that carries noise only, at the power of the signal, gives 16,700 for one
+test phase and about 15,600 after the minimum over the 16 phases, with a
+spread of 1,260 for the mean of an interval. With a power tilt these
+figures follow the Es/N0 of each subcarrier, and the limits below apply to
+the weakest subcarrier's.
+
+* OUTLIER_PHASE from 48 to 112. The band of 4 x 48 = 192 LSB is five
+  standard deviations of the derived deviation (four of the measured one),
+  so about one healthy block in a thousand fails the test. The band of
+  4 x 112 = 448 LSB ends one test-phase step before the quarter-turn
+  boundary at 512 LSB, beyond which a block can be resolved into the
+  neighbouring quarter turn.
+* OUTLIER_QUALITY from 11,900, four standard deviations above the quality of
+  a healthy block (8,100 + 4 x 940). 131,071 switches the test off.
+* VAR_THRESHOLD from 11,900 to 13,000. The lower limit is the same as for
+  OUTLIER_QUALITY, so a healthy block seldom makes its subcarrier noisy, and
+  a healthy interval lies 6.8 standard deviations below it. The upper limit
+  is two standard deviations below the interval mean of a subcarrier that
+  carries noise only (15,600 - 2 x 1,260), whose intervals are then high
+  with a probability of 0.98 or more.
+* MIN_VALID from 1 to 16. An interval holds 16 words, so 16 marks any gap,
+  and a variance taken from a single valid word still spreads by only 12%.
+* TRACK_SHIFT from 2 to 5. The tracker moves c_k by 2^-TRACK_SHIFT of m_k
+  per interval, a first-order loop whose offset jitter is
+  ``sigma_m sqrt(2^-s / (2 - 2^-s))`` (16, 6.0 and 2.9 LSB at s = 0, 2 and 4,
+  and 23, 6.3 and 3.1 LSB in the fixed-point model) and whose rounding leaves
+  a dead zone of 2^(s - 1) LSB. From 2 the jitter is below a tenth of a
+  test-phase step, and up to 5 the dead zone is at most a quarter of one.
+* FAIL_COUNT from 1 to 15. At the lower limit of VAR_THRESHOLD a healthy
+  interval is high with a probability far below 1e-9, so one bad interval is
+  a real one. A dead subcarrier keeps its weight for FAIL_COUNT intervals
+  plus 49 clocks.
+* RESTORE_COUNT from 3 to 15. At the upper limit of VAR_THRESHOLD an interval
+  of a noise-only subcarrier is good with a probability of up to 0.02, and
+  three good intervals in a row keep a false restore below 1e-5 per
+  interval.
+
+Pilot check and soft output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pilot at the corner amplitude of 192 is decoded wrongly with a probability
+of about Q(192 / 33) = 3e-9 per component at 12.78 dB, so the true hypothesis
+is ready at every pilot once the history is full. A hypothesis a quarter
+turn off matches about one pilot in four and delays sync only through a tie,
+with a probability of about ``2 (1/4)^SYNC_COUNT`` per pilot. Every value of
+SYNC_COUNT from 1 to 15 is legal, and sync comes 8 + SYNC_COUNT checked
+pilots after a restart (16 words each).
+
+A single slip fails one check, so it is corrected in sync only when
+LOSS_COUNT is at least 2. A polarization whose sequence is really lost
+fails three checks in four at random and leaves sync after about
+``4 ((4/3)^LOSS_COUNT - 1)`` pilots (9 at LOSS_COUNT 4, 36 at 8), correcting
+every failed pilot in the meantime. LOSS_COUNT is legal from 2 to 15.
+
+The soft output is ``v SOFT_SCALE / 128``. At 12.78 dB the outer level plus
+three standard deviations of noise reaches 192 + 3 x 33 = 291, which stays
+inside plus or minus 127 for SOFT_SCALE up to 55. At 16 the inner level maps
+to 8 and the noise to 4 LSB rms, the least that keeps the rounding of the
+soft value below the noise. SOFT_SCALE is legal from 16 to 55.
+
+Adaptation
+~~~~~~~~~~
+
+An update of `Update`_ moves the taps, taken with 1.0 = 1, by
+``2^-(mu + 18) e conj(x)``. At the nominal input level (16QAM levels at 64,
+E|x|^2 = 40,960 at either sample phase) a tap sees the power
+lambda = 40,960 / 2^18 = 0.156. The largest eigenvalue of the 14 taps that
+feed one output is about twice that, because a T/2-spaced signal with a
+roll-off of 0.1 fills half the band.
+
+* MU_DD from 7 to 10. With the loop delay of 24 updates the update is stable
+  for ``2^-mu 2 lambda < pi / (2 x 24 + 1)`` = 0.064, that is from mu = 3. Its
+  excess error, ``2^-mu 14 lambda / 2`` = 1.09 x 2^-mu of the error power, is
+  1% or less from mu = 7, which costs about 0.04 dB. Its time constant
+  ``2^mu / lambda`` = 6.4 x 2^mu words fits the 8,064 words of the gear
+  shift up to mu = 10.
+* MU_CMA from 6 to 12. The CMA error ``y (R2 - |y|^2) / 2^14`` restores a gain
+  error ``2 E|y|^4 / (2^14 E|y|^2)`` = 6.6 times as strongly as the
+  decision-directed error, so the stability limit and the time limit move
+  by 2.7 shifts. CMA's own excess error does not enter the accuracy figures,
+  which are held in DD-LMS.
+* LEAK_SHIFT 0, or from MU_DD + 5 to 15. The leak pulls a converged tap by
+  2^-(LEAK_SHIFT + 4) per update, which the DD-LMS gradient balances at a gain
+  loss of ``2^(MU_DD - LEAK_SHIFT - 4) / lambda``. From MU_DD + 5 the loss is
+  1.25% or less, which moves the outer level by 2.4 LSB, a fourteenth of the
+  noise at 12.78 dB.
+* CMA_RADIUS from 811 to 879. The value 845 is ``E|s|^4 / E|s|^2 / 64`` =
+  1.32 x 40,960 / 64 for 16QAM at the nominal level. A radius off by x
+  scales the output of CMA by sqrt(1 + x), so within 4% the outer level
+  moves by at most 4 LSB, an eighth of the noise at 12.78 dB.
+* DEGEN_THRESHOLD from 768 to 2,048. The check compares
+  ``|det| / sqrt(n_X n_Y)`` with DEGEN_THRESHOLD / 4096. Parallel rows show up
+  to 0.13 after the row sums are cut to 1/16 of unity, and converged rows of
+  the unitary channel show 1. The lower limit, 3/16, lies one step of 1/16
+  above the parallel rows, and the upper limit is half the converged ratio.
+
+With converged rows the dispersion of an interval, ``D >>> 11``, has a mean
+of 375.5 at 12.78 dB and spreads by 44.6 (32 terms of 252 rms each). With the
+rows still rotated by the channel's 0.6 rad it has a mean of 485.4 and spreads
+by 52.9. The fixed-point model gives 375.7 and 43.7, and 483.6 and 55.6. The
+automatic change to DD-LMS must come within the gear shift with a
+probability of 99%, which allows an expected wait of 110 intervals for
+CMA_INTERVALS good intervals in a row, and rotated rows must pass
+CMA_INTERVALS intervals in a row with a probability below 1e-6. CMA_THRESHOLD
+is legal between the limits below. For a count between two rows the lower
+limit of the higher row and the upper limit of the lower row apply.
+
+==============  =====================
+CMA_INTERVALS   CMA_THRESHOLD
+==============  =====================
+4               358 to 387
+6               378 to 417
+8               390 to 436
+12              407 to 460
+16              419 to 474
+24              434 to 493
+32              444 to 505
+64              472 to 531
+==============  =====================
+
+CMA_INTERVALS is legal from 4 to 64. Below 4 no threshold meets both
+conditions, and above 64 the run itself outlasts the wait.
+
 Legal ranges
 ~~~~~~~~~~~~
 
 N is the number of included subcarriers, k(C) and sigma_M(N) are those of
 `Lock detector bounds`_.
 
-==============  ========================  ==============================  ==========================================
-Field           Legal range               Reason                          Outside the range
-==============  ========================  ==============================  ==========================================
-ACQ_KP          7 to 9                    stability with the 14-word      Below 4 the loop oscillates and never
-                                          delay, jitter at lock, pull-in  locks. At 4 to 6 lock can hand the
-                                          time                            four-symbol detector an error outside
-                                                                          its range. Above 9 lock from 100 MHz
-                                                                          can take longer than 9,000 clocks
-ACQ_KI          2 ACQ_KP - 10 to 15       damping of the pull-in          The pull-in overshoots and lock comes
-                                                                          later. With ACQ_KP 9 and ACQ_KI 0 the
-                                                                          loop is unstable and never locks
-TRK_KP          11 to 13, and not below   wander of 0.52 MHz, damping     Below 11 the wander can exceed
-                ACQ_KP                                                    0.52 MHz and the accuracy figures are
-                                                                          not guaranteed. Above 13 the tracking
-                                                                          loop is underdamped and settles slowly
-TRK_KI          2 TRK_KP - 11 to 15       damping of the tracking loop    The loop rings after lock and the
-                                                                          wander grows
-LOCK_BAND       k(LOCK_COUNT) sigma_M(N)  lock within 9,000 clocks at     Below, lock sets late or never. The loop
-                to 4,096                  12.78 dB, error at lock inside  then keeps the acquisition gains and the
-                                          the four-symbol range           one-symbol detector, DD-LMS does not
-                                                                          adapt and no interval is good or bad.
-                                                                          Above, lock can set on an error outside
-                                                                          the four-symbol range, and the loop can
-                                                                          settle 112.5 MHz off with lock set
-LOCK_COUNT      195, 329 or 579 (ACQ_KP   pull-in inside the four-symbol  Below, lock can set on the rising M
-                7, 8 or 9) to 2,048       range before a run can end,     after a reset while the error is beyond
-                                          lock target                     56 MHz, and the loop settles 112.5 MHz
-                                                                          off with lock set. Above 2,048 no legal
-                                                                          band meets the target, and a loss of
-                                                                          lock is reported only after LOCK_COUNT
-                                                                          words. 0 acts as 1
-==============  ========================  ==============================  ==========================================
+================  ========================  ==============================  ==========================================
+Field             Legal range               Reason                          Outside the range
+================  ========================  ==============================  ==========================================
+SC_ENABLE         at least one subcarrier   N enters the lock band bound    With no subcarrier enabled the loop has no
+                  below NUM_SC                                              input and drops lock after LOCK_COUNT
+                                                                            words, every output lane is invalid and
+                                                                            every weight is zero
+PREF_REF          0 to NUM_SC - 1           reference choice                Never chosen, and the lowest-numbered
+                                                                            eligible subcarrier is the reference
+ACQ_KP            7 to 9                    stability with the 14-word      Below 4 the loop oscillates and never
+                                            delay, jitter at lock, pull-in  locks. At 4 to 6 lock can hand the
+                                            time                            four-symbol detector an error outside its
+                                                                            range. Above 9 lock from 100 MHz can take
+                                                                            longer than 9,000 clocks
+ACQ_KI            2 ACQ_KP - 10 to 15       damping of the pull-in          The pull-in overshoots and lock comes
+                                                                            later. With ACQ_KP 9 and ACQ_KI 0 the loop
+                                                                            is unstable and never locks
+TRK_KP            11 to 13, and not below   wander of 0.52 MHz, damping     Below 11 the wander can exceed 0.52 MHz
+                  ACQ_KP                                                    and the accuracy figures are not
+                                                                            guaranteed. Above 13 the tracking loop is
+                                                                            underdamped and settles slowly
+TRK_KI            2 TRK_KP - 11 to 15       damping of the tracking loop    The loop rings after lock and the wander
+                                                                            grows
+LOCK_BAND         k(LOCK_COUNT) sigma_M(N)  lock within 9,000 clocks at     Below, lock sets late or never. The loop
+                  to 4,096                  12.78 dB, error at lock inside  then keeps the acquisition gains and the
+                                            the four-symbol range           one-symbol detector, DD-LMS does not adapt
+                                                                            and no interval is good or bad. Above,
+                                                                            lock can set on an error outside the
+                                                                            four-symbol range, and the loop can settle
+                                                                            112.5 MHz off with lock set
+LOCK_COUNT        195, 329 or 579 (ACQ_KP   pull-in inside the four-symbol  Below, lock can set on the rising M after
+                  7, 8 or 9) to 2,048       range before a run can end,     a reset while the error is beyond 56 MHz,
+                                            lock target                     and the loop settles 112.5 MHz off with
+                                                                            lock set. Above 2,048 no legal band meets
+                                                                            the target, and a loss of lock is reported
+                                                                            only after LOCK_COUNT words. 0 acts as 1
+OUTLIER_PHASE     48 to 112                 deviation noise at 12.78 dB,    Below, healthy blocks leave the average
+                                            quarter-turn boundary           and their weight falls on the anchor.
+                                                                            Above, blocks near the quarter-turn
+                                                                            boundary enter the average. From 128 the
+                                                                            test passes every block
+MIN_VALID         1 to 16                   16 words per interval           0 acts as 1. Above 16 every interval is
+                                                                            low, every enabled subcarrier fails and
+                                                                            none restores, the weights are zero and
+                                                                            the common phase holds. The failed
+                                                                            subcarriers leave the detector while
+                                                                            locked, so lock drops after LOCK_COUNT
+                                                                            words, returns, and drops again
+TRACK_SHIFT       2 to 5                    offset jitter, dead zone        Below 2 the offset jitter adds phase
+                                                                            noise. Above 5 an offset error of up to
+                                                                            2^(TRACK_SHIFT - 1) LSB stays, and from 11
+                                                                            the offsets no longer move after their
+                                                                            refinement
+OUTLIER_QUALITY   11,900 to 131,071         healthy block quality at 12.78  Below, healthy blocks leave the average
+                                            dB
+VAR_THRESHOLD     11,900 to 13,000          healthy and noise-only quality  Below, healthy subcarriers turn noisy and
+                                            at 12.78 dB                     stop anchoring, and below about 10,300
+                                                                            their intervals turn high and they fail.
+                                                                            Above, a dead subcarrier fails late or
+                                                                            never and its phase stays in the average
+FAIL_COUNT        1 to 15                   a bad interval is a real one    0 acts as 1
+RESTORE_COUNT     3 to 15                   false restore of a noise-only   0 acts as 1. Below 3 a dead subcarrier is
+                                            subcarrier                      restored now and then
+SYNC_COUNT        1 to 15                   ties of quarter-turn            0 acts as 1
+                                            hypotheses
+LOSS_COUNT        2 to 15                   a single slip keeps sync        0 acts as 1. At 1 every slip leaves sync,
+                                                                            and the subcarrier is corrected only after
+                                                                            8 + SYNC_COUNT pilots, later than 64
+                                                                            symbols
+MU_CMA            6 to 12                   stability with the 24-update    Below, the taps can diverge to saturation
+                                            delay, convergence time         and the data are lost until a load. Above,
+                                                                            CMA converges slowly
+MU_DD             7 to 10                   stability, excess error,        Below 7 the BER rises with the excess
+                                            convergence time                error, and below 3 the taps can diverge.
+                                                                            Above 10 DD-LMS reconverges slowly
+LEAK_SHIFT        0, or MU_DD + 5 to 15     gain loss of converged taps     The gain of converged taps drops and the
+                                                                            outer decisions lose margin
+CMA_RADIUS        811 to 879                output gain of CMA              CMA converges to a scaled constellation,
+                                                                            and the dispersion test of the automatic
+                                                                            mode is off its scale
+CMA_THRESHOLD     by CMA_INTERVALS, see     dispersion of converged and     Below, the change to DD-LMS comes late or
+                  the table above           rotated rows at 12.78 dB        never. Above, rows that CMA has not
+                                                                            separated can change to DD-LMS
+CMA_INTERVALS     4 to 64                   as CMA_THRESHOLD                0 acts as 1, otherwise as CMA_THRESHOLD
+DEGEN_THRESHOLD   768 to 2,048              ratio of parallel and           Below, a degenerate pair can stay
+                                            converged rows                  undetected. Above, healthy subcarriers are
+                                                                            re-seeded and restore again and again
+SKEW              0 to 63                   the whole field                 none
+SOFT_SCALE        16 to 55                  noise and clipping of the soft  Above, the outer points clip. Below, the
+                                            output at 12.78 dB              soft values lose resolution, and 0 gives
+                                                                            zero soft values. Hard decisions do not
+                                                                            change
+ADAPT_MODE        0 to 3                    the whole field                 none
+================  ========================  ==============================  ==========================================
