@@ -1882,3 +1882,140 @@ SOFT_SCALE        16 to 55                  noise and clipping of the soft  Abov
                                                                             change
 ADAPT_MODE        0 to 3                    the whole field                 none
 ================  ========================  ==============================  ==========================================
+
+Small sizes
+-----------
+
+The product has NUM_SC 8, and NUM_SC 1 and 2 are test sizes. Every rule of
+this specification applies at every size, but some invariants and figures
+rest on several subcarriers carrying the common phase or on the detector
+averaging over them. The table states which hold at NUM_SC 2 and 1, and the
+reasons follow it.
+
+=============================  ======================================  ======================================
+Invariant or figure            NUM_SC 2                                NUM_SC 1
+=============================  ======================================  ======================================
+Fixed latency                  holds                                   holds
+Weights sum to 2^20 or are     holds                                   holds, the weight in use is 2^20 or
+all zero, disabled weights                                             zero
+zero
+Common phase step of at most   holds while the other subcarrier        does not apply, the hold rule of
+pi/32 at a drop or restore     carries the common phase. When both     `Restore requests`_ applies
+                               restore at once, the hold rule of
+                               `Restore requests`_ applies
+Common phase step of at most   holds                                   no handover exists
+pi/32 at a handover
+Lock within 9,000 clocks from  holds with LOCK_BAND at least           holds with LOCK_BAND at least
+plus or minus 100 MHz          k(LOCK_COUNT) x 1,435. With the         k(LOCK_COUNT) x 1,543. With the
+                               reset values about 0.15% of runs at     reset values about 2% of runs at
+                               12.78 dB miss the target                12.78 dB miss the target
+Frequency wander after lock    0.44 MHz rms at 14.58 dB and 0.49 MHz   0.57 MHz rms at 14.58 dB and 0.67 MHz
+at the reset gains             at 12.78 dB, within 0.52 MHz            at 12.78 dB, above 0.52 MHz
+Slip corrected within 64       holds                                   holds
+symbols
+Uncorrected slips and BER      not claimed                             not claimed
+Mass skew change               holds                                   holds, every skew change of the live
+                                                                       reference is one
+Weight ramp after a datapath   the weights in use first change at the  no ramp, a new vector is applied whole
+reset                          end of clock 124 to 139 after the
+                               reset ends
+=============================  ======================================  ======================================
+
+Latency and weights. The schedule and the weight ramp have no term in
+NUM_SC, and the slots of the reciprocal unit for subcarriers at or above
+NUM_SC carry zero, so both invariants hold at every size. At NUM_SC 1 the
+one active subcarrier takes the whole residue, so its new weight is 65,536
+whenever it is active.
+
+Drop and restore with a carrier. When subcarrier k leaves or enters the
+average while another subcarrier carries the common phase, the mean of the
+common phase moves by W_k times the error of k's offset. At NUM_SC 2, W_k is
+about one half. The offset error of a settled subcarrier is its tracker
+jitter (6 LSB at TRACK_SHIFT 2) and, after a restore, the spread of the
+refining mean m_k (16 LSB, 23 LSB in the fixed-point model), so the step is
+8 to 12 LSB rms and stays below 64 LSB by more than five standard
+deviations. Until
+a dying subcarrier fails, those of its blocks that pass the outlier test
+still enter the average at a random phase. They move single lanes of the
+common phase by up to ``W_k 4 OUTLIER_PHASE`` LSB (128 LSB at NUM_SC 2 and the
+reset OUTLIER_PHASE, 32 LSB at NUM_SC 8), with a mean of zero.
+
+Restore without a carrier. At NUM_SC 1, and at NUM_SC 2 when both
+subcarriers restore at once (a commit that loads both, for example), no
+subcarrier can carry the common phase, and it holds from the clock in which
+the request is set until the re-initialized offset is in use. During the
+hold the common phase does not change. Against the channel it falls behind
+by the phase walk of the channel from the request to the middle of the
+window that re-initializes the offset. With intervals of 16 words that is
+31 to 46 words after the request plus ceil(d / 4) words of skew, or 122 to
+184 symbols at zero skew, which the lasers of the channel turn by 0.36 to
+0.44 rad rms (233 to 286 LSB). The pi/32 limit therefore cannot hold against
+the channel. What holds is the rule of `Restore requests`_: after the
+release, the common phase against the channel equals the held value against
+the channel over that window, within the error of the re-initialized offset
+(16 LSB rms, 23 LSB in the fixed-point model at 12.78 dB).
+
+Handover. A handover changes only the reference number, and the new
+reference keeps its offset, so at NUM_SC 2 the common phase moves only by the
+difference of the two anchors' offset errors. At NUM_SC 1 there is one
+candidate and no handover.
+
+Lock. The bound of `Lock detector bounds`_ with sigma_M(2) = 1,435 and
+sigma_M(1) = 1,543 asks for a LOCK_BAND of 2,153 and 2,315 at LOCK_COUNT 256.
+The reset band of 2,048 is then k = 1.43 and 1.33 standard deviations wide,
+and the wait for 256 in-band words exceeds the 8,400 words left after the
+pull-in in about 0.15% and 2% of runs at 12.78 dB. The acquiring slope of
+0.33 and 0.21 also asks for a LOCK_COUNT of about 680 words at ACQ_KP 7 (N = 2)
+before a run can no longer end on the rising M after a reset, so at the
+reset values a lock on the alias 112.5 MHz off is not excluded at NUM_SC 1
+and 2.
+
+Wander. The wander follows from `Loop gains`_ with the detector figures of
+`Frequency detector noise`_ for two subcarriers. At 14.58 dB the referred
+noise sigma_e / G is 57.6 MHz (26.6 MHz at a slope of 0.46), 2.65 times the
+21.7 MHz of NUM_SC 8 where 1/sqrt(N) scaling alone would give 2, because 16
+terms per word leave the detector further outside its small-noise regime.
+The lower slope also narrows the loop (2 BL = 5.9e-5 against 8.2e-5 cycles per
+word) and lowers zeta from 0.65 to 0.48. At the reset gains sigma_F is
+0.44 MHz at NUM_SC 2 against 0.20 MHz at NUM_SC 8, and 0.49 against 0.23 MHz at
+12.78 dB. The fixed-point model, run for 600,000 words at 14.58 dB, gives
+0.43 and 0.18 MHz. At NUM_SC 1 sigma_F is 0.57 MHz (0.67 MHz at 12.78 dB),
+above the limit of 0.52 MHz.
+
+A window that starts a few thousand words after lock also holds the decay
+of the error at lock. That error has the jitter of the acquisition loop,
+5.4 MHz rms at NUM_SC 8 and 10.8 MHz at NUM_SC 2 (14.58 dB), and each gear of
+the gear shift reduces it by about e^-G. At NUM_SC 2 the decay, with zeta of
+0.48 at the last gear, outlasts a window of 12,000 words. The linear loop
+with the detector figures above, locked at word 700 (NUM_SC 8) and 1,800
+(NUM_SC 2), gives an rms over words 4,000 to 16,384 of 0.27 MHz at NUM_SC 8
+(median over runs 0.22 MHz, 90% of runs below 0.40 MHz, 3% above 0.5 MHz)
+and 1.0 MHz at NUM_SC 2 (median 0.72 MHz, 90% below 1.6 MHz, 99% below
+2.4 MHz).
+
+Slips. A slip is corrected at the next checked pilot of its own subcarrier,
+at most 64 symbols later, at every size. The rate of slips, and with it the
+count of uncorrected slips and the BER, rests on the common phase averaged
+over eight subcarriers. Its block noise falls as 1/sqrt(N), from about
+27 LSB for one subcarrier at 12.78 dB to 9.5 LSB over eight, so these figures
+are held at NUM_SC 8 and not claimed at 1 and 2.
+
+Mass skew change. At NUM_SC 2 the rule applies as at NUM_SC 8. At NUM_SC 1 no
+other subcarrier can carry the common phase, so every skew change of the
+live reference is a mass skew change. The reference keeps its offset and
+goes on anchoring, and the common phase follows it through the change
+without a hold.
+
+Weight ramp. After a datapath reset, word 0 reaches the interval stage in
+clock 28, and without a rephase the boundaries fall in clocks 43, 59, 75 and
+91. A subcarrier that is enabled, not acquiring and not low becomes TRACKING
+at the first decision and is settled after the third. The vector of clock 75
+is the first with weight and is applied whole at clock 108, and the vector of
+clock 91 starts a ramp, so the weights in use first change at the end of
+clock 124. A rephase by the reference's first pilot stretches one interval
+by up to 15 words, so they change at the end of clock 139 at the latest. At NUM_SC 2 this ramp is seen whenever both subcarriers
+are active and their variance estimates differ between the two
+boundaries, which noise makes certain (two variances held at the floor of
+16, as without noise, give equal vectors and no ramp). At NUM_SC 1 the
+vector is 65,536 or zero, a change between them is applied whole, and no
+ramp is seen.
