@@ -125,6 +125,10 @@ DEGEN_THRESHOLD resets to 0x400 (a quarter). The check works on row sums cut
 to 1/16 of unity, so two parallel rows can show a ratio of up to about 0.13,
 while separated rows show a ratio near 1.
 
+Every field accepts every value. The legal range of each configuration
+field, with its derivation and what the block does outside it, is given in
+the specification, section Configuration ranges.
+
 Subcarrier registers
 ~~~~~~~~~~~~~~~~~~~~
 
