@@ -1911,6 +1911,9 @@ plus or minus 100 MHz          k(LOCK_COUNT) x 1,435. With the         k(LOCK_CO
                                12.78 dB miss the target                12.78 dB miss the target
 Frequency wander after lock    0.44 MHz rms at 14.58 dB and 0.49 MHz   0.57 MHz rms at 14.58 dB and 0.67 MHz
 at the reset gains             at 12.78 dB, within 0.52 MHz            at 12.78 dB, above 0.52 MHz
+Frequency wander over words    1.0 MHz rms over runs, 90% of runs      2.1 MHz rms over runs, 90% of runs
+4,000 to 16,384 at 14.58 dB    below 1.6 MHz (NUM_SC 8: 0.27 MHz,      below 3.3 MHz
+                               90% below 0.40 MHz)
 Slip corrected within 64       holds                                   holds
 symbols
 Uncorrected slips and BER      not claimed                             not claimed
@@ -1934,11 +1937,11 @@ about one half. The offset error of a settled subcarrier is its tracker
 jitter (6 LSB at TRACK_SHIFT 2) and, after a restore, the spread of the
 refining mean m_k (16 LSB, 23 LSB in the fixed-point model), so the step is
 8 to 12 LSB rms and stays below 64 LSB by more than five standard
-deviations. Until
-a dying subcarrier fails, those of its blocks that pass the outlier test
-still enter the average at a random phase. They move single lanes of the
-common phase by up to ``W_k 4 OUTLIER_PHASE`` LSB (128 LSB at NUM_SC 2 and the
-reset OUTLIER_PHASE, 32 LSB at NUM_SC 8), with a mean of zero.
+deviations. Until a dying subcarrier fails, those of its blocks that pass
+the outlier test still enter the average at a random phase. They move
+single lanes of the common phase by up to ``W_k 4 OUTLIER_PHASE`` LSB (128 LSB
+at NUM_SC 2 and the reset OUTLIER_PHASE, 32 LSB at NUM_SC 8), with a mean of
+zero.
 
 Restore without a carrier. At NUM_SC 1, and at NUM_SC 2 when both
 subcarriers restore at once (a commit that loads both, for example), no
@@ -1972,7 +1975,7 @@ and 2.
 
 Wander. The wander follows from `Loop gains`_ with the detector figures of
 `Frequency detector noise`_ for two subcarriers. At 14.58 dB the referred
-noise sigma_e / G is 57.6 MHz (26.6 MHz at a slope of 0.46), 2.65 times the
+noise sigma_e / G is 57.6 MHz (26.6 MHz over a slope of 0.46), 2.65 times the
 21.7 MHz of NUM_SC 8 where 1/sqrt(N) scaling alone would give 2, because 16
 terms per word leave the detector further outside its small-noise regime.
 The lower slope also narrows the loop (2 BL = 5.9e-5 against 8.2e-5 cycles per
@@ -1991,7 +1994,8 @@ with the detector figures above, locked at word 700 (NUM_SC 8) and 1,800
 (NUM_SC 2), gives an rms over words 4,000 to 16,384 of 0.27 MHz at NUM_SC 8
 (median over runs 0.22 MHz, 90% of runs below 0.40 MHz, 3% above 0.5 MHz)
 and 1.0 MHz at NUM_SC 2 (median 0.72 MHz, 90% below 1.6 MHz, 99% below
-2.4 MHz).
+2.4 MHz). At NUM_SC 1, locked at word 2,500, it gives 2.1 MHz (median
+1.4 MHz, 90% below 3.3 MHz).
 
 Slips. A slip is corrected at the next checked pilot of its own subcarrier,
 at most 64 symbols later, at every size. The rate of slips, and with it the
@@ -2003,8 +2007,8 @@ are held at NUM_SC 8 and not claimed at 1 and 2.
 Mass skew change. At NUM_SC 2 the rule applies as at NUM_SC 8. At NUM_SC 1 no
 other subcarrier can carry the common phase, so every skew change of the
 live reference is a mass skew change. The reference keeps its offset and
-goes on anchoring, and the common phase follows it through the change
-without a hold.
+goes on anchoring, and the common phase follows it through the change. It
+holds only on the lanes that the change leaves invalid.
 
 Weight ramp. After a datapath reset, word 0 reaches the interval stage in
 clock 28, and without a rephase the boundaries fall in clocks 43, 59, 75 and
@@ -2013,9 +2017,9 @@ at the first decision and is settled after the third. The vector of clock 75
 is the first with weight and is applied whole at clock 108, and the vector of
 clock 91 starts a ramp, so the weights in use first change at the end of
 clock 124. A rephase by the reference's first pilot stretches one interval
-by up to 15 words, so they change at the end of clock 139 at the latest. At NUM_SC 2 this ramp is seen whenever both subcarriers
-are active and their variance estimates differ between the two
-boundaries, which noise makes certain (two variances held at the floor of
-16, as without noise, give equal vectors and no ramp). At NUM_SC 1 the
-vector is 65,536 or zero, a change between them is applied whole, and no
-ramp is seen.
+by up to 15 words, so they change at the end of clock 139 at the latest. At
+NUM_SC 2 this ramp is seen whenever both subcarriers are active and their
+variance estimates differ between the two boundaries, which noise makes
+certain (two variances held at the floor of 16, as without noise, give
+equal vectors and no ramp). At NUM_SC 1 the vector is 65,536 or zero, a
+change between them is applied whole, and no ramp is seen.
