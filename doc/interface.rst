@@ -145,7 +145,7 @@ Offset   Name          Type  Reset      Fields
 +0x08    SC_SNR        RO    0          [15:0] SNR estimate
 +0x0C    SC_WEIGHT     RO    0          [16:0] weight in use, 1.0 = 65536
 +0x10    SC_SLIPS      RO    0          [15:0] corrected slips, saturating
-+0x14    SC_RESEEDS    RO    0          [15:0] re-seeds, saturating
++0x14    SC_RESEEDS    RO    0          [15:0] re-seeds in CMA, DD-LMS and automatic mode, saturating
 +0x18    SC_OFFSET     RO    0          [11:0] phase offset c_k
 =======  ============  ====  =========  ============================================================================
 
@@ -216,8 +216,11 @@ Commit request during ``rst_n``                   Stays pending and is taken by 
 ``presetn`` with a request pending                The request is dropped
 Coefficient load and adaptation update            The load wins and the update is discarded
 Coefficient load and re-seed                      The load wins and the re-seed is not counted
-Commit of ADAPT_MODE frozen or CMA while the      The alignment is cancelled, and no derotation and no
-alignment after a re-seed waits or runs           restore follow
+Commit of ADAPT_MODE frozen while the alignment   The alignment is cancelled, and no derotation and no
+after a re-seed waits or runs                     restore follow
+Commit of ADAPT_MODE CMA, DD-LMS or automatic     The alignment goes on and ends with its derotation and
+while the alignment after a re-seed waits or      restore
+runs
 Counter increment and clear in one clock          The counter becomes the increment of that clock, 0 or 1
 Failure, weight update and handover at one        Failure first, then the reference is chosen among the
 interval boundary                                 remaining healthy subcarriers, then the new weight vector is

@@ -414,34 +414,64 @@ interval. It reads the 12-bit coefficients c of that clock and forms
     degenerate = |det|^2 2^24 < T^2 n_X n_Y,       T = DEGEN_THRESHOLD
 
 all in exact integer arithmetic. A degenerate subcarrier is re-seeded at the
-boundary of the same interval if its configured mode in that clock is
-automatic, in either phase, or DD-LMS, no alignment is waiting or running in
-that clock, and the subcarrier has had no load from the checked clock to the
-boundary. The re-seed writes rows YX and YY from the state of rows XY and XX
-in that clock,
+boundary of the same interval if its configured mode in that clock is CMA,
+DD-LMS or automatic, no alignment is waiting or running in that clock, and the
+subcarrier has had no load from the checked clock to the boundary. The
+re-seed writes rows YX and YY from the state of rows XY and XX in that clock,
 ``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
 ``h_YY[i] = sat_20(conj(h_XX[6 - i]))``, while rows XX and XY take their
 ordinary update. A re-seed raises the subcarrier's re-seed pulse for one
 clock after the boundary, and mh_csr counts it.
 
-The CMA phase is checked as well, because a degenerate solution is stable
-under CMA. Two identical rows give the same output and error, take the same
-update and stay identical, so a subcarrier loaded or left degenerate in the
-CMA phase would otherwise carry its degenerate rows into DD-LMS. A subcarrier
-configured to frozen or CMA is not re-seeded, and its taps change only by its
-own update and by loads. A configured mode of frozen or CMA therefore cancels
-a waiting or running alignment, as a load does (see `Loads and meeting
-points`_).
+A degenerate solution is stable under CMA. Two identical rows give the same
+output and error, take the same update and stay identical, so CMA never
+leaves the solution by itself. A subcarrier is therefore checked and
+re-seeded under CMA as under DD-LMS, whether CMA is its configured mode or
+the CMA phase of automatic mode. The re-seed does not depend on the lock of
+the frequency loop, and neither does the wait or the alignment that follows
+it. A frozen subcarrier keeps its taps as software froze them. It is never
+re-seeded, and after the updates of the words before the commit its taps
+change only by loads.
+
+==================  ===========================  ==================================
+Configured mode     Degenerate subcarrier        Waiting or running alignment
+==================  ===========================  ==================================
+Frozen              not re-seeded                cancelled at the end of the clock
+CMA                 re-seeded, then aligned at   goes on
+                    the end of the wait
+DD-LMS              re-seeded, then aligned at   goes on
+                    the end of the wait
+Automatic           re-seeded in either phase,   goes on, whatever the phase
+                    then aligned at the end of
+                    the wait
+==================  ===========================  ==================================
 
 After a re-seed at boundary B an alignment waits and starts at boundary
 B + 48, the third after the re-seed. The re-seeded rows are used from word
 B - 1 on, so the interval that ends at B + 16 still holds 10 words of the
 degenerate rows, and the two intervals that end at B + 32 and B + 48 hold
 only words of the re-seeded rows. The alignment then measures exactly these
-two intervals. The wait counts boundaries whatever the mode in use, so the
+two intervals. The wait counts boundaries whatever the mode in use. The
 alignment also starts at B + 48 after a change of phase in either direction
-at B or in the wait, unless a load or a configured mode of frozen or CMA
-cancels it.
+at B or in the wait, and after a commit that changes the configured mode
+between CMA, DD-LMS and automatic, unless a load or a configured mode of
+frozen cancels it.
+
+In configured CMA this alignment is the only one that the second row gets,
+because no change to DD-LMS follows to start another. It runs in clocks
+B + 49 to B + 80 and derotates rows YX and YY at the end of clock B + 80 as
+in automatic mode. CMA does not pull the phase of an output, so the rows keep
+the alignment while they adapt, and a later commit of DD-LMS, which starts
+no alignment, finds them aligned.
+
+A datapath reset ends with a load of every subcarrier, so no re-seed, wait
+or alignment survives it, and it clears the re-seed counters with the rest of
+the status. A register port reset alone leaves the active configuration and
+the adaptation running. The check, the re-seeds, the wait and the alignment
+go on through ``presetn`` and after it, and the counters keep counting. The
+next commit copies the shadow registers, where ADAPT_MODE resets to frozen,
+so a commit after ``presetn`` without a new write of SC_CFG cancels a waiting
+or running alignment and ends the re-seeds of every subcarrier.
 
 Loads and meeting points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,15 +483,17 @@ datapath reset is a commit on word 0 with every load bit set. A load wins over
 everything else in its clock and resets the subcarrier's adaptation control.
 
 A waiting or running alignment is also cancelled at the end of every clock in
-which the configured mode of the subcarrier is frozen or CMA, so a commit on
-word M that configures one of these modes cancels it at the end of clock
-M + 1. The coefficients are not replaced. Rows YX and YY are still held in
-clock M + 1 when the alignment runs, and from clock M + 2 they take the
-ordinary update of the mode in use of clock n + 21. No alignment starts in
+which the configured mode of the subcarrier is frozen, so a commit on word M
+that configures frozen cancels it at the end of clock M + 1. The
+coefficients are not replaced. Rows YX and YY are still held in clock M + 1
+when the alignment runs, and from clock M + 2 they take the ordinary update
+of the mode in use of clock n + 21. No alignment starts in
 clock M + 1, even when it is the boundary that ends the wait, and no
 derotation is made in it, even when it is the last clock of the running
 alignment, so no restore follows. No re-seed can be made either, because the
-configured mode of the boundary clock rules it out.
+configured mode of the boundary clock rules it out. A commit that configures
+CMA, DD-LMS or automatic changes neither a waiting nor a running alignment.
+When clock M + 1 is a boundary, the new mode decides the re-seed in it.
 
 =======================================  ===============================================
 Requests that meet                       Outcome
@@ -470,9 +502,13 @@ Load and update                          The load wins and the update is discard
 Load and re-seed                         The load wins, the re-seed is not made and not
                                          counted
 Load and a waiting or running alignment  The alignment is cancelled
-Configured mode frozen or CMA and a      The alignment is cancelled at the end of the
-waiting or running alignment             clock without a start, a derotation or a
+Configured mode frozen and a waiting or  The alignment is cancelled at the end of the
+running alignment                        clock without a start, a derotation or a
                                          restore in that clock
+Commit of CMA, DD-LMS or automatic and   The alignment goes on and starts or ends in
+a waiting or running alignment           the clock it would have without the commit
+Commit and re-seed check at one          The configured mode of the boundary clock
+boundary                                 decides, and frozen makes no re-seed
 Load in automatic mode                   The subcarrier returns to the CMA phase with a
                                          count of zero
 Automatic change to DD-LMS while an      The alignment goes on waiting and starts at
@@ -504,7 +540,7 @@ coefficients (see `mh_eq`_), and word t - 1 reaches the mh_wavg input in
 clock t + 21, 20 clocks after the ``restore`` pulse. A re-seed is followed
 80 clocks later by the restore of its alignment, and an automatic change to
 DD-LMS that starts an alignment 32 clocks later, unless a load or a
-configured mode of frozen or CMA cancels the alignment first. mh_wavg treats
+configured mode of frozen cancels the alignment first. mh_wavg treats
 a restored subcarrier as its own
 section describes (weight zero, offset re-initialized and refined, neither an
 anchor nor a preferred reference until that is done).
@@ -512,7 +548,7 @@ anchor nor a preferred reference until that is done).
 After a re-seed at boundary B, ``acquiring`` is also high in clocks B + 1 to
 B + 81, up to and including the clock of the restore pulse that ends the
 alignment. A cancelled alignment ends this at the end of the clock that
-cancels it (a load, or a configured mode of frozen or CMA). The rows of a
+cancels it (a load, or a configured mode of frozen). The rows of a
 re-seeded subcarrier are not aligned until the end of clock B + 80, and the
 words equalized before that carry a second polarization whose phase the
 derotation will move. mh_wavg keeps the subcarrier RESTORING and excluded in
