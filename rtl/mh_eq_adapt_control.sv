@@ -71,9 +71,9 @@ module mh_eq_adapt_control
   assign fall_back = boundary && automatic_mode && dd_phase && failed;
 
   // alignment and re-seed requests
-  // A configured frozen or CMA mode cancels the alignment at the end of the clock, so the
-  // derotation is dropped while the rows stay held in that clock.
-  assign align_mode = cfg_mode == MODE_DD || automatic_mode;
+  // A configured frozen mode cancels the alignment at the end of the clock and makes no re-seed,
+  // so the derotation is dropped while the rows stay held in that clock.
+  assign align_mode = cfg_mode != MODE_FROZEN;
   assign hold = align_state == ALIGN_RUN;
   assign align_write = hold && align_mode && align_timer == TIMER_W'(ADAPT_ALIGN_CLOCKS - 1);
   assign reseed = boundary && !load && reseed_pending && align_mode && align_state == ALIGN_IDLE;

@@ -19,7 +19,10 @@ module mh_eq_adapt_checker
     input logic                        align_start,
     input logic                        restore,
     input logic                        reseed_pulse,
-    input logic                        reseed_align
+    input logic                        reseed_align,
+    input logic                        check_sample,
+    input logic                        check_result,
+    input logic                        degenerate
 );
 
   localparam int PAIR_W = COEF_W + 1;
@@ -38,6 +41,9 @@ module mh_eq_adapt_checker
   logic reseed_align_q;
   logic locked_q;
   logic [1:0] boundaries_since_reseed;
+  logic checked;
+  logic found_degenerate;
+  logic aligning;
   coef_set_t load_coef_q;
   coef_set_t coef_q;
 
@@ -59,7 +65,7 @@ module mh_eq_adapt_checker
     coef_q <= coef;
   end
 
-  assign align_mode = cfg_mode == MODE_DD || cfg_mode == MODE_AUTO;
+  assign align_mode = cfg_mode != MODE_FROZEN;
 
   // coefficient sums for the three-multiply product
   for (genvar row = 0; row < NUM_ROWS; row++) begin : g_row
@@ -89,10 +95,38 @@ module mh_eq_adapt_checker
       was_running && hold_q && !load_q && !align_write_q |->
       coef[ROW_YX] == coef_q[ROW_YX] && coef[ROW_YY] == coef_q[ROW_YY]);
 
-  // re-seeds only in automatic mode and DD-LMS
+  // frozen taps are never re-seeded
   a_reseed_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) reseed |-> cfg_mode != MODE_FROZEN);
+
+  // check result of this interval, void after a load from its sample clock on
+  always_ff @(posedge clk) begin
+    if (!rst_n || load || boundary) begin
+      checked <= 1'b0;
+      found_degenerate <= 1'b0;
+    end else begin
+      if (check_sample) checked <= 1'b1;
+      if (check_result && checked && degenerate) found_degenerate <= 1'b1;
+    end
+  end
+
+  // an alignment waits or runs from its re-seed or start to its derotation
+  always_ff @(posedge clk) begin
+    if (!rst_n || load || !align_mode || align_write) begin
+      aligning <= 1'b0;
+    end else if (reseed || align_start) begin
+      aligning <= 1'b1;
+    end
+  end
+
+  // CMA, DD-LMS and automatic mode in either phase re-seed alike
+  a_reseed_made :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reseed |-> cfg_mode == MODE_DD || cfg_mode == MODE_AUTO);
+      boundary && found_degenerate && !load && align_mode && !aligning |-> reseed);
+
+  a_reseed_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reseed |-> boundary && found_degenerate && !aligning);
 
   a_reseed_not_with_load :
   assert property (@(posedge clk) disable iff (!rst_n) reseed |-> !load);
@@ -120,12 +154,16 @@ module mh_eq_adapt_checker
   a_restore_after_alignment :
   assert property (@(posedge clk) disable iff (!rst_n) align_write && !load |=> restore);
 
-  // a configured frozen or CMA mode cancels the alignment
+  // only a load or a configured frozen mode cancels the alignment
   a_alignment_mode :
   assert property (@(posedge clk) disable iff (!rst_n) align_start || align_write |-> align_mode);
 
   a_alignment_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n) was_running && hold |-> align_mode_q);
+
+  a_alignment_goes_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_running && hold_q && !load_q && align_mode_q && !align_write_q |-> hold);
 
   // re-seeded rows count as acquiring until the restore of their alignment
   a_reseed_align_set :
@@ -155,6 +193,10 @@ module mh_eq_adapt_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       align_start |-> !reseed && boundaries_since_reseed >= 2'd2);
 
+  a_alignment_after_reseed_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary && boundaries_since_reseed == 2'd2 && !load && align_mode |-> align_start);
+
 endmodule
 
 bind mh_eq_adapt_sc mh_eq_adapt_checker u_eq_adapt_checker (
@@ -175,5 +217,8 @@ bind mh_eq_adapt_sc mh_eq_adapt_checker u_eq_adapt_checker (
     .align_start (align_start),
     .restore     (restore),
     .reseed_pulse(reseed_pulse),
-    .reseed_align(reseed_align)
+    .reseed_align(reseed_align),
+    .check_sample(check_sample),
+    .check_result(check_result),
+    .degenerate  (degenerate)
 );
