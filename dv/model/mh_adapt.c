@@ -277,7 +277,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
   int held = s->align == ALIGN_RUNNING && t <= s->align_end;
   int align_busy = held || s->align == ALIGN_WAITING;
   int align_idle = s->align == ALIGN_IDLE;
-  int align_mode = cfg->adapt_mode[sc] == MODE_AUTO || cfg->adapt_mode[sc] == MODE_DD;
+  int align_mode = cfg->adapt_mode[sc] != MODE_FROZEN;
   int reseed = 0;
 
   /* configuration of this clock */
@@ -384,7 +384,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     int good = word_at(s, t - LOCK_WORD)->locked && s->count == INTERVAL &&
                mh_asr(s->dispersion, 11) < now->cma_threshold;
 
-    if (s->degenerate && (now->mode == MODE_AUTO || now->mode == MODE_DD) && !align_busy &&
+    if (s->degenerate && now->mode != MODE_FROZEN && !align_busy &&
         s->last_load < s->checked_clock && s->checked_clock > t - INTERVAL) {
       reseed = 1;
       for (int tap = 0; tap < MH_NUM_TAPS; tap++) {
@@ -431,7 +431,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     s->degenerate = 0;
   }
 
-  /* a configured mode of frozen or CMA cancels the alignment at the end of the clock */
+  /* a configured frozen mode cancels the alignment at the end of the clock */
   if (!align_mode)
     s->align = ALIGN_IDLE;
   if (load || !align_mode)

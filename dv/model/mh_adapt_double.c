@@ -162,7 +162,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
   int held = s->align == ALIGN_RUNNING && t <= s->align_end;
   int align_busy = held || s->align == ALIGN_WAITING;
   int align_idle = s->align == ALIGN_IDLE;
-  int align_mode = mode == MODE_AUTO || mode == MODE_DD;
+  int align_mode = mode != MODE_FROZEN;
   int reseed = 0;
   double complex next[MH_NUM_COEF];
 
@@ -227,7 +227,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
     int start_align = 0;
     int good = t >= LOCK_WORD && locked_ring[mh_mod(t - LOCK_WORD, WORD_RING)] && s->count == INTERVAL && s->dispersion / 2048.0 < dcfg.cma_threshold;
 
-    if (s->degenerate && (mode == MODE_AUTO || mode == MODE_DD) && !align_busy && s->checked_clock > t - INTERVAL) {
+    if (s->degenerate && mode != MODE_FROZEN && !align_busy && s->checked_clock > t - INTERVAL) {
       reseed = 1;
       for (int tap = 0; tap < MH_NUM_TAPS; tap++) {
         next[2 * MH_NUM_TAPS + tap] = clamp_complex(-conj(s->h[1 * MH_NUM_TAPS + MH_NUM_TAPS - 1 - tap]), STATE_LIMIT);
@@ -269,7 +269,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
     s->degenerate = 0;
   }
 
-  /* a configured mode of frozen or CMA cancels the alignment at the end of the clock */
+  /* a configured frozen mode cancels the alignment at the end of the clock */
   if (!align_mode)
     s->align = ALIGN_IDLE;
   if (!align_mode)
