@@ -23,7 +23,7 @@ demapper with a fixed latency of 40 clocks at 450 MHz.
 | Unit | Function |
 |---|---|
 | mh_eq | eight 2x2 butterflies, 7 T/2-spaced taps, 12-bit coefficients, three real multiplies per complex product, every product registered |
-| mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0 with one rounded gradient per component, DD-LMS steps only while the frequency loop is locked, sign-and-magnitude leakage, frozen, CMA, DD-LMS and automatic modes, row alignment from word-by-word fourth-power cross sums over two intervals, degenerate-solution check with re-seed in DD-LMS and in both phases of automatic mode, a wait of two intervals before the alignment, an alignment cancelled by a change to frozen or CMA, per-subcarrier loads, adaptation loop delay of 24 clocks |
+| mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0 with one rounded gradient per component, DD-LMS steps only while the frequency loop is locked, sign-and-magnitude leakage, frozen, CMA, DD-LMS and automatic modes, row alignment from word-by-word fourth-power cross sums over two intervals, degenerate-solution check with re-seed in CMA, DD-LMS and automatic mode, a wait of two intervals before the alignment, an alignment cancelled by a change to frozen, per-subcarrier loads, adaptation loop delay of 24 clocks |
 | mh_fo | fourth-power differential detector over every included subcarrier, one symbol apart while acquiring and four symbols apart in lock, second-order loop with acquisition and tracking gains and a gear shift of the proportional gain after lock, integral cleared when lock sets, lock detector that keeps its in-band count over words without any detector term, one NCO with four lane phasors |
 | mh_bps | 16 test phases over a quarter turn, joint over both polarizations, centered 32-symbol window, arg-min and quality, +t and -t rotations from shared products |
 | mh_align | unwrap, symbol-granular skew of 0 to 63 symbols with restart on a skew change, per-lane phases, valids and pilot flags, offset removal, data delay in register-file macros |
@@ -133,7 +133,6 @@ read multiplexer (psel to prdata) has +756.0 ps.
 | `t_random` fails | The common phase steps 91 LSB against the pi/32 limit of 64 (seed 1, NUM_SC = 8) after the commit that changes nearly every skew, and 437 LSB at NUM_SC = 2. The restore, anchor and reference rules of this release took it from 370 LSB. A model run traced the loss of tracking behind it to the lock rule of the frequency loop, which never locked under valid gaps with few subcarriers (design review 37). That rule is fixed, but t_random still fails with the same figures, and a second cause was not found. Its random lock settings (LOCK_BAND down to 200, LOCK_COUNT up to 1,024) also lock in only a quarter of the seeds tried, because the specification gives no lower bound for LOCK_BAND. |
 | Small sizes | At NUM_SC = 2 `t_regs` fails its check of the common phase against the channel by 128 LSB, because its commit loads both subcarriers and nothing carries the common phase through the restore, while the new check of continuity against the held value passes (4 and 2 LSB). At NUM_SC = 1 `t_regs` passes (three holds, at most 23 LSB off the held value against the channel). At NUM_SC = 2 `t_fo_wander` measures 1.386 MHz rms at +40 MHz. `t_resets` reports no weight ramp within 200 clocks after its datapath reset at NUM_SC = 1 (the one weight is already whole) and at NUM_SC = 2 (the frequency loop has not locked again, as on the previous release), and the cause was not traced. CI runs NUM_SC = 8. |
 | Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
-| Re-seed in configured CMA | A degenerate subcarrier is re-seeded in DD-LMS and in both phases of automatic mode, never in configured CMA or frozen, because `t_resets_degenerate` requires a degenerate subcarrier configured to CMA to stay as it is across `presetn`. |
 | Step measure during the reference's gap | The common phase is compared with the reference subcarrier's channel phase, so no step is measured while the reference has its own skew gap (`t_mass_skew_fail` measures none there). The per-word check of the common phase still runs. |
 | Weight-sum proof bounded | `wavg_weights.sum` is bounded at 52 clocks. Unbounded and deeper runs gave no result within 15 minutes. |
 | Mutant proofs without eqy | The rows settled by equivalence are proved with the Yosys equivalence passes (equiv_make, equiv_simple, equiv_induct) at the row's scope, the engine that eqy's sat strategy drives, rather than through eqy. Through eqy at the top scope one proof outlasted the CI time. |
