@@ -46,6 +46,7 @@ package mh_tb_adapt_pkg;
   import "DPI-C" function int mh_adapt_read(input int addr, input int clock);
   import "DPI-C" function int mh_adapt_restore(input int clock, input int sc);
   import "DPI-C" function int mh_adapt_loop_delay();
+  import "DPI-C" function void mh_model_phasor(input int phase, output int c, output int s);
 
   // gradient update and mode in use of every subcarrier, in the clock the testbench samples
   logic [NUM_SC_MAX-1:0] probe_update;
@@ -1223,19 +1224,179 @@ package mh_tb_adapt_pkg;
   endclass
 
   class t_resets_degenerate extends mh_adapt_test;
+    localparam int MODEL_BEHIND = 2;
+    localparam int RESEED_WAIT_CLOCKS = 48;
+    localparam int ALIGN_CLOCKS = 32;
+    localparam int CMA_CLOCKS = 2000;
+    localparam int STATE_MAX = (1 << 19) - 1;
+
+    int forced;
+    int state_re[int];
+    int state_im[int];
+    int reseeds_model[int];
+    int restores[$];
+
     function new(mh_env env);
       super.new(env, "t_resets_degenerate");
     endfunction
 
+    function int saturate(int value);
+      return value > STATE_MAX ? STATE_MAX : value < -STATE_MAX - 1 ? -STATE_MAX - 1 : value;
+    endfunction
+
+    function int key(int t, int row, int tap);
+      return (t * NUM_ROWS + row) * NUM_TAPS + tap;
+    endfunction
+
+    // model state of the degenerate subcarrier after every clock
+    task record();
+      int t;
+      forever begin
+        @(negedge env.vif.clk);
+        #0.75;
+        t = env.word - MODEL_BEHIND;
+        if (t < 2) continue;
+        for (int row = 0; row < NUM_ROWS; row++)
+          for (int tap = 0; tap < NUM_TAPS; tap++) begin
+            state_re[key(t, row, tap)] = mh_adapt_probe("adapt_state_re", t - 1, forced, row, tap);
+            state_im[key(t, row, tap)] = mh_adapt_probe("adapt_state_im", t - 1, forced, row, tap);
+          end
+        reseeds_model[t] = mh_adapt_probe("adapt_reseeds", t - 1, forced, 0, 0);
+        if (mh_adapt_restore(t, forced) > 0) restores.push_back(t);
+      end
+    endtask
+
+    function bit rows_equal(int first, int second, int row_first, int row_last);
+      for (int row = row_first; row <= row_last; row++)
+        for (int tap = 0; tap < NUM_TAPS; tap++)
+          if (state_re[key(first, row, tap)] != state_re[key(second, row, tap)] ||
+              state_im[key(first, row, tap)] != state_im[key(second, row, tap)])
+            return 0;
+      return 1;
+    endfunction
+
+    // the angle whose derotation turns rows YX and YY of clock t - 1 into those of clock t, or -1
+    function int derotation_angle(int t);
+      int c;
+      int s;
+      longint re;
+      longint im;
+      bit fits;
+      for (int alpha = 0; alpha < 4096; alpha++) begin
+        mh_model_phasor(alpha, c, s);
+        fits = 1;
+        for (int row = ROW_YX; row <= ROW_YY && fits; row++)
+          for (int tap = 0; tap < NUM_TAPS && fits; tap++) begin
+            re = longint'(state_re[key(t - 1, row, tap)]);
+            im = longint'(state_im[key(t - 1, row, tap)]);
+            if (state_re[key(t, row, tap)] != saturate(int'((re * c + im * s + 512) >>> 10)) ||
+                state_im[key(t, row, tap)] != saturate(int'((im * c - re * s + 512) >>> 10)))
+              fits = 0;
+          end
+        if (fits) return alpha;
+      end
+      return -1;
+    endfunction
+
+    // the frozen taps must hold from the clock after the last update of a word before the commit
+    task check_frozen(int first, int last);
+      for (int t = first + 1; t <= last; t++) begin
+        if (!rows_equal(t, first, ROW_XX, ROW_YY)) begin
+          env.error($sformatf("sc %0d: frozen taps changed in clock %0d, held from clock %0d expected", forced, t,
+                              first));
+          return;
+        end
+        if (reseeds_model[t] != reseeds_model[first]) begin
+          env.error($sformatf("sc %0d: frozen and re-seeded in clock %0d", forced, t - 1));
+          return;
+        end
+      end
+      env.note($sformatf("sc %0d: frozen taps held in clocks %0d to %0d", forced, first, last));
+    endtask
+
+    // re-seed at the first boundary in configured CMA, the wait and the alignment after it
+    task check_cma_reseed(int commit_word);
+      int boundary = commit_word + ADAPT_INTERVAL_WORDS - 1;
+      int align_start = boundary + RESEED_WAIT_CLOCKS;
+      int align_end = align_start + ALIGN_CLOCKS;
+      int first = -1;
+      int alpha;
+      int expected_re;
+      int expected_im;
+      int mirror;
+      bit moved_in_wait = 0;
+      bit moved_after = 0;
+      int expected_restores[$];
+      int seen_restores[$];
+      for (int t = commit_word + 1; t <= align_end + ADAPT_INTERVAL_WORDS; t++)
+        if (first < 0 && reseeds_model[t] != reseeds_model[t - 1]) first = t - 1;
+      env.note($sformatf("sc %0d: CMA committed on word %0d, re-seed at boundary %0d", forced, commit_word, first));
+      if (first != boundary) begin
+        env.error($sformatf("sc %0d: re-seed in configured CMA at boundary %0d, expected %0d", forced, first, boundary));
+        return;
+      end
+      if (reseeds_model[boundary + 1] != reseeds_model[boundary] + 1)
+        env.error($sformatf("sc %0d: re-seed counter %0d after the re-seed, %0d before", forced,
+                            reseeds_model[boundary + 1], reseeds_model[boundary]));
+
+      // second row from the first
+      for (int tap = 0; tap < NUM_TAPS; tap++) begin
+        mirror = NUM_TAPS - 1 - tap;
+        expected_re = saturate(-state_re[key(boundary - 1, ROW_XY, mirror)]);
+        expected_im = saturate(state_im[key(boundary - 1, ROW_XY, mirror)]);
+        if (state_re[key(boundary, ROW_YX, tap)] != expected_re || state_im[key(boundary, ROW_YX, tap)] != expected_im)
+          env.error($sformatf("sc %0d: row YX tap %0d re-seeded to %0d %0d, expected %0d %0d", forced, tap,
+                              state_re[key(boundary, ROW_YX, tap)], state_im[key(boundary, ROW_YX, tap)], expected_re,
+                              expected_im));
+        expected_re = saturate(state_re[key(boundary - 1, ROW_XX, mirror)]);
+        expected_im = saturate(-state_im[key(boundary - 1, ROW_XX, mirror)]);
+        if (state_re[key(boundary, ROW_YY, tap)] != expected_re || state_im[key(boundary, ROW_YY, tap)] != expected_im)
+          env.error($sformatf("sc %0d: row YY tap %0d re-seeded to %0d %0d, expected %0d %0d", forced, tap,
+                              state_re[key(boundary, ROW_YY, tap)], state_im[key(boundary, ROW_YY, tap)], expected_re,
+                              expected_im));
+      end
+
+      // CMA adapts in the wait, holds through the alignment, derotates at its end and adapts again
+      for (int t = boundary + 1; t <= align_start; t++) moved_in_wait |= !rows_equal(t, t - 1, ROW_YX, ROW_YY);
+      if (!moved_in_wait) env.error($sformatf("sc %0d: rows YX and YY held in the wait after the re-seed", forced));
+      for (int t = align_start + 1; t < align_end; t++)
+        if (!rows_equal(t, t - 1, ROW_YX, ROW_YY)) begin
+          env.error($sformatf("sc %0d: rows YX and YY changed in clock %0d of the alignment", forced, t));
+          break;
+        end
+      alpha = rows_equal(align_end, align_end - 1, ROW_YX, ROW_YY) ? -1 : derotation_angle(align_end);
+      if (alpha < 0)
+        env.error($sformatf("sc %0d: rows YX and YY not derotated at the end of clock %0d", forced, align_end));
+      else
+        env.note($sformatf("sc %0d: rows YX and YY held in clocks %0d to %0d and derotated by %0d at its end",
+                           forced, align_start + 1, align_end, alpha));
+      for (int t = align_end + 1; t <= align_end + ADAPT_INTERVAL_WORDS; t++)
+        moved_after |= !rows_equal(t, t - 1, ROW_YX, ROW_YY);
+      if (!moved_after) env.error($sformatf("sc %0d: rows YX and YY held after the alignment", forced));
+
+      // restores of the re-seed and of the alignment only
+      expected_restores = '{boundary + 1, align_end + 1};
+      foreach (restores[k])
+        if (restores[k] > commit_word && restores[k] <= align_end + ADAPT_INTERVAL_WORDS) seen_restores.push_back(restores[k]);
+      if (seen_restores != expected_restores)
+        env.error($sformatf("sc %0d: %0d restores after the commit of CMA, expected in clocks %0d and %0d", forced,
+                            seen_restores.size(), boundary + 1, align_end + 1));
+    endtask
+
     task body();
-      mh_apb_item item;
       int commits;
       real theta = 0.8;
       real phi = 0.2;
-      int forced = env.num_sc > 1 ? 1 : 0;
       int threshold = int'(reset_of("DEGEN_CFG") & 32'hFFF);
       int reseeds_before[NUM_SC_MAX];
       int count;
+      int load_word;
+      int cma_word;
+      bit [31:0] before_taps[NUM_COEF];
+      bit [31:0] after_taps[NUM_COEF];
+      real sum_re[NUM_ROWS];
+      real sum_im[NUM_ROWS];
+      forced = env.num_sc > 1 ? 1 : 0;
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("freq_offset_hz", 15e6);
       mh_chan_set("pol_theta", theta);
@@ -1244,17 +1405,22 @@ package mh_tb_adapt_pkg;
       power_up();
       set_all_modes(int'(MODE_AUTO));
       release_datapath();
+      fork
+        record();
+      join_none
       clocks(4000);
 
-      // A converged degenerate solution loaded on one subcarrier in CMA just before presetn. CMA keeps two
-      // identical rows identical and is never re-seeded, so the subcarrier is still degenerate after presetn.
+      // a converged degenerate solution loaded and frozen on one subcarrier
       for (int sc = 0; sc < env.num_sc; sc++) read_reseeds(sc, reseeds_before[sc]);
       write_degenerate_channel_taps(forced);
-      set_mode(forced, int'(MODE_CMA));
+      set_mode(forced, int'(MODE_FROZEN));
       commit(8'(1 << forced));
+      load_word = env.last_commit_word;
       clocks(4);
       if (!degenerate_taps(forced, env.word - 2, threshold))
         env.error($sformatf("sc %0d: loaded taps not degenerate", forced));
+      clocks(2 * ADAPT_INTERVAL_WORDS);
+      read_row_sums(forced, sum_re, sum_im, before_taps);
 
       // register port reset alone
       commits = env.commits_taken;
@@ -1265,21 +1431,43 @@ package mh_tb_adapt_pkg;
       if (env.commits_taken != commits) env.error("a commit was taken around presetn");
       if (!degenerate_taps(forced, env.word - 2, threshold))
         env.error($sformatf("sc %0d: taps no longer degenerate after presetn", forced));
+      read_row_sums(forced, sum_re, sum_im, after_taps);
+      foreach (after_taps[c])
+        if (after_taps[c] != before_taps[c])
+          env.error($sformatf("sc %0d: adapted tap %0d read 0x%08x after presetn, 0x%08x before", forced, c,
+                              after_taps[c], before_taps[c]));
+      read_reseeds(forced, count);
+      if (count != reseeds_before[forced])
+        env.error($sformatf("sc %0d: frozen and degenerate, %0d re-seeds across presetn", forced,
+                            count - reseeds_before[forced]));
 
-      // the modes that presetn reset programmed again, with the degenerate subcarrier in DD-LMS
+      // the modes that presetn reset programmed again, with the degenerate subcarrier in CMA
       set_all_modes(int'(MODE_AUTO));
+      set_mode(forced, int'(MODE_CMA));
+      commit(8'h0);
+      cma_word = env.last_commit_word;
+      clocks(CMA_CLOCKS);
+      check_frozen(load_word + 2, cma_word);
+      check_cma_reseed(cma_word);
+      read_reseeds(forced, count);
+      env.note($sformatf("sc %0d: %0d re-seeds in %0d clocks of CMA", forced, count - reseeds_before[forced], CMA_CLOCKS));
+      if (count != reseeds_before[forced] + 1)
+        env.error($sformatf("sc %0d: %0d re-seeds in CMA, one expected", forced, count - reseeds_before[forced]));
+      for (int sc = 0; sc < env.num_sc; sc++) read_reseeds(sc, reseeds_before[sc]);
+
+      // DD-LMS from the re-seeded rows, which starts no alignment
       set_mode(forced, int'(MODE_DD));
       commit(8'h0);
       watch_degenerate(3000, threshold);
       for (int sc = 0; sc < env.num_sc; sc++) begin
         read_reseeds(sc, count);
-        env.note($sformatf("after presetn: sc %0d %0d re-seeds, degenerate in DD-LMS %0s", sc,
-                           count - reseeds_before[sc], degenerate_seen[sc] ? "seen" : "never seen"));
-        if ((sc == forced || degenerate_seen[sc]) && count == reseeds_before[sc])
-          env.error($sformatf("sc %0d: degenerate after presetn and never re-seeded", sc));
+        env.note($sformatf("in DD-LMS: sc %0d %0d re-seeds, degenerate in DD-LMS %0s", sc, count - reseeds_before[sc],
+                           degenerate_seen[sc] ? "seen" : "never seen"));
+        if (degenerate_seen[sc] && count == reseeds_before[sc])
+          env.error($sformatf("sc %0d: degenerate in DD-LMS and never re-seeded", sc));
       end
-      check_separation("after presetn", theta, phi, 0.05);
-      check_mode("after presetn", int'(MODE_DD));
+      check_separation("in DD-LMS", theta, phi, 0.05);
+      check_mode("in DD-LMS", int'(MODE_DD));
       clocks(words - env.word);
       check_state();
     endtask
