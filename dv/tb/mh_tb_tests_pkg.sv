@@ -614,6 +614,95 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  class t_lock_band_low extends mh_test;
+    // half the lower bound of the band at the reset LOCK_COUNT with all eight subcarriers included
+    localparam int LOCK_BAND_LOW = 1595 / 2;
+    localparam real SNR_DB = 12.78;
+    localparam real OFFSET_HZ = 60e6;
+    localparam int LOW_WORDS = 12_000;
+    localparam int SETTLED_WORDS = 2000;
+    localparam int LOCK_LIMIT = 9000;
+    localparam real SYMBOL_RATE = 1.8e9;
+
+    int longest_run;
+    int run;
+    longint in_band_words;
+    longint included_words;
+    real freq_sum;
+    int freq_count;
+
+    function new(mh_env env);
+      super.new(env, "t_lock_band_low");
+      words = 24_000;
+    endfunction
+
+    // the model's own lock flag, and the in-band runs of its smoothed residual against the low band
+    task step_low();
+      int locked;
+      int freq;
+      int probe_word;
+      int smooth;
+      poll(1);
+      env.model.status(env.word, locked, freq);
+      if (locked) env.error($sformatf("model locked with LOCK_BAND %0d at status word %0d", LOCK_BAND_LOW, env.word));
+      if (env.word >= LOW_WORDS - SETTLED_WORDS) begin
+        freq_sum += real'(sext(32'(freq), 24)) * SYMBOL_RATE / 16777216.0;
+        freq_count++;
+      end
+      probe_word = env.word - STATUS_DELAY;
+      if (probe_word < 0 || mh_model_probe("included", probe_word, 0, 0, 0) == 0) return;
+      smooth = mh_model_probe("smooth", probe_word, 0, 0, 0);
+      included_words++;
+      if (smooth <= LOCK_BAND_LOW * 64 && smooth >= -LOCK_BAND_LOW * 64) begin
+        in_band_words++;
+        run++;
+        if (run > longest_run) longest_run = run;
+      end else begin
+        run = 0;
+      end
+    endtask
+
+    task body();
+      bit [31:0] reset_value = env.regs.reset_value(ADDR_FO_LOCK_CFG);
+      int lock_count = int'(reset_value >> 16);
+      int raise_word;
+      power_up();
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", SNR_DB);
+      mh_chan_set("freq_offset_hz", OFFSET_HZ);
+      write(ADDR_FO_LOCK_CFG, (reset_value & 32'hFFFF_0000) | LOCK_BAND_LOW);
+      release_datapath();
+      env.clear_lock_tracking();
+
+      // the loop pulls in and never reports lock
+      while (env.word < LOW_WORDS) step_low();
+      env.note($sformatf("LOCK_BAND %0d: %0d of %0d words with terms in band, longest in-band run %0d words, LOCK_COUNT %0d",
+                         LOCK_BAND_LOW, in_band_words, included_words, longest_run, lock_count));
+      env.note($sformatf("LOCK_BAND %0d: mean frequency %0.2f MHz over the last %0d words, offset %0.2f MHz", LOCK_BAND_LOW,
+                         freq_sum / freq_count / 1e6, freq_count, OFFSET_HZ / 1e6));
+      if (env.first_lock_word >= 0)
+        env.error($sformatf("FO_LOCK read set from word %0d with LOCK_BAND %0d", env.first_lock_word, LOCK_BAND_LOW));
+      if (included_words < LOW_WORDS / 2) env.error($sformatf("only %0d words carried detector terms", included_words));
+
+      // the reset band committed
+      write(ADDR_FO_LOCK_CFG, reset_value);
+      commit(8'h0);
+      raise_word = env.last_commit_word;
+      env.clear_lock_tracking();
+      poll_for_lock(LOCK_LIMIT + STATUS_DELAY + 1);
+      if (env.first_lock_word < 0)
+        env.error($sformatf("no lock within %0d words of the commit of LOCK_BAND %0d on word %0d", LOCK_LIMIT,
+                            reset_value & 32'hFFFF, raise_word));
+      else if (env.first_lock_word - raise_word > LOCK_LIMIT)
+        env.error($sformatf("lock %0d words after the commit on word %0d", env.first_lock_word - raise_word, raise_word));
+      else
+        env.note($sformatf("FO_LOCK set from word %0d, %0d words after the commit of the reset band", env.first_lock_word,
+                           env.first_lock_word - raise_word));
+      poll(words - env.word);
+      if (env.unlock_seen) env.error("FO_LOCK read clear after it had set");
+    endtask
+  endclass
+
   class t_fo_delay extends mh_test;
     function new(mh_env env);
       super.new(env, "t_fo_delay");
@@ -2233,6 +2322,7 @@ package mh_tb_tests_pkg;
     t_coef_load coef_load;
     t_fo_lock fo_lock;
     t_fo_lock_gaps fo_lock_gaps;
+    t_lock_band_low lock_band_low;
     t_fo_delay fo_delay;
     t_reacquire reacquire;
     t_resets resets;
@@ -2269,6 +2359,7 @@ package mh_tb_tests_pkg;
       "t_coef_load": begin coef_load = new(env); return coef_load; end
       "t_fo_lock": begin fo_lock = new(env); return fo_lock; end
       "t_fo_lock_gaps": begin fo_lock_gaps = new(env); return fo_lock_gaps; end
+      "t_lock_band_low": begin lock_band_low = new(env); return lock_band_low; end
       "t_fo_delay": begin fo_delay = new(env); return fo_delay; end
       "t_reacquire": begin reacquire = new(env); return reacquire; end
       "t_resets": begin resets = new(env); return resets; end

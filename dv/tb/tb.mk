@@ -1,5 +1,5 @@
 TESTS := t_smoke t_channel t_random t_valid_gaps t_latency t_commit_skew t_coef_load \
-         t_fo_lock t_fo_lock_gaps t_fo_delay t_reacquire t_resets t_apb \
+         t_fo_lock t_fo_lock_gaps t_lock_band_low t_fo_delay t_reacquire t_resets t_apb \
          t_quadrant_start t_quadrant_disagree t_phase_wrap t_slip_one t_max_skew_tilt t_sc_dies \
          t_reference_dies t_handover t_all_fail t_restore t_restore_pi4 t_fresh_drop t_fresh_reference \
          t_skew_reference t_pilot_gap t_fo_wander t_load_max_skew t_mass_skew t_mass_skew_fail \
