@@ -1798,8 +1798,11 @@ package mh_tb_adapt_pkg;
       int boundary = -1;
       int cancel_word;
       int last_clock;
+      int align_end;
       int reseeds_read;
+      int expected_reseeds;
       int restores[$];
+      int expected[$];
       int t;
       for (int sc = 0; sc < env.num_sc; sc++) set_mode(sc, sc == VICTIM ? int'(MODE_DD) : int'(MODE_FROZEN));
       write(reg_addr_of("DEGEN_CFG"), 32'hFFF);
@@ -1822,7 +1825,8 @@ package mh_tb_adapt_pkg;
         return;
       end
       cancel_word = boundary + lead;
-      last_clock = boundary + RESEED_WAIT_CLOCKS + ALIGN_CLOCKS + WATCH_CLOCKS / 4;
+      align_end = boundary + RESEED_WAIT_CLOCKS + ALIGN_CLOCKS;
+      last_clock = align_end + WATCH_CLOCKS / 4;
       request_commit(8'h0);
       while (env.word < last_clock + MODEL_BEHIND + 1) clocks(1);
       foreach (record_restores[k])
@@ -1833,18 +1837,26 @@ package mh_tb_adapt_pkg;
       env.note($sformatf("%s: re-seed boundary %0d, commit on word %0d, restores in%s", label, boundary,
                          cancel_word, list_text(restores)));
 
-      // the re-seed's own restore only, and no re-seed after the commit
-      if (restores.size() != 1 || restores[0] != boundary + 1)
-        env.error($sformatf("%s: restores in%s, only in %0d expected", label, list_text(restores), boundary + 1));
-      if (record_reseeds[last_clock] != record_reseeds[boundary + 1])
-        env.error($sformatf("%s: %0d re-seeds in the model up to clock %0d, %0d after the re-seed", label,
-                            record_reseeds[last_clock], last_clock, record_reseeds[boundary + 1]));
+      // A frozen commit leaves only the re-seed's own restore and no further re-seed. A CMA commit leaves
+      // the alignment running, and the taps, degenerate again at the threshold, are re-seeded at B + 96.
+      if (mode == int'(MODE_FROZEN)) begin
+        expected = '{boundary + 1};
+        expected_reseeds = record_reseeds[boundary + 1];
+      end else begin
+        expected = '{boundary + 1, align_end + 1, align_end + ADAPT_INTERVAL_WORDS + 1};
+        expected_reseeds = record_reseeds[boundary + 1] + 1;
+      end
+      if (restores != expected)
+        env.error($sformatf("%s: restores in%s, expected in%s", label, list_text(restores), list_text(expected)));
+      if (record_reseeds[last_clock] != expected_reseeds)
+        env.error($sformatf("%s: %0d re-seeds in the model up to clock %0d, %0d after the re-seed, %0d expected", label,
+                            record_reseeds[last_clock], last_clock, record_reseeds[boundary + 1], expected_reseeds));
       read_reseeds(VICTIM, reseeds_read);
       if (reseeds_read != (record_reseeds[last_clock] & 'hFFFF))
         env.error($sformatf("%s: SC_RESEEDS %0d, model %0d", label, reseeds_read, record_reseeds[last_clock]));
 
-      // frozen rows hold from the third clock after the commit, and the rows of a running alignment
-      // are held in the clock that cancels it and adapt under CMA after it
+      // frozen rows hold from the third clock after the commit, and under CMA the alignment holds the
+      // rows to its end and derotates them there
       if (mode == int'(MODE_FROZEN)) begin
         for (t = cancel_word + 3; t <= last_clock; t++)
           if (record_moved[t]) begin
@@ -1852,12 +1864,13 @@ package mh_tb_adapt_pkg;
             break;
           end
       end else begin
-        bit updated = 0;
-        for (t = boundary + RESEED_WAIT_CLOCKS + 1; t <= cancel_word + 1; t++)
-          if (record_moved[t]) env.error($sformatf("%s: rows YX and YY changed in clock %0d of the alignment", label, t));
-        for (t = cancel_word + 2; t <= boundary + RESEED_WAIT_CLOCKS + ALIGN_CLOCKS; t++) updated |= record_moved[t];
-        if (!updated)
-          env.error($sformatf("%s: rows YX and YY held after the cancel in clock %0d", label, cancel_word + 1));
+        for (t = boundary + RESEED_WAIT_CLOCKS + 1; t < align_end; t++)
+          if (record_moved[t]) begin
+            env.error($sformatf("%s: rows YX and YY changed in clock %0d of the alignment", label, t));
+            break;
+          end
+        if (!record_moved[align_end])
+          env.error($sformatf("%s: rows YX and YY not derotated at the end of clock %0d", label, align_end));
       end
 
       // acquiring to mh_wavg ends with the cancel unless the mode in use is CMA
@@ -1889,6 +1902,11 @@ package mh_tb_adapt_pkg;
         record();
       join_none
       run_cancel_case(int'(MODE_CMA), CANCEL_LEADS[0]);
+
+      // CMA goes on re-seeding every 96 clocks, a cadence that may never come 17 clocks before a
+      // superframe word, so the subcarrier is frozen to let the next commit start it afresh
+      set_mode(VICTIM, int'(MODE_FROZEN));
+      commit(8'h0);
       watch(SUPERFRAME_CLOCKS);
       run_cancel_case(int'(MODE_FROZEN), CANCEL_LEADS[1]);
       write(reg_addr_of("DEGEN_CFG"), reset_of("DEGEN_CFG"));
