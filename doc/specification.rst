@@ -430,8 +430,8 @@ re-seeded under CMA as under DD-LMS, whether CMA is its configured mode or
 the CMA phase of automatic mode. The re-seed does not depend on the lock of
 the frequency loop, and neither does the wait or the alignment that follows
 it. A frozen subcarrier keeps its taps as software froze them. It is never
-re-seeded, and after the updates of the words before the commit its taps
-change only by loads.
+re-seeded, and once the updates of the words before the commit of frozen
+have taken effect, its taps change only by loads.
 
 ==================  ===========================  ==================================
 Configured mode     Degenerate subcarrier        Waiting or running alignment
@@ -469,9 +469,10 @@ or alignment survives it, and it clears the re-seed counters with the rest of
 the status. A register port reset alone leaves the active configuration and
 the adaptation running. The check, the re-seeds, the wait and the alignment
 go on through ``presetn`` and after it, and the counters keep counting. The
-next commit copies the shadow registers, where ADAPT_MODE resets to frozen,
-so a commit after ``presetn`` without a new write of SC_CFG cancels a waiting
-or running alignment and ends the re-seeds of every subcarrier.
+next commit copies the shadow registers, where ADAPT_MODE resets to frozen.
+That commit therefore freezes every subcarrier whose SC_CFG has not been
+written again, which cancels its waiting or running alignment and stops its
+re-seeds.
 
 Loads and meeting points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -487,10 +488,10 @@ which the configured mode of the subcarrier is frozen, so a commit on word M
 that configures frozen cancels it at the end of clock M + 1. The
 coefficients are not replaced. Rows YX and YY are still held in clock M + 1
 when the alignment runs, and from clock M + 2 they take the ordinary update
-of the mode in use of clock n + 21. No alignment starts in
-clock M + 1, even when it is the boundary that ends the wait, and no
-derotation is made in it, even when it is the last clock of the running
-alignment, so no restore follows. No re-seed can be made either, because the
+of the mode in use of clock n + 21. No alignment starts in clock M + 1, even
+when it is the boundary that ends the wait, and no derotation is made in it,
+even when it is the last clock of the running alignment, so no restore
+follows. No re-seed can be made either, because the
 configured mode of the boundary clock rules it out. A commit that configures
 CMA, DD-LMS or automatic changes neither a waiting nor a running alignment.
 When clock M + 1 is a boundary, the new mode decides the re-seed in it.
