@@ -198,6 +198,13 @@ t_fo_lock_gaps         subcarriers 0 and 1 enabled alone, valid gap probability 
                        each 20,000-word phase, every FO_FREQ read from 8,500 words after lock
                        (the end of the gear shift) within the reset lock band (14.06 MHz) of
                        the offset
+t_lock_band_low        LOCK_BAND 797, half its lower bound at the reset LOCK_COUNT with eight
+                       subcarriers included, from the datapath reset at 12.78 dB, 150 kHz per
+                       laser and 60 MHz. For 12,000 words FO_LOCK must stay clear in every
+                       status read and in the model, with the outputs, weights and every read
+                       bit exact as in every test. Then the reset LOCK_BAND is committed, and
+                       lock must follow within 9,000 words of the commit word and hold to word
+                       24,000
 t_fo_delay             probe of the frequency loop delay on the applied NCO phase
 t_reacquire            all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
 t_resets               each reset alone in mid-traffic, an access in the first clock after each,
@@ -466,9 +473,18 @@ t_resets_adapt       each reset alone with automatic mode running, a tap read co
                      counted after ``presetn`` for it and for every subcarrier seen degenerate in
                      DD-LMS, none degenerate in DD-LMS for more than 8 intervals
 t_resets_degenerate  a converged degenerate solution (both rows on row X of the channel's
-                     inverse) loaded on subcarrier 1 in CMA before ``presetn`` alone and put into
-                     DD-LMS by a commit after it, re-seed counted, crosstalk below 0.05, the
-                     watch of t_resets_adapt
+                     inverse) loaded and frozen on subcarrier 1 before ``presetn`` alone. Its
+                     taps must hold from the clock after the last update of a word before the
+                     load commit to the next commit, read the same before and after
+                     ``presetn``, stay degenerate and not be re-seeded. A commit after
+                     ``presetn`` configures CMA on it, and it must be re-seeded at the first
+                     boundary, 15 clocks after the commit word, with rows YX and YY written
+                     from rows XY and XX by the rule of the specification and SC_RESEEDS one
+                     higher. Rows YX and YY must adapt in the wait, hold from B + 49 to B + 79,
+                     take a derotation of the specified form at the end of B + 80 and adapt
+                     after it, with restores in B + 1 and B + 81 only and no further re-seed in
+                     2,000 clocks of CMA. A commit of DD-LMS follows, with crosstalk below 0.05
+                     and the watch of t_resets_adapt
 t_adapt_delay        one valid word after silence, loop delay on the update probe exactly 24 clocks
 t_reference_late     the preferred reference acquires from identity taps while the others run
                      DD-LMS, then a load on it while it is the reference, both restored before it
@@ -483,10 +499,12 @@ t_reseed_wait        five re-seeds of subcarrier 2 by a degenerate load in autom
                      the request of the alignment's restore. Then, with DEGEN_THRESHOLD 0xFFF and
                      the other subcarriers frozen so that the subcarrier is re-seeded every 96
                      clocks, a commit of CMA 49 clocks after a re-seed (alignment running) and
-                     one of frozen 17 clocks after a re-seed (alignment waiting). Each must
-                     cancel the alignment with no restore after the re-seed's own, no further
-                     re-seed, SC_RESEEDS equal to the model, rows held in the cancelling clock
-                     and adapting after it under CMA or held from M + 3 when frozen
+                     one of frozen 17 clocks after a re-seed (alignment waiting). The CMA
+                     commit must leave the alignment running, with rows YX and YY held to
+                     B + 79 and derotated at the end of B + 80, restores in B + 1, B + 81 and
+                     B + 97, and the next re-seed at B + 96. The frozen commit must cancel the
+                     alignment with no restore after the re-seed's own and no further re-seed,
+                     and the rows must hold from M + 3. SC_RESEEDS must equal the model's count
 unit_eq_adapt        mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), random words on every
                      input at the clock the schedule of the specification gives for them, commits
                      with random modes, steps, thresholds, loads and degenerate taps, a lock drop
@@ -495,8 +513,8 @@ unit_eq_adapt        mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), ran
                      are applied, then zero samples with taps loaded at +100 and -100 under
                      LEAK_SHIFT 15 and 6, every mirrored pair of coefficients summing to 0 or -1
                      in every clock and decayed to 15 to 35 after 1,500 updates at LEAK_SHIFT 6.
-                     The run fails unless a configured frozen or CMA mode cancels an alignment
-                     and a re-seed raises ``acquiring`` beyond the CMA phase
+                     The run fails unless a configured frozen mode cancels an alignment and a
+                     re-seed raises ``acquiring`` beyond the CMA phase
 ===================  ===============================================================================
 
 The adaptation tests at NUM_SC = 8 and seed 1, from random initial state, are
@@ -520,8 +538,10 @@ t_leakage            passes, BER at most 1.0e-4 with the reset steps            
 t_coef_load_adapt    passes, an unrelated commit moves the taps of a subcarrier by 60 to   7 s
                      89 LSB in all, largest common-phase step 2 LSB
 t_resets_adapt       passes, largest common-phase step 4 LSB                               10 s
-t_resets_degenerate  passes, subcarrier 1 re-seeded once, crosstalk 0.000, largest          7 s
-                     common-phase step 8 LSB
+t_resets_degenerate  passes, frozen taps held in clocks 4,098 to 4,864 across              12 s
+                     ``presetn``, re-seed in CMA at boundary 4,879, rows held in clocks
+                     4,928 to 4,959 and derotated by 4,095, one re-seed, none in DD-LMS,
+                     crosstalk at most 0.001, largest common-phase step 14 LSB
 t_adapt_delay        passes, loop delay 24 clocks                                          6 s
 t_reference_late     passes, largest common-phase step 9 LSB                               7 s
 unit_eq_adapt        passes at NUM_SC = 2, 832,048 tap comparisons over 14,860 clocks,     1 s
