@@ -634,6 +634,9 @@ package mh_tb_pkg;
     int last_lane3;
     longint weight_checks;
     longint phase_checks;
+    bit event_held;
+    bit trace_events;
+    int held_events;
     longint failed_clocks[8];
     int hold_first;
     int hold_last;
@@ -646,6 +649,7 @@ package mh_tb_pkg;
 
     function new(mh_env env);
       this.env = env;
+      trace_events = $test$plusargs("TRACE_EVENTS");
       restart();
     endfunction
 
@@ -755,13 +759,21 @@ package mh_tb_pkg;
         seen_reference[weight_word%RING] = int'(env.vif.reference_sc);
         if (last_reference >= 0 && int'(env.vif.reference_sc) != last_reference) event_seen = 1;
         last_reference = int'(env.vif.reference_sc);
+        if (event_seen && trace_events) begin
+          string weights = "";
+          for (int sc = 0; sc < env.num_sc; sc++)
+            weights = {weights, $sformatf(" %0d%s", env.vif.weight[sc], env.vif.failed[sc] ? "f" : "")};
+          env.note($sformatf("aligned word %0d: weights%s, reference %0d", weight_word, weights, env.vif.reference_sc));
+        end
         if (event_seen) begin
           if (measure_word < 0) begin
             baseline_valid = window_mean(phase_index, baseline);
             if (baseline_valid) events++;
+            event_held = 0;
           end
           measure_word = weight_word + PHASE_SETTLE_WORDS + PHASE_MEAN_WORDS;
         end
+        if (measure_word >= 0 && sum == 0) event_held = 1;
       end
 
       // pilot state after the pilots of an output word
@@ -817,9 +829,13 @@ package mh_tb_pkg;
       // one interval after the ramp has ended, against the mean before the first change
       if (phase_index == measure_word) begin
         measure_word = -1;
-        if (baseline_valid && step_against_channel && window_mean(phase_index, mean)) begin
+        // Once every weight in use is zero no subcarrier carries the common phase. It holds and then
+        // goes on from the held value, so the walk of the channel meanwhile is not a step.
+        if (baseline_valid && event_held) held_events++;
+        else if (baseline_valid && step_against_channel && window_mean(phase_index, mean)) begin
           step = quarter_distance(mean - baseline);
           if (step < 0) step = -step;
+          if (trace_events) env.note($sformatf("aligned word %0d: step %0d LSB", phase_index, step));
           phase_checks++;
           if (step > largest_step) largest_step = step;
           if (step > PHASE_STEP_LIMIT)
@@ -1298,8 +1314,9 @@ package mh_tb_pkg;
       reported = 1;
       $display("%s: %0d symbols compared, %0d valid and %0d invalid lanes, %0d commits, %0d clocks",
                test_name, compared, valid_lanes_seen, invalid_lanes_seen, commits_taken, cycle);
-      $display("%s: %0d weight checks, %0d drops, restores or handovers, %0d measured, largest common phase step %0d LSB",
-               test_name, invariants.weight_checks, invariants.events, invariants.phase_checks, invariants.largest_step);
+      $display("%s: %0d weight checks, %0d drops, restores or handovers, %0d measured, %0d held, largest common phase step %0d LSB",
+               test_name, invariants.weight_checks, invariants.events, invariants.phase_checks, invariants.held_events,
+               invariants.largest_step);
       if (symbols.active)
         for (int sc = 0; sc < num_sc; sc++)
           $display("%s: sc %0d symbol error rate %0.2e, %0d of %0d polarization words in another quadrant in %0d runs",
