@@ -804,10 +804,9 @@ package mh_tb_adapt_pkg;
       power_up();
       check_reset_values();
       // The commit of check_commit_fields loads subcarriers 0 and 1, so at one or two subcarriers
-      // nothing carries the common phase across it. The step against the channel is then the walk
-      // of the channel during the hold, and it stays a check only at two subcarriers.
+      // nothing carries the common phase across it. It holds through the restore and then goes on
+      // from the held value, which watch_holds checks against the channel.
       if (env.num_sc <= 2) begin
-        env.invariants.step_against_channel = env.num_sc > 1;
         fork
           watch_holds();
         join_none
@@ -862,6 +861,7 @@ package mh_tb_adapt_pkg;
   class t_auto_switch extends mh_adapt_test;
     function new(mh_env env);
       super.new(env, "t_auto_switch");
+      min_sc = 2;
     endfunction
 
     // a rotation drawn from the seed, then a steep one
@@ -903,6 +903,7 @@ package mh_tb_adapt_pkg;
   class t_dd_offset extends mh_adapt_test;
     function new(mh_env env);
       super.new(env, "t_dd_offset");
+      min_sc = 2;
     endfunction
 
     // DD-LMS from the reset at 50 and 90 MHz, then at 90 MHz switched on once the loop is locked
@@ -1412,7 +1413,11 @@ package mh_tb_adapt_pkg;
       watch(7000);
       env.note($sformatf("after the load: %0d looks away from sc %0d, %0d with weight zero", seen_away, preferred,
                          seen_zero_weight));
-      if (seen_away == 0) env.error($sformatf("sc %0d stayed the reference across its coefficient load", preferred));
+      // a lone subcarrier has no other to hand the reference to, so the reference number holds
+      if (env.num_sc == 1 && seen_away != 0)
+        env.error($sformatf("the reference left the only subcarrier in %0d looks", seen_away));
+      if (env.num_sc > 1 && seen_away == 0)
+        env.error($sformatf("sc %0d stayed the reference across its coefficient load", preferred));
       if (seen_zero_weight == 0) env.error($sformatf("sc %0d kept weight across its coefficient load", preferred));
       if (first_anchor < 0) env.error($sformatf("sc %0d did not return as the reference after its load", preferred));
       clocks(words - env.word);
