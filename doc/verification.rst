@@ -189,7 +189,8 @@ t_valid_gaps           random valid gaps with a skew that is not a multiple of 4
 t_latency              latency at skews 0, 1, 2, 3, 17 and 63 measured on the outputs
 t_commit_skew          skew increases and decreases committed mid-traffic, also on subcarrier 0,
                        with the channel skew changed at the marker word, pilot sync drops and
-                       returns on each changed subcarrier, no slip counted
+                       returns on each changed subcarrier, no slip counted from NUM_SC = 3 (the
+                       specification claims no slip rate at one or two subcarriers)
 t_coef_load            an unrelated commit keeps the taps, a commit with one load bit reloads one
 t_fo_lock              lock from -100, -50, 0, 50 and 100 MHz within 9,000 clocks, status bit exact
 t_fo_lock_gaps         subcarriers 0 and 1 enabled alone, valid gap probability 0.2 on each (the
@@ -202,11 +203,16 @@ t_fo_delay             probe of the frequency loop delay on the applied NCO phas
 t_reacquire            all subcarriers invalid for 2,000 clocks, offset moved by 30 MHz, relock
 t_resets               each reset alone in mid-traffic, an access in the first clock after each,
                        datapath reset pulses of one and two clocks in mid-traffic, and one of one
-                       clock five steps into a weight ramp, after which the sum rule holds
+                       clock five steps into a weight ramp, after which the sum rule holds. The
+                       channel taps are programmed again after ``presetn``, which returned them to
+                       the identity. At NUM_SC = 1, where the one weight is never ramped, the
+                       reset comes while the weight in use is exactly 2^20, the weight is zero
+                       after it and whole again within 160 clocks, with no value between
 t_apb                  every register, reset values, strobes, error responses, held writes,
                        two ORed load requests with taps near the channel's inverse
 t_quadrant_start       start-up at 50 MHz residual offset, the quadrant of every output word
                        judged against the transmitted symbols from 300 words after lock
+                       (minimum 2)
 t_quadrant_disagree    every subcarrier but the reference starts one to three quarter turns off
                        (minimum 2), no slip counted
 t_phase_wrap           300 kHz offset with the slowest loop gains, the common phase crosses plus
@@ -240,7 +246,8 @@ t_pilot_gap            gaps in valid of 10, 17, 40 and 400 words on two subcarri
 t_fo_wander            at the Es/N0 of the accuracy target (14.6 dB) and 150 kHz per laser, with
                        offsets of 40 and -75 MHz, FO_FREQ read every few clocks from word 4,000
                        to the end of the run, the rms error of the frequency against the
-                       channel's offset at most 0.5 MHz, and lock within 9,000 words
+                       channel's offset at most 0.5 MHz (1.6 MHz at NUM_SC = 2, 3.3 MHz at
+                       NUM_SC = 1), and lock within 9,000 words
 t_skew_reference       four skew changes on the reference, with the channel skew changed at the
                        marker word, pilot sync restarts, no slip counted
 t_load_max_skew        a subcarrier at skew 63 beside others at smaller skews (minimum 2) loads
@@ -307,7 +314,10 @@ Common phase step              after a weight leaves or returns to zero, a failu
                                over 64 words, taken once the zero-weight grace has passed, differs by at
                                most 64 LSB (pi/32) from its mean over the 64 words before the change,
                                and within a window that a test names, the same mean stays within 64 LSB
-                               of its value at the start of the window in every word
+                               of its value at the start of the window in every word. A change in
+                               which every weight in use reaches zero is counted as held and not
+                               measured, because no weighted subcarrier carries the common phase
+                               through it
 Quadrant                       from 400 words after frequency lock and no earlier than word 3,000, no
                                polarization's decisions sit in another quadrant than the transmitted
                                symbols for more than 17 words, one pilot interval
@@ -347,9 +357,7 @@ t_slip_one         passes
 t_random changes the skew of every subcarrier in one commit. It fails at
 NUM_SC = 8 with a step of 91 LSB and at NUM_SC = 2 with 437 LSB. Its random
 lock settings can keep the frequency loop from locking, and the cause of the
-step was not found. At NUM_SC = 2 t_fo_wander also fails on its run at
-40 MHz (1.386 MHz rms, 0.472 MHz rms at -75 MHz), because the detector
-averages over two subcarriers only.
+step was not found. The smaller sizes are covered in `Small sizes`_.
 
 Continuity, gap and frequency results
 -------------------------------------
@@ -371,6 +379,178 @@ The same figures were measured again after the later rules for the restore
 wait, the high flag and the noisy flag were merged. On the mh_slice that
 counted words between pilots, t_pilot_pause_acquire at NUM_SC = 2 came to
 sync at the twentieth checked pilot instead of the eleventh.
+
+Small sizes
+-----------
+
+CI runs NUM_SC = 8. NUM_SC = 1 and 2 are run with ``make test NUM_SC=1`` and
+``make test NUM_SC=2``, each into a build folder of its own, and every test
+checks at those sizes what the specification's section Small sizes states
+for them. A test marked with a minimum size fails at once when it is built
+smaller.
+
+Frequency wander
+~~~~~~~~~~~~~~~~
+
+The residual e in lock was measured in the fixed-point chain at 14.6 dB
+with 150 kHz per laser. Its rms per word is 18.8, 26.4 and 29.0 MHz at
+NUM_SC = 8, 2 and 1, consecutive words correlate by -0.03, and the means over
+blocks of 4 to 1,024 words scale as for white noise. The detector alone, built
+from the model's quantizer, term and CORDIC functions and fed with 16QAM
+symbols at the same Es/N0 and laser noise, gives an rms within 6% of these
+and a slope G (mean of e over a residual of plus or minus 2 MHz) of 0.78,
+0.46 and 0.32. In lock the loop filter has the gains ``Kp = G 2^-13`` and
+``Ki = G 2^-27`` per word at the reset TRK_KP and TRK_KI, the loop delay is
+negligible against its time constant, and the noise bandwidth of the second
+order loop is ``2 BL = (Kp + Ki / Kp) / 2 = (2 G + 1) 2^-15``, so the wander
+is ``sigma_F = (sigma_e / G) sqrt(2 BL)``.
+
+======  ========  =====  ========  =============  ==============================================
+NUM_SC  sigma_e   G      sigma_F   Specification  Chain, from word 30,000
+======  ========  =====  ========  =============  ==============================================
+8       18.8 MHz  0.78   0.21 MHz  0.20 MHz       0.24 MHz (seed 1)
+2       26.4 MHz  0.46   0.44 MHz  0.44 MHz       0.53, 0.54 and 0.42 MHz (seeds 1 to 3)
+1       29.0 MHz  0.32   0.64 MHz  0.57 MHz       1.15 MHz (seed 1, from word 40,000)
+======  ========  =====  ========  =============  ==============================================
+
+The derivation agrees with the specification at NUM_SC = 8 and 2. At
+NUM_SC = 1 the slope measured here is lower (0.32 against 0.37), and the
+runs of the chain scatter widely because the natural period of the loop,
+about 130,000 words, is longer than the window.
+
+t_fo_wander measures from word 4,000, so its window also holds the decay of
+the error at lock. The gear shift keeps gear g for 2^g included words, which
+is one time constant of the loop at a slope of 1 but only G of one, so the
+error at lock falls by about e^(-6 G) until the tracking gain is reached
+(0.9% at NUM_SC = 8, 6% at 2, 15% at 1) and then with a time constant of
+2^13 / G words (17,800 at NUM_SC = 2). In the chain at NUM_SC = 2, seed 1,
++40 MHz, lock came at word 1,211 and the mean error over each gear from 7
+to 12 was 14.7, 12.4, 7.8, 4.7, 2.9 and 1.6 MHz, and 0.68 MHz over the words
+at the tracking gain up to word 16,384. Its rms over the window is 1.385 MHz,
+1.19 MHz of mean error and 0.71 MHz of spread, and the testbench measures
+1.386 MHz. That lies inside the figure that the specification derives for
+this window at two subcarriers (1.0 MHz rms over runs, 90% of runs below
+1.6 MHz), so it is no fault of the design. The test keeps its limit of
+0.5 MHz from NUM_SC = 3 on, and at NUM_SC = 2 and 1 it uses the
+specification's 90% figures of 1.6 and 3.3 MHz. At NUM_SC = 1 the run at
+-75 MHz measures 3.292 MHz, inside its limit by 0.008 MHz, and one run in
+ten is expected above the limit at either small size.
+
+Reset inside a ramp
+~~~~~~~~~~~~~~~~~~~
+
+At NUM_SC = 2 t_resets found no ramp because both weights were zero. The
+chain, bit exact with the design through the run, showed why. ``presetn``
+had returned the programmed taps to the identity, so the datapath resets of
+one and two clocks that followed loaded the identity under the channel's
+polarization rotation of 0.8 rad, and the SNR estimates fell from 5,000 to
+8,000 to about 1,150. After the two-clock reset the loop locked at word 300
+with F 7.0 MHz off, inside the lock band. Both intervals were then high
+while locked, so both subcarriers failed by word 480. With both failed and
+the loop locked no detector term was included, the out-of-band count
+reached LOCK_COUNT and lock cleared. A failed subcarrier restores only on
+good intervals, which need lock, and the loop, back on both subcarriers at
+the acquisition gains with mixed polarizations, had not locked again by word
+1,661. Every step follows the lock, inclusion and health rules of the
+specification, so the frequency loop has no fault here. The test now
+programs the channel taps again after ``presetn``. At NUM_SC = 1 the one
+weight is never ramped, so the test resets the datapath while the weight is
+whole and checks it as the specification's section Small sizes states.
+
+Figures not claimed at one subcarrier
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification claims no BER and no rate of uncorrected slips at one or
+two subcarriers, because the block noise of the common phase falls only as
+1/sqrt(N). At NUM_SC = 1 the frequency loop adds to it: with the slope of
+0.32 the gear shift leaves 15% of the error at lock, and in the chain at
+18 dB the loop locked from +50 MHz at word 733 and was still 6.0 MHz off on
+average from word 3,000 to 16,384 (6.6 MHz rms), against 0.07 MHz at
+NUM_SC = 2 and 0.28 MHz at NUM_SC = 8. t_quadrant_start, t_auto_switch and
+t_dd_offset rest on decisions or BER, so they need two subcarriers.
+Before that change they failed at NUM_SC = 1 with decisions two or three
+quarter turns off from output word 2,201 on, the change to DD-LMS not made by
+word 4,793 and a BER of 0.24, and a BER of 0.127 at 50 MHz. t_commit_skew
+counts slips only from NUM_SC = 3 and notes them at the smaller sizes (3
+slips on the one subcarrier at NUM_SC = 1, none at NUM_SC = 2).
+
+Holds of the common phase
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When every subcarrier that carries the common phase restores at once, as
+at NUM_SC = 1 at every load or failure and at NUM_SC = 2 when a commit loads
+both, the common phase holds and then goes on from the held value. Against
+the channel it falls behind by the walk of the lasers over the hold, 233 to
+286 LSB rms by the specification, so the step check against the channel
+cannot apply. Every change in which the weights in use all reach zero is
+therefore counted as held and not measured. t_regs checks the hold rule
+itself at NUM_SC = 1 and 2: after each release the common phase against the
+channel must match the held value against the channel over the window that
+re-initialized the offset, within 64 LSB.
+
+Results
+~~~~~~~
+
+The table gives seed 1 of ``make test`` at each size on this release. Every
+other test and unit testbench passes at both sizes. At NUM_SC = 2, 48 results
+pass, t_random fails as its known issue and 5 fail, four of them at once for
+their minimum of 3. At NUM_SC = 1, 35 pass and the 19 that fail all need more
+subcarriers.
+
+=====================  ===========================================  ===========================================
+Test                   NUM_SC = 2                                   NUM_SC = 1
+=====================  ===========================================  ===========================================
+t_fo_wander            passes, 1.386 and 0.472 MHz rms against      passes, 2.372 and 3.292 MHz rms against
+                       1.6 MHz                                      3.3 MHz
+t_resets               passes, reset inside a ramp at word 1,506    passes, weight whole again 122 clocks
+                                                                    after the reset
+t_regs                 passes, two holds checked, largest move      passes, three holds checked, largest move
+                       4 LSB, the load that empties the average     23 LSB, its load counted as held
+                       counted as held
+t_commit_skew          passes, no slip                              passes, 3 slips noted and not judged
+t_reference_late       passes                                       passes, the reference held across the load
+t_apb, t_coef_load,    passes, largest steps 1, 6 and 1 LSB         passes, each load counted as held
+t_coef_load_adapt
+t_resets_adapt         fails, steps of 84, 300 and 313 LSB          passes
+t_random               fails, step of 437 LSB (known issue)         passes
+t_quadrant_start,      passes                                       fails at once (minimum 2)
+t_auto_switch,
+t_dd_offset
+t_quadrant_disagree,   passes                                       fails at once (minimum 2)
+t_sc_dies,
+t_reference_dies,
+t_handover, t_restore,
+t_restore_pi4,
+t_fresh_reference,
+t_load_max_skew,
+t_mass_skew,
+t_mass_skew_fail,
+t_pilot_pause_acquire,
+t_restore_burst
+t_fresh_drop,          fails at once (minimum 3)                    fails at once (minimum 3)
+t_mass_skew_ramp,
+t_pilot_gap,
+t_reseed_wait
+=====================  ===========================================  ===========================================
+
+The held count and the new stimulus of t_resets were also run at
+NUM_SC = 8 on t_resets, t_all_fail, t_sc_dies, t_restore, t_apb,
+t_coef_load, t_reference_dies, t_regs and t_resets_adapt. All pass with the
+steps measured before, and only t_all_fail counts one change as held, the
+one in which every subcarrier loses valid.
+
+t_resets_adapt at NUM_SC = 2 is not explained. Each step comes when
+subcarrier 1 enters the average or leaves it while subcarrier 0 carries the
+common phase, with weights near one half. Subcarrier 1's offset, settled,
+moves by up to 40 LSB from one interval to the next. Before the datapath
+reset of the test, the deviation of the common phase from subcarrier 0's
+channel phase has a circular spread of 120 LSB. After it the spread is
+246 LSB, close to that of a phase spread evenly over the quarter turn,
+although neither subcarrier fails. By the end of the run CMA had put
+subcarrier 0 on the crossed rows (output powers 0.00, 0.79, 0.69 and 0.01). The specification claims the
+step at NUM_SC = 2 whenever the other subcarrier carries the common phase,
+and the same test passes at NUM_SC = 8 with steps of at most 4 LSB, so the
+failure stays open.
 
 Unit testbenches
 ----------------
@@ -450,9 +630,9 @@ t_cma                CMA from identity taps at 30 MHz under a rotation drawn fro
                      crosstalk below 0.1
 t_auto_switch        automatic mode from identity taps with a 45 degree X/Y phase difference, a
                      rotation from the seed at -20 MHz and 1.2 rad at 25 MHz, DD-LMS reached, BER
-                     below 1e-2 and crosstalk below 0.05
+                     below 1e-2 and crosstalk below 0.05 (minimum 2)
 t_dd_offset          DD-LMS from the channel taps with a turning polarization, at 50 and 90 MHz from
-                     the reset and at 90 MHz switched on after lock, BER below 1e-2
+                     the reset and at 90 MHz switched on after lock, BER below 1e-2 (minimum 2)
 t_degenerate         degenerate taps loaded in automatic mode, re-seed counted in SC_RESEEDS,
                      recovery, COUNT_CLEAR, a degenerate load on one subcarrier mid-traffic
 t_leakage            taps shrink under LEAK_SHIFT 6 against MU_DD 15, then DD-LMS from the
@@ -472,7 +652,8 @@ t_resets_degenerate  a converged degenerate solution (both rows on row X of the 
 t_adapt_delay        one valid word after silence, loop delay on the update probe exactly 24 clocks
 t_reference_late     the preferred reference acquires from identity taps while the others run
                      DD-LMS, then a load on it while it is the reference, both restored before it
-                     anchors the phase again
+                     anchors the phase again. At NUM_SC = 1 there is no other subcarrier, and the
+                     reference number must hold across the load
 t_reseed_wait        five re-seeds of subcarrier 2 by a degenerate load in automatic mode, with
                      CMA_INTERVALS 1, 0 and 2 and the change to DD-LMS inside the wait or at the
                      re-seed (minimum 3). One re-seed counted, restores only at the load, the
