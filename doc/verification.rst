@@ -540,17 +540,20 @@ steps measured before, and only t_all_fail counts one change as held, the
 one in which every subcarrier loses valid.
 
 t_resets_adapt at NUM_SC = 2 is not explained. Each step comes when
-subcarrier 1 enters the average or leaves it while subcarrier 0 carries the
-common phase, with weights near one half. Subcarrier 1's offset, settled,
-moves by up to 40 LSB from one interval to the next. Before the datapath
-reset of the test, the deviation of the common phase from subcarrier 0's
-channel phase has a circular spread of 120 LSB. After it the spread is
-246 LSB, close to that of a phase spread evenly over the quarter turn,
-although neither subcarrier fails. By the end of the run CMA had put
-subcarrier 0 on the crossed rows (output powers 0.00, 0.79, 0.69 and 0.01). The specification claims the
-step at NUM_SC = 2 whenever the other subcarrier carries the common phase,
-and the same test passes at NUM_SC = 8 with steps of at most 4 LSB, so the
-failure stays open.
+subcarrier 1 enters the average or leaves it while subcarrier 0, the
+reference, carries the common phase, with weights near one half. After the
+datapath reset of the test, with both subcarriers adapting, the offset of
+subcarrier 1 moved from 112 to 1,818 LSB between words 2,000 and 8,000
+(sampled every 16 words), so its phase against subcarrier 0 drifted by about
+0.3 LSB per word and its tracked offset lags. The step is then about half of
+that lag, far above the tracker jitter of 6 LSB on which the specification
+bases the step at NUM_SC = 2, and the deviation of the common phase from
+subcarrier 0's channel phase has a circular spread of 250 to 340 LSB per
+1,000 words while both adapt, against 70 to 160 LSB once they are frozen.
+Where the drift comes from (the phase of either equalizer under CMA and
+DD-LMS, or the re-seeds of subcarrier 1) was not traced. The same test passes
+at NUM_SC = 8 with steps of at most 4 LSB, where each weight is about one
+eighth, so the failure stays open.
 
 Unit testbenches
 ----------------
