@@ -804,14 +804,15 @@ package mh_tb_tests_pkg;
 
     // With one subcarrier every vector is whole or all zero, so the weight in use is 0 or 2^20
     // and is never ramped. The first vector after the reset is applied 33 clocks after the third
-    // boundary, by clock 123 after the reset when the first pilot stretches an interval.
+    // boundary, by clock 123 after the reset when the first pilot stretches an interval. The wait
+    // allows a few clocks more for the sampling of the weight.
     task reset_while_whole();
       int waited = 0;
-      while (env.vif.weight[0] != WHOLE && waited < 200) begin
+      while (int'(env.vif.weight[0]) != WHOLE && waited < 200) begin
         clocks(1);
         waited++;
       end
-      if (env.vif.weight[0] != WHOLE) begin
+      if (int'(env.vif.weight[0]) != WHOLE) begin
         env.error($sformatf("weight in use %0d after 200 clocks, %0d expected for the one subcarrier",
                             env.vif.weight[0], WHOLE));
         return;
@@ -825,7 +826,7 @@ package mh_tb_tests_pkg;
         clocks(1);
         waited++;
       end
-      if (env.vif.weight[0] != WHOLE)
+      if (int'(env.vif.weight[0]) != WHOLE)
         env.error($sformatf("weight in use %0d %0d clocks after the datapath reset, %0d expected", env.vif.weight[0],
                             waited + 1, WHOLE));
       else env.note($sformatf("weight whole again %0d clocks after the datapath reset", waited + 1));
