@@ -542,18 +542,18 @@ one in which every subcarrier loses valid.
 t_resets_adapt at NUM_SC = 2 is not explained. Each step comes when
 subcarrier 1 enters the average or leaves it while subcarrier 0, the
 reference, carries the common phase, with weights near one half. After the
-datapath reset of the test, with both subcarriers adapting, the offset of
-subcarrier 1 moved from 112 to 1,818 LSB between words 2,000 and 8,000
-(sampled every 16 words), so its phase against subcarrier 0 drifted by about
-0.3 LSB per word and its tracked offset lags. The step is then about half of
-that lag, far above the tracker jitter of 6 LSB on which the specification
-bases the step at NUM_SC = 2, and the deviation of the common phase from
-subcarrier 0's channel phase has a circular spread of 250 to 340 LSB per
-1,000 words while both adapt, against 70 to 160 LSB once they are frozen.
-Where the drift comes from (the phase of either equalizer under CMA and
-DD-LMS, or the re-seeds of subcarrier 1) was not traced. The same test passes
-at NUM_SC = 8 with steps of at most 4 LSB, where each weight is about one
-eighth, so the failure stays open.
+datapath reset of the test the offset of subcarrier 1 moved from 112 to
+1,818 LSB between words 2,000 and 8,000, and it kept swinging by up to
+250 LSB between samples 192 words apart until word 10,300, although both
+subcarriers had been frozen from word 7,424 and no tap moved. Its offset
+error at a drop is therefore far above the tracker jitter of 6 LSB on which
+the specification bases the step at NUM_SC = 2, and half of it becomes the
+step. The deviation of the common phase from subcarrier 0's channel phase
+has a circular spread of 230 to 340 LSB per 1,000 words up to word 10,000
+and of 70 to 160 LSB from word 11,000 on. The source of the swing of
+subcarrier 1's phase against subcarrier 0 with fixed taps was not traced.
+The same test passes at NUM_SC = 8 with steps of at most 4 LSB, where each
+weight is about one eighth, so the failure stays open.
 
 Unit testbenches
 ----------------
