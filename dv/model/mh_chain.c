@@ -654,6 +654,11 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
     if (!strcmp(name, "failed")) return mh_wavg_status(&wavg, word + 28)->failed[sc];
     if (!strcmp(name, "offset")) return mh_wavg_status(&wavg, word + 28)->offset[sc];
     if (!strcmp(name, "snr")) return mh_wavg_status(&wavg, word + 28)->snr[sc];
+    if (!strcmp(name, "state")) return mh_wavg_status(&wavg, word + 28)->state[sc];
+    if (!strcmp(name, "settle")) return mh_wavg_status(&wavg, word + 28)->settle[sc];
+    if (!strcmp(name, "live")) return mh_wavg_status(&wavg, word + 28)->live[sc];
+    if (!strcmp(name, "skew")) return aw->cfg.skew[sc];
+    if (!strcmp(name, "enable")) return aw->cfg.enable[sc];
   }
   if (word <= wavg.clock - 1 - 23) {
     mh_wavg_word_t *aw = mh_wavg_word(&wavg, word);

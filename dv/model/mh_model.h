@@ -76,8 +76,9 @@ int mh_model_word(void);
  * "bps_index", "bps_quality", "u". Values of an output word w come from mh_wavg as soon
  * as it has run the clock that holds them: "v", "psi", "anchor", "anchor_sc" (-1 for Psi), "delta", "keep", "common_phase"
  * and the values in use in clock w + 23 ("weight", "weight_raw" with its 4 ramp bits, "common_valid", "reference",
- * "reference_live") from input word w + 23 on; "phase", "position", "boundary" and the
- * values of clock w + 28 ("failed", "offset", "snr") from input word w + 28 on; the
+ * "reference_live") from input word w + 23 on; "phase", "position", "boundary", the word's own "skew" and
+ * "enable", and the values of clock w + 28 ("failed", "offset", "snr", "state" as 0 TRACKING, 1 RESTORING
+ * and 2 FAILED, "settle" and "live") from input word w + 28 on; the
  * mh_slice values "restart", "kc", "sync", "slip" and "slips" with the output word.
  * Returns 0 outside the held range, which ends 1 word (y), 11 words (mh_fo values) and
  * 15 words (blocks) behind the newest input word, and reaches 60 words back.

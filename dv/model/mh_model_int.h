@@ -115,6 +115,8 @@ typedef struct {
   int snr[MH_NUM_SC];
   int failed[MH_NUM_SC];
   int state[MH_NUM_SC];
+  int settle[MH_NUM_SC];
+  int live[MH_NUM_SC];
   int phase_valid;
   int reference;
   int ref_live;

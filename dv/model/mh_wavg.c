@@ -513,6 +513,8 @@ void mh_wavg_snapshot(const mh_wavg_t *a, mh_wavg_status_t *s)
     s->snr[sc] = a->snr[sc];
     s->failed[sc] = a->state[sc] == FAILED;
     s->state[sc] = a->state[sc];
+    s->settle[sc] = a->settle[sc];
+    s->live[sc] = a->live[sc];
     any |= a->weight[sc] != 0;
   }
   s->phase_valid = any;
