@@ -52,6 +52,9 @@ package mh_tb_pkg;
   localparam int PHASE_STEP_LIMIT = 64;
   localparam int PHASE_MEAN_WORDS = 4 * PILOT_PERIOD_WORDS;
   localparam int PHASE_SETTLE_WORDS = ZERO_WEIGHT_GRACE;
+  localparam int HOLD_BASE_LAG = 5;
+  localparam int LOCK_PROBE_LAG = 12;
+  localparam int DRIFT_LIMIT = 128;
   localparam int REACQUIRE_WORDS = 400;
   localparam int ACQUIRE_WORDS = 400;
   localparam int SETTLE_WORDS = 3000;
@@ -643,9 +646,37 @@ package mh_tb_pkg;
     int hold_largest;
     longint hold_checks;
     bit step_against_channel = 1;
+    bit step_in_place;
+    bit only_step_errors;
+    int sc_deviation[RING][8];
+    longint frequency[RING];
+    longint baseline_frequency;
+    bit sc_deviation_valid[RING][8];
+    bit [7:0] commit_moved[int];
+    bit [7:0] commit_reloaded[int];
+    bit [7:0] in_place;
+    bit carrier_kept;
+    int carrier;
+    int start_weight[8];
+    int place_baseline[8];
+    bit [7:0] place_baseline_valid;
+    int hold_base[8];
+    bit [7:0] hold_base_valid;
+    int last_offset[8];
+    int unmeasured;
+    int unlocked_events;
+    int moving_events;
+    int last_unlocked = -1;
+    int place_first;
+    string step_basis;
+    int trace_first = -1;
+    int trace_last = -1;
 
     function new(mh_env env);
       this.env = env;
+      void'($value$plusargs("TRACE_FIRST=%d", trace_first));
+      void'($value$plusargs("TRACE_LAST=%d", trace_last));
+      only_step_errors = $test$plusargs("ONLY_STEP_ERRORS");
       restart();
     endfunction
 
@@ -658,6 +689,11 @@ package mh_tb_pkg;
       last_reference = -1;
       last_lane3 = -1;
       foreach (deviation_valid[n]) deviation_valid[n] = 0;
+      foreach (sc_deviation_valid[n]) sc_deviation_valid[n] = '{default: 0};
+      commit_moved.delete();
+      commit_reloaded.delete();
+      hold_base_valid = '0;
+      last_offset = '{default: -1};
       for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
         last_weight[sc] = '0;
         zero_clocks[sc] = 0;
@@ -693,6 +729,10 @@ package mh_tb_pkg;
     // A test that changes the skew of subcarrier 0 picks another one, because the oscillator
     // phase that subcarrier 0 carries jumps with its own skew while the common phase does not.
     function bit word_deviation(int aligned, output int value);
+      return channel_deviation(aligned, env.truth_sc, value);
+    endfunction
+
+    function bit channel_deviation(int aligned, int truth, output int value);
       int symbol;
       int source_word;
       int count = 0;
@@ -701,13 +741,13 @@ package mh_tb_pkg;
       int difference;
       bit any_valid;
       for (int l = 0; l < NUM_LANES; l++) begin
-        symbol = env.predictor.source_symbol(aligned, env.truth_sc, l);
+        symbol = env.predictor.source_symbol(aligned, truth, l);
         if (symbol < 0) continue;
         source_word = symbol / 4;
         any_valid = 0;
         for (int sc = 0; sc < env.num_sc; sc++) any_valid |= env.predictor.input_valid[sc][source_word%RING];
         if (!any_valid) continue;
-        difference = int'(env.vif.common_phase[l]) - phase_word(mh_chan_true_phase_at(env.truth_sc, symbol + 4 * env.source.chan_base[env.truth_sc])) +
+        difference = int'(env.vif.common_phase[l]) - phase_word(mh_chan_true_phase_at(truth, symbol + 4 * env.source.chan_base[truth])) +
                      int'(nco_phase[source_word%RING][symbol%4]);
         if (count == 0) anchor = difference;
         sum += quarter_distance(difference - anchor);
@@ -727,13 +767,19 @@ package mh_tb_pkg;
       int step;
       longint sum;
       bit event_seen;
+      bit [WEIGHT_W+3:0] previous_weight[8];
+      int previous_reference;
 
       if (nco_word >= 0) nco_phase[nco_word%RING] = env.vif.nco_phase;
+      if (step_in_place && word >= LOCK_PROBE_LAG && mh_model_probe("locked", word - LOCK_PROBE_LAG, 0, 0, 0) == 0)
+        last_unlocked = word - LOCK_PROBE_LAG;
 
       // weights in use and the reference
       if (weight_word >= 0) begin
         sum = 0;
         event_seen = 0;
+        previous_weight = last_weight;
+        previous_reference = last_reference;
         for (int sc = 0; sc < env.num_sc; sc++) begin
           seen_weight[weight_word%RING][sc] = env.vif.weight[sc];
           sum += longint'(env.vif.weight[sc]);
@@ -755,13 +801,17 @@ package mh_tb_pkg;
         seen_reference[weight_word%RING] = int'(env.vif.reference_sc);
         if (last_reference >= 0 && int'(env.vif.reference_sc) != last_reference) event_seen = 1;
         last_reference = int'(env.vif.reference_sc);
+        if (step_in_place && commit_moved.exists(weight_word) && (commit_moved[weight_word] | commit_reloaded[weight_word]) != 0)
+          event_seen = 1;
         if (event_seen) begin
           if (measure_word < 0) begin
             baseline_valid = window_mean(phase_index, baseline);
             if (baseline_valid) events++;
+            if (baseline_valid && step_in_place) start_place(weight_word, phase_index, previous_weight, previous_reference);
           end
           measure_word = weight_word + PHASE_SETTLE_WORDS + PHASE_MEAN_WORDS;
         end
+        if (step_in_place && measure_word >= 0) follow_place(weight_word);
       end
 
       // pilot state after the pilots of an output word
@@ -792,6 +842,17 @@ package mh_tb_pkg;
         last_lane3 = int'(env.vif.common_phase[NUM_LANES-1]);
       end
 
+      // every subcarrier's channel phase against the common phase, and the last offset change
+      if (step_in_place) begin
+        frequency[phase_index%RING] = longint'(mh_model_probe("freq", phase_index, 0, 0, 0));
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          sc_deviation_valid[phase_index%RING][sc] = channel_deviation(phase_index, sc, sc_deviation[phase_index%RING][sc]);
+          if (last_offset[sc] >= 0 && int'(env.vif.offset[sc]) != last_offset[sc])
+            hold_base_valid[sc] = sc_window_mean(sc, phase_index - HOLD_BASE_LAG, PILOT_PERIOD_WORDS, hold_base[sc]);
+          last_offset[sc] = int'(env.vif.offset[sc]);
+        end
+      end
+
       // common phase against the channel
       deviation_valid[phase_index%RING] = 0;
       if (phase_valid[phase_index%RING] && word_deviation(phase_index, deviation[phase_index%RING]))
@@ -810,12 +871,15 @@ package mh_tb_pkg;
         if (step > PHASE_STEP_LIMIT && !hold_failed) begin
           hold_failed = 1;
           env.error($sformatf("aligned word %0d: common phase moved %0d LSB from aligned word %0d", phase_index,
-                              step, hold_first));
+                              step, hold_first), 1);
         end
       end
 
       // one interval after the ramp has ended, against the mean before the first change
-      if (phase_index == measure_word) begin
+      if (phase_index == measure_word && step_in_place) begin
+        measure_word = -1;
+        if (baseline_valid) measure_place(phase_index);
+      end else if (phase_index == measure_word) begin
         measure_word = -1;
         if (baseline_valid && step_against_channel && window_mean(phase_index, mean)) begin
           step = quarter_distance(mean - baseline);
@@ -824,9 +888,190 @@ package mh_tb_pkg;
           if (step > largest_step) largest_step = step;
           if (step > PHASE_STEP_LIMIT)
             env.error($sformatf("aligned word %0d: common phase moved %0d LSB across a drop, restore or handover",
-                                phase_index, step));
+                                phase_index, step), 1);
         end
       end
+    endfunction
+
+    // mean of one subcarrier's deviation over the words up to `last`, at least half of them valid
+    function bit sc_window_mean(int sc, int last, int count, output int mean);
+      int sum = 0;
+      int found = 0;
+      int anchor = 0;
+      for (int n = last - count + 1; n <= last; n++) begin
+        if (n < 0 || n <= last - RING || !sc_deviation_valid[n%RING][sc]) continue;
+        if (found == 0) anchor = sc_deviation[n%RING][sc];
+        sum += quarter_distance(sc_deviation[n%RING][sc] - anchor);
+        found++;
+      end
+      if (2 * found < count) return 0;
+      mean = quarter_distance(anchor + sum / found);
+      return 1;
+    endfunction
+
+    // skews, enables, loads and modes changed by the commit on word `word`
+    function void note_commit(int word, bit [7:0] moved, bit [7:0] reloaded);
+      commit_moved[word] = moved;
+      commit_reloaded[word] = reloaded;
+    endfunction
+
+    // Subcarriers in place keep their weight, skew and equalizer through every change of the
+    // event. Their channel phase against the common phase is taken before the event from the same
+    // words as the baseline.
+    function void start_place(int weight_word, int phase_index, bit [WEIGHT_W+3:0] weight[8], int reference);
+      in_place = '0;
+      place_baseline_valid = '0;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        start_weight[sc] = int'(weight[sc]);
+        if (weight[sc] != 0 && env.predictor.enabled(phase_index, sc)) in_place[sc] = 1;
+        place_baseline_valid[sc] = sc_window_mean(sc, phase_index, PHASE_MEAN_WORDS, place_baseline[sc]);
+      end
+      carrier = reference;
+      carrier_kept = reference >= 0 && in_place[reference];
+      place_first = phase_index - PHASE_MEAN_WORDS + 1;
+      baseline_frequency = window_frequency(phase_index);
+    endfunction
+
+    function longint window_frequency(int last);
+      longint sum = 0;
+      for (int n = last - PHASE_MEAN_WORDS + 1; n <= last; n++) sum += frequency[n%RING];
+      return sum / PHASE_MEAN_WORDS;
+    endfunction
+
+    function void follow_place(int weight_word);
+      bit [7:0] moved = commit_moved.exists(weight_word) ? commit_moved[weight_word] : '0;
+      bit [7:0] reloaded = commit_reloaded.exists(weight_word) ? commit_reloaded[weight_word] : '0;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (env.vif.weight[sc] == 0 || !env.predictor.enabled(weight_word, sc) || moved[sc] || reloaded[sc])
+          in_place[sc] = 0;
+        if (sc == carrier && (env.vif.failed[sc] || !env.predictor.enabled(weight_word, sc) || reloaded[sc]))
+          carrier_kept = 0;
+      end
+    endfunction
+
+    // The step is the weighted mean of the change of every subcarrier in place. Without one, the
+    // continuity rules apply: the reference of a mass skew change carries the common phase through
+    // its own skew change, and a common phase that held is taken up by the restored reference
+    // against the held value over the window that re-initialized it.
+    function void measure_place(int phase_index);
+      int mean;
+      int step = 0;
+      longint weighted = 0;
+      longint total = 0;
+      int reference = int'(env.vif.reference_sc);
+      bit measured = 0;
+      longint frequency_change = window_frequency(phase_index) - baseline_frequency;
+      int drift;
+      int reference_skew = env.active_skew[reference];
+      if (!step_against_channel) return;
+
+      // The limit is a tracking figure. Before lock the residual frequency turns each subcarrier's
+      // phase against the common phase by the residual times its skew difference.
+      if (last_unlocked >= place_first) begin
+        unlocked_events++;
+        env.note($sformatf("aligned word %0d: not measured, the frequency loop was unlocked on word %0d", phase_index,
+                           last_unlocked));
+        return;
+      end
+      // A turn of a quarter of the quarter-turn range or more cannot be told from a quadrant
+      // ambiguity of the windows, so such an event is not measured.
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (!(in_place[sc] || (carrier_kept && sc == carrier))) continue;
+        drift = frequency_drift(frequency_change, sc, reference_skew);
+        if (drift > DRIFT_LIMIT || drift < -DRIFT_LIMIT) begin
+          moving_events++;
+          env.note($sformatf("aligned word %0d: not measured, the NCO frequency moved by %0d, which turns sc %0d by %0d LSB",
+                             phase_index, frequency_change, sc, drift));
+          return;
+        end
+      end
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (!in_place[sc] || !place_baseline_valid[sc] || !sc_window_mean(sc, phase_index, PHASE_MEAN_WORDS, mean)) continue;
+        weighted += longint'(start_weight[sc]) *
+                    quarter_distance(mean - place_baseline[sc] - frequency_drift(frequency_change, sc, reference_skew));
+        total += longint'(start_weight[sc]);
+      end
+      if (total != 0) begin
+        step = int'(weighted / total);
+        step_basis = $sformatf("subcarriers in place 0x%02x", in_place);
+        measured = 1;
+      end else if (carrier_kept && place_baseline_valid[carrier] && sc_window_mean(carrier, phase_index, PHASE_MEAN_WORDS, mean)) begin
+        step = quarter_distance(mean - place_baseline[carrier] - frequency_drift(frequency_change, carrier, reference_skew));
+        step_basis = $sformatf("reference %0d, which keeps its offset", carrier);
+        measured = 1;
+      end else if (hold_base_valid[reference] && env.vif.weight[reference] != 0 && !env.vif.failed[reference] &&
+                   sc_window_mean(reference, phase_index, PHASE_MEAN_WORDS, mean)) begin
+        step = quarter_distance(mean - hold_base[reference]);
+        step_basis = $sformatf("held value against restored reference %0d", reference);
+        measured = 1;
+      end
+      if (!measured) begin
+        unmeasured++;
+        env.note($sformatf("aligned word %0d: no subcarrier in place and no continuity rule to measure against", phase_index));
+        return;
+      end
+      if (step < 0) step = -step;
+      phase_checks++;
+      if (step > largest_step) largest_step = step;
+      env.note($sformatf("aligned word %0d: common phase step %0d LSB against %s", phase_index, step, step_basis));
+      if (step > PHASE_STEP_LIMIT)
+        env.error($sformatf("aligned word %0d: common phase moved %0d LSB against %s", phase_index, step, step_basis), 1);
+    endfunction
+
+    // The common phase follows the reference, so a change of the NCO frequency word turns a
+    // subcarrier of another skew against it by the change times the skew difference, which
+    // offset tracking follows and which is no step.
+    function int frequency_drift(longint frequency_change, int sc, int reference_skew);
+      return int'(frequency_change * longint'(env.active_skew[sc] - reference_skew) / 4096);
+    endfunction
+
+    // Phase that the model sends to mh_slice for one subcarrier against that subcarrier's own
+    // channel phase, less the NCO phase, averaged over the lanes modulo a quarter turn.
+    function bit own_error(int aligned, int sc, output int value);
+      int symbol;
+      int count = 0;
+      int sum = 0;
+      int anchor = 0;
+      int difference;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        symbol = env.predictor.source_symbol(aligned, sc, l);
+        if (symbol < 0 || !env.predictor.input_valid[sc][(symbol/4)%RING]) continue;
+        difference = mh_model_probe("phase", aligned, sc, 0, l) -
+                     phase_word(mh_chan_true_phase_at(sc, symbol + 4 * env.source.chan_base[sc])) +
+                     int'(nco_phase[(symbol/4)%RING][symbol%4]);
+        if (count == 0) anchor = difference;
+        sum += quarter_distance(difference - anchor);
+        count++;
+      end
+      if (count == 0) return 0;
+      value = quarter_distance(anchor + sum / count);
+      return 1;
+    endfunction
+
+    // one line per aligned word with the state of every subcarrier, for +TRACE_FIRST and +TRACE_LAST
+    function void trace(int m);
+      string line;
+      string states = "TRF";
+      int value;
+      int mean;
+      line = $sformatf("trace %0d ref %0d anchor %0d", m, mh_model_probe("reference", m, 0, 0, 0),
+                       mh_model_probe("anchor_sc", m, 0, 0, 0));
+      line = {line, $sformatf(" lock %0d freq %0d", mh_model_probe("locked", m, 0, 0, 0), mh_model_probe("freq", m, 0, 0, 0))};
+      value = env.predictor.source_symbol(m, env.truth_sc, 0);
+      if (value >= 0)
+        line = {line, $sformatf(" chan %0d", (phase_word(mh_chan_true_phase_at(env.truth_sc, value + 4 * env.source.chan_base[env.truth_sc])) -
+                                              int'(nco_phase[(value/4)%RING][value%4]) + 4096) % 4096)};
+      line = {line, deviation_valid[m%RING] ? $sformatf(" cmp %0d", deviation[m%RING]) : " cmp -"};
+      line = {line, window_mean(m, mean) ? $sformatf(" mean %0d", mean) : " mean -"};
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        line = {line, $sformatf(" | %0d en %0d w %0d %s s %0d live %0d skew %0d off %0d err ", sc,
+                                mh_model_probe("enable", m, sc, 0, 0), mh_model_probe("weight", m, sc, 0, 0),
+                                states.substr(mh_model_probe("state", m, sc, 0, 0), mh_model_probe("state", m, sc, 0, 0)),
+                                mh_model_probe("settle", m, sc, 0, 0), mh_model_probe("live", m, sc, 0, 0),
+                                mh_model_probe("skew", m, sc, 0, 0), mh_model_probe("offset", m, sc, 0, 0))};
+        line = {line, own_error(m, sc, value) ? $sformatf("%0d", value) : "-"};
+      end
+      $display("%s", line);
     endfunction
 
     // recorded probes of word m against the model
@@ -834,6 +1079,7 @@ package mh_tb_pkg;
       int expected;
       int slot = m % RING;
       if (m < 0) return;
+      if (m >= trace_first && m <= trace_last) trace(m);
       expected = mh_model_probe("reference", m, 0, 0, 0);
       if (seen_reference[slot] != expected)
         env.error($sformatf("aligned word %0d: reference %0d, model %0d", m, seen_reference[slot], expected));
@@ -906,6 +1152,7 @@ package mh_tb_pkg;
     bit [7:0] last_commit_load;
     int commits_taken;
     int active_skew[8];
+    int active_mode[8];
     bit [7:0] active_enable;
     bit [31:0] active_coef[8][NUM_COEF];
     bit channel_follows_skew;
@@ -919,6 +1166,7 @@ package mh_tb_pkg;
     // results
     int errors;
     int errors_shown;
+    int errors_dropped;
     bit stop_on_error;
     bit reported;
     longint compared;
@@ -956,7 +1204,11 @@ package mh_tb_pkg;
       vif.checks_on = 0;
     endfunction
 
-    function void error(string message);
+    function void error(string message, bit step = 0);
+      if (invariants != null && invariants.only_step_errors && !step) begin
+        errors_dropped++;
+        return;
+      end
       errors++;
       if (errors <= errors_shown) $display("ERROR clock %0d word %0d: %s", cycle, word, message);
       else if (errors == errors_shown + 1) $display("further errors not shown");
@@ -1204,8 +1456,23 @@ package mh_tb_pkg;
     endfunction
 
     // commit clock: reset end or a pending request
+    function bit [7:0] moved_mask(int previous_skew[8], bit [7:0] previous_enable);
+      bit [7:0] moved = previous_enable ^ active_enable;
+      for (int sc = 0; sc < num_sc; sc++) moved[sc] |= previous_skew[sc] != active_skew[sc];
+      return moved;
+    endfunction
+
+    function bit [7:0] reloaded_mask(bit [7:0] load, int previous_mode[8]);
+      bit [7:0] reloaded = load;
+      for (int sc = 0; sc < num_sc; sc++) reloaded[sc] |= previous_mode[sc] != active_mode[sc];
+      return reloaded;
+    endfunction
+
     function void take_commit();
       bit [7:0] load;
+      int previous_skew[8];
+      bit [7:0] previous_enable;
+      int previous_mode[8];
       if (word == 0) begin
         model.restart();
         load = '1;
@@ -1220,12 +1487,17 @@ package mh_tb_pkg;
       last_commit_word = word;
       last_commit_load = load;
       commits_taken++;
+      previous_skew = active_skew;
+      previous_enable = active_enable;
+      previous_mode = active_mode;
       active_enable = 8'(regs.get(ADDR_SC_ENABLE));
       for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
         active_skew[sc] = sc < num_sc ? int'(regs.get(sc_addr(sc, SC_CFG)) & 32'h3F) : 0;
+        active_mode[sc] = sc < num_sc ? int'(regs.get(sc_addr(sc, SC_CFG)) >> 16) & 3 : 0;
         if (sc < num_sc && load[sc])
           for (int c = 0; c < NUM_COEF; c++) active_coef[sc][c] = regs.tap(sc, c / NUM_TAPS, c % NUM_TAPS);
       end
+      if (word != 0) invariants.note_commit(word, moved_mask(previous_skew, previous_enable), reloaded_mask(load, previous_mode));
       if (word == 0) predictor.restart(active_skew, active_enable);
       else predictor.commit(word, active_skew, active_enable);
     endfunction
@@ -1300,6 +1572,11 @@ package mh_tb_pkg;
                test_name, compared, valid_lanes_seen, invalid_lanes_seen, commits_taken, cycle);
       $display("%s: %0d weight checks, %0d drops, restores or handovers, %0d measured, largest common phase step %0d LSB",
                test_name, invariants.weight_checks, invariants.events, invariants.phase_checks, invariants.largest_step);
+      if (invariants.step_in_place)
+        $display("%s: %0d events without a subcarrier in place or a continuity rule, %0d with the frequency loop unlocked, %0d with the NCO frequency moving",
+                 test_name, invariants.unmeasured, invariants.unlocked_events, invariants.moving_events);
+      if (errors_dropped != 0)
+        $display("%s: %0d errors of other checks not counted under +ONLY_STEP_ERRORS", test_name, errors_dropped);
       if (symbols.active)
         for (int sc = 0; sc < num_sc; sc++)
           $display("%s: sc %0d symbol error rate %0.2e, %0d of %0d polarization words in another quadrant in %0d runs",

@@ -286,21 +286,62 @@ package mh_tb_tests_pkg;
 
   class t_random extends mh_test;
     bit [7:0] enable;
+    int enabled_total;
+
+    // lock detector noise sigma_M by included subcarriers, and the factor k by LOCK_COUNT
+    localparam int SIGMA_M[8] = '{1543, 1435, 1350, 1277, 1215, 1158, 1111, 1063};
+    localparam int LOCK_COUNT_MIN[3] = '{195, 329, 579};
+    localparam int LOCK_BAND_MAX = 4096;
+    localparam int LOCK_COUNT_MAX = 2048;
 
     function new(mh_env env);
       super.new(env, "t_random");
     endfunction
 
+    function int lock_band_min(int count, int included);
+      int tenths = count <= 128 ? 10 : count <= 256 ? 15 : count <= 512 ? 20 : count <= 1024 ? 25 : 30;
+      return (tenths * SIGMA_M[included-1] + 9) / 10;
+    endfunction
+
+    // every field from its legal range, with the taps frozen
     task random_config();
-      do enable = 8'(env.rng.next()) & all_sc(); while ($countones(enable) < (env.num_sc + 1) / 2);
+      int acq_kp;
+      int acq_ki;
+      int trk_kp;
+      int trk_ki;
+      int lock_count;
+      int count_max = LOCK_COUNT_MAX;
+      do enable = 8'(env.rng.next()) & all_sc(); while (enable == 0);
+      enabled_total += $countones(enable);
       write(ADDR_SC_ENABLE, {24'h0, enable});
-      for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, env.rng.range(0, 63), env.rng.range(8, 255));
-      // Loop gains stay within a factor of two of the reset values (shifts 15, 12, 15, 7). A
-      // tracking loop up to 32 times faster adds phase jitter that a configured link would not have.
-      write(ADDR_FO_GAIN, {16'h0, 4'(env.rng.range(14, 15)), 4'(env.rng.range(11, 13)),
-                           4'(env.rng.range(14, 15)), 4'(env.rng.range(6, 8))});
-      write(ADDR_FO_LOCK_CFG, {16'(env.rng.range(32, 1024)), 16'(env.rng.range(200, 2000))});
+      write(ADDR_REF_CFG, env.rng.range(0, env.num_sc - 1));
+      for (int sc = 0; sc < env.num_sc; sc++) set_sc_cfg(sc, env.rng.range(0, 63), env.rng.range(16, 55));
+
+      acq_kp = env.rng.range(7, 9);
+      acq_ki = env.rng.range(2 * acq_kp - 10, 15);
+      trk_kp = env.rng.range(11, 13);
+      trk_ki = env.rng.range(2 * trk_kp - 11, 15);
+      write(ADDR_FO_GAIN, {16'h0, 4'(trk_ki), 4'(trk_kp), 4'(acq_ki), 4'(acq_kp)});
+      while (lock_band_min(count_max, $countones(enable)) > LOCK_BAND_MAX) count_max = count_max / 2;
+      lock_count = env.rng.range(LOCK_COUNT_MIN[acq_kp-7], count_max);
+      write(ADDR_FO_LOCK_CFG, {16'(lock_count),
+                               16'(env.rng.range(lock_band_min(lock_count, $countones(enable)), LOCK_BAND_MAX))});
+
+      write(ADDR_WAVG_CFG, {12'h0, 4'(env.rng.range(2, 5)), 3'h0, 5'(env.rng.range(1, 16)), 8'(env.rng.range(48, 112))});
+      write(ADDR_OUTLIER_QUAL, env.rng.range(11_900, 131_071));
+      write(ADDR_FAIL_CFG, {8'h0, 4'(env.rng.range(3, 15)), 4'(env.rng.range(1, 15)), 16'(env.rng.range(11_900, 13_000))});
+      write(ADDR_PILOT_CFG, {24'h0, 4'(env.rng.range(2, 15)), 4'(env.rng.range(1, 15))});
+      note_config();
     endtask
+
+    function void note_config();
+      string skews = "";
+      for (int sc = 0; sc < env.num_sc; sc++) skews = {skews, $sformatf(" %0d", env.regs.get(sc_addr(sc, SC_CFG)) & 'h3F)};
+      env.note($sformatf("enable 0x%02x, REF_CFG %0d, FO_GAIN 0x%04x, FO_LOCK_CFG 0x%08x, WAVG_CFG 0x%05x, OUTLIER_QUAL %0d, FAIL_CFG 0x%06x, PILOT_CFG 0x%02x, skews%s",
+                         enable, env.regs.get(ADDR_REF_CFG), env.regs.get(ADDR_FO_GAIN), env.regs.get(ADDR_FO_LOCK_CFG),
+                         env.regs.get(ADDR_WAVG_CFG), env.regs.get(ADDR_OUTLIER_QUAL), env.regs.get(ADDR_FAIL_CFG),
+                         env.regs.get(ADDR_PILOT_CFG), skews));
+    endfunction
 
     task body();
       mh_chan_set("linewidth_hz", 150e3);
@@ -311,23 +352,30 @@ package mh_tb_tests_pkg;
       mh_chan_set("tilt_db", env.rng.uniform() * 6.0);
       mh_chan_set("snr_db", 14.0 + env.rng.uniform() * 12.0);
       for (int sc = 0; sc < env.num_sc; sc++) mh_chan_set_sc(sc, "valid_gap_prob", env.rng.uniform() * 0.2);
-      min_compared = longint'(words) * NUM_LANES * NUM_POL * env.num_sc * 4 / 10;
       env.channel_follows_skew = 1;
+      env.invariants.step_in_place = 1;
       power_up();
       program_channel_taps();
       random_config();
-
-      // The common phase is compared with the channel phase of the reference of the first
-      // configuration, the lowest enabled subcarrier, because a commit that changes every skew
-      // lets the common phase follow the reference, while another subcarrier's oscillator phase
-      // walks against it by the difference of their skews.
-      for (int sc = env.num_sc - 1; sc >= 0; sc--) if (enable[sc]) env.truth_sc = sc;
-      env.note($sformatf("common phase compared with sc %0d", env.truth_sc));
       release_datapath();
-      clocks(words / 2);
+      run_words(words / 2);
       random_config();
       commit(8'h0);
-      clocks(words / 2);
+      env.note($sformatf("second configuration committed on word %0d", env.last_commit_word));
+      run_words(words / 2);
+
+      // the valid gaps take up to a fifth of the symbols of each enabled subcarrier
+      min_compared = longint'(words / 2) * NUM_LANES * NUM_POL * enabled_total * 4 / 10;
+    endtask
+
+    task run_words(int count);
+      int locked = 0;
+      int first = env.word;
+      repeat (count) begin
+        clocks(1);
+        locked += mh_model_probe("locked", env.word - 12, 0, 0, 0);
+      end
+      env.note($sformatf("frequency loop locked on %0d of words %0d to %0d", locked, first, env.word));
     endtask
   endclass
 
