@@ -169,6 +169,13 @@ commit marker. The local oscillator's phase noise is added after the skew, so
 a skew change still moves the subcarrier's phase by the oscillator's walk over
 the skew difference (about 114 LSB rms for 58 symbols at 150 kHz).
 
+``+TRACE_FIRST=m +TRACE_LAST=n`` prints one line per aligned word from m to n
+with the reference, the anchor of lane 0, the lock flag and frequency word,
+and for every subcarrier its enable, weight in use, state, settle count, live
+flag, skew, offset and derotation error (the phase sent to mh_slice against
+its own channel phase), all from the model. The split of the t_random figures
+below was read from such traces.
+
 Tests
 -----
 
@@ -181,10 +188,12 @@ Test                   Stimulus and checks
 =====================  ===========================================================================
 t_smoke                noise only, identity taps, bit exact
 t_channel              every channel impairment with matching skews and fixed taps, bit exact
-t_random               random enables, skews, soft scales and gains from the seed, valid gaps,
-                       a second random configuration committed mid-traffic, channel skews
-                       matching the committed ones, loop gains within a factor of two of
-                       their reset values
+t_random               two configurations drawn from the seed, the second committed
+                       mid-traffic, with every field that the taps do not use drawn from its
+                       legal range in the specification (section Legal ranges), taps frozen,
+                       valid gaps, channel skews matching the committed ones, and the common
+                       phase step measured on the subcarriers in place (see `Common phase
+                       step in t_random`_)
 t_valid_gaps           random valid gaps with a skew that is not a multiple of 4, lane valids exact
 t_latency              latency at skews 0, 1, 2, 3, 17 and 63 measured on the outputs
 t_commit_skew          skew increases and decreases committed mid-traffic, also on subcarrier 0,
@@ -319,11 +328,102 @@ first symbol of each word, less the NCO phase applied to that word, modulo a
 quarter turn. t_skew_reference and t_commit_skew (from NUM_SC = 3) compare it
 with subcarrier 1 instead, because they change the skew of subcarrier 0, and
 the oscillator phase carried by a subcarrier jumps with its own skew while the
-common phase should not. t_random compares it with the lowest subcarrier that
-its first configuration enables, which is the reference of that configuration.
-Subcarrier 0 can be disabled there, and the phase of a subcarrier outside the
-average walks against the average by the oscillator walk over the difference
-of the skews and by the frequency error times that difference.
+common phase should not. t_random measures the step in another way,
+described below.
+
+Common phase step in t_random
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every subcarrier carries its own channel phase. The local oscillator's phase
+noise is added after the skew, so subcarrier k at aligned word m carries the
+oscillator phase of symbol 4m - d_k, and a change of NCO frequency by df
+turns it against subcarrier j by 2 pi df (d_k - d_j) T. A skew change
+therefore moves a subcarrier's own channel phase by the oscillator walk over
+the skew difference (114 LSB rms for 58 symbols at 150 kHz) and by the NCO
+frequency times that difference. No design can follow this on a subcarrier
+whose skew it does not use for the common phase, so a comparison with one
+fixed subcarrier's channel phase measures the channel whenever that
+subcarrier's skew changes or it stops carrying the common phase.
+
+What the invariant protects is the derotation of the subcarriers that the
+event leaves in place. A subcarrier is in place when it is enabled, has a
+weight in use that is not zero, and keeps its skew and its equalizer (no load,
+no change of ADAPT_MODE) from the start of the 64-word window before the
+event to the end of the measurement. For each word the testbench takes every
+subcarrier's deviation, the common phase of the ports' probes against that
+subcarrier's channel phase less the NCO phase of the same symbol, averaged over
+the lanes modulo a quarter turn. The offsets are left out, so offset tracking
+after the event cannot hide a step. The step is the mean over the subcarriers
+in place, weighted by their weights in use at the start of the event, of the
+change of their 64-word circular mean deviation (taken modulo a quarter turn,
+because the deviation of a single word spreads by a few hundred LSB at the
+lowest Es/N0), from the window before the event to
+the window that ends one interval after the last ramp (as in the common phase
+step check).
+
+The common phase follows the reference, whose offset is frozen, and the other
+offsets track it. A change df of the NCO frequency word (2^-24 turn per
+symbol) between the two windows therefore turns subcarrier k against the
+common phase by df (d_k - d_r) / 4096 LSB, where d_r is the skew of the
+reference at the measurement. This term is subtracted before the step is
+taken. In the traces it matched the turn between two subcarriers 40 symbols
+apart within 15% (235 LSB seen against 273 predicted, seed 20 at
+NUM_SC = 2). An event over which this term reaches 128 LSB for a subcarrier
+that is measured is not measured, because a turn of that size cannot be
+told apart from the quarter-turn ambiguity of the windows. Such events come
+in the first thousand words after lock, while the frequency moves by several
+MHz (4.3 MHz over 250 words in seed 1 at NUM_SC = 8). A commit that changes a skew, an enable, a load or a mode starts
+an event as well, so the window before it holds no word of the new
+configuration.
+
+Where no subcarrier stays in place, the rows of the specification's table of
+cases (section Restore requests) give the continuity:
+
+=====================================  ================================================================
+Case                                   Measured against
+=====================================  ================================================================
+Mass skew change, or a reference      the reference of the start of the event, through its own skew
+whose weight alone drops               change, when it stays enabled and not failed with its equalizer
+Common phase held while every          the restored reference at the measurement, once it is weighted
+carrier restored                       and not failed, against the mean of its deviation over the window
+                                       that re-initialized its offset (16 words ending 5 words before its
+                                       offset changed), because the held value over that window is what
+                                       the offset took up
+=====================================  ================================================================
+
+An event that fits none of these is counted and reported as not measured.
+The limit of 64 LSB is a tracking figure, so an event whose windows hold a
+word on which the frequency loop was unlocked is counted and reported apart
+and not measured. Before lock the residual frequency turns every subcarrier
+against the others by the residual times the skew difference (13 LSB per
+symbol of skew difference at 5 MHz).
+
+Two deliberate test bugs show that the check can fail. Each is planted in a
+copy of the RTL and run with ``+TEST=t_random +ONLY_STEP_ERRORS
++STOP_ON_ERROR``. ``+ONLY_STEP_ERRORS`` drops the errors of every other check,
+so the scoreboard and the model comparison, which see both faults at once,
+cannot stand in for this check.
+
+==========================================  ==================================================================
+Planted fault                               Behaviour it must show at the probes
+==========================================  ==================================================================
+Re-initialized offset off by 96 LSB         the offset probe of a subcarrier that becomes TRACKING from
+                                            RESTORING changes in clock B + 5 to the specified value plus 96,
+                                            modulo 4096, and the refinement and tracking rules are unchanged
+Handover without the handover rule          at a boundary that changes the reference, the new reference's
+                                            offset probe changes in clock B + 5 to the offset of the old
+                                            reference instead of keeping its value
+==========================================  ==================================================================
+
+The first fault moves the common phase only where a re-initialized offset
+carries it, which is the held case above, because a subcarrier re-initialized
+beside others is refined from its own interval before it has weight. Seed 5
+at NUM_SC = 8 measures the held case after its commit (word 8,770, 7 LSB),
+so it must fail there by about 96 LSB. The second moves the common phase by
+the difference of the two offsets as the new reference's weight ramps in,
+and seed 1 at NUM_SC = 8 hands over from subcarrier 7 to 4 at word 5,300,
+whose offsets differ by 422 LSB. Neither fault has been planted yet, so
+neither run has been made.
 
 Skew and slip results
 ---------------------
@@ -338,18 +438,115 @@ Test               NUM_SC = 8
 =================  =========================================
 t_commit_skew      passes, largest step 34 LSB
 t_skew_reference   passes, largest step 13 LSB
-t_random           fails, step of 91 LSB after the commit that
-                   changes every skew
+t_random           fails, largest step 107 LSB in
+                   ``make random-seeds`` (see below)
 t_apb              passes, largest step 22 LSB
 t_slip_one         passes
 =================  =========================================
 
-t_random changes the skew of every subcarrier in one commit. It fails at
-NUM_SC = 8 with a step of 91 LSB and at NUM_SC = 2 with 437 LSB. Its random
-lock settings can keep the frequency loop from locking, and the cause of the
-step was not found. At NUM_SC = 2 t_fo_wander also fails on its run at
-40 MHz (1.386 MHz rms, 0.472 MHz rms at -75 MHz), because the detector
-averages over two subcarriers only.
+The step of 91 LSB that t_random showed before came from its comparison and
+its configuration, not from the design. It was traced word by word on the
+model with the configuration drawn then (enables 0x36 and then 0x2f, commit
+on word 8,448). The commit changed the skew of every weighted subcarrier and
+was a mass skew change with subcarrier 1 as the reference, and the reference
+moved to subcarrier 0 at word 8,576.
+
+* The loop was unlocked until word 8,900, because the drawn LOCK_BAND of
+  1,895 lay below the legal lower bound of 2,658 for its LOCK_COUNT of 542.
+  The channel phase less the NCO phase turned by 25 to 126 LSB per word
+  (3 to 14 MHz), and single words deviated by up to 400 LSB.
+* The compared channel phase, that of subcarrier 1, jumped by 14 LSB beyond
+  its frequency slope at its own skew change (55 to 20 symbols).
+* The baseline was taken at the first weight change, 48 words after the
+  commit, so its window straddled the skew change and the gap of the
+  compared subcarrier.
+* The design's part is the change of the derotation error of the
+  subcarriers that carried the common phase through the event. The
+  reference's derotation error moved from 35 to -3 LSB (-38 LSB) between the
+  windows before the commit and before the handover, and that of the new
+  reference moved 12 LSB from the handover to the measurement. Both are
+  within pi/32. After the handover subcarrier 1 walked against the new
+  reference with the unlocked loop, and the design's offset tracking moved
+  its offset by -147 LSB over the next 600 words.
+
+The measurement was therefore changed as described in `Common phase step in
+t_random`_, and the test now draws every field from its legal range.
+``make random-seeds`` runs it over seeds 1 to 20 at NUM_SC = 8 and 2, each
+size built once, the seeds JOBS at a time, outside ``make ci``. Its table is
+below. Step is the largest measured step in LSB, Events the drops, restores,
+handovers and commits seen, Unmeasured the events without a rule, before
+lock and with the NCO frequency moving, and Locked words the words with
+frequency lock in each half.
+
+======  ====  =======  ========  ======  ==========  ===========
+NUM_SC  Seed  Verdict  Step      Events  Unmeasured  Locked words
+======  ====  =======  ========  ======  ==========  ===========
+8       1     failed   107       7       1/3/1       3095/5700
+8       2     passed   21        5       0/0/0       7539/8192
+8       3     passed   27        16      0/4/0       5426/8192
+8       4     passed   29        2       0/1/0       7148/8192
+8       5     passed   17        21      0/0/0       7978/8192
+8       6     passed   36        5       0/2/0       6394/8192
+8       7     passed   10        1       0/0/0       6527/8192
+8       8     passed   15        1       0/0/0       7491/8192
+8       9     passed   8         3       1/0/0       7253/4649
+8       10    passed   14        3       0/0/0       6698/8192
+8       11    passed   1         1       0/0/0       6570/8192
+8       12    passed   0         0       0/0/0       6375/8192
+8       13    failed   72        5       0/0/0       6687/8192
+8       14    passed   36        22      1/1/0       7375/4576
+8       15    passed   1         1       0/0/0       6451/8192
+8       16    passed   6         1       0/0/0       5909/8192
+8       17    failed   0         0       0/0/0       3434/8181
+8       18    passed   40        20      0/0/0       6709/8192
+8       19    failed   65        20      0/2/0       7653/8192
+8       20    passed   18        1       0/0/0       7223/8192
+2       1     passed   0         0       0/0/0       5580/8192
+2       2     failed   0         0       0/0/0       3116/8181
+2       3     passed   44        1       0/0/0       7460/8192
+2       4     passed   33        16      0/0/0       7282/8192
+2       5     passed   8         4       1/0/0       7436/8192
+2       6     passed   21        18      0/3/0       6678/8192
+2       7     passed   25        7       4/0/0       6544/7887
+2       8     failed   84        15      0/2/0       7236/8192
+2       9     passed   2         2       0/0/0       6364/8192
+2       10    passed   36        18      0/1/0       7684/8192
+2       11    passed   0         1       1/0/0       7071/4450
+2       12    passed   0         0       0/0/0       6245/4179
+2       13    passed   9         1       0/0/0       7025/8192
+2       14    passed   8         1       0/0/0       7596/8192
+2       15    passed   0         0       0/0/0       3365/7852
+2       16    passed   34        1       0/0/0       5745/8192
+2       17    passed   3         2       1/0/0       6921/3171
+2       18    passed   17        3       0/0/0       7235/8192
+2       19    passed   0         0       0/0/0       6843/8192
+2       20    passed   56        13      0/1/1       7356/8192
+======  ====  =======  ========  ======  ==========  ===========
+
+Seed 1 at NUM_SC = 8 measures 107 and 100 LSB at words 6,002 and 6,440, in
+the 1,500 words after lock (word 5,100), against subcarrier 7 alone (skew 9),
+while the reference is subcarrier 4 (skew 62). The NCO frequency was still
+moving by 4.3 MHz over 250 words, an event at word 5,441 was not measured
+for that reason, and the reference's weight dropped to zero for one vector
+at word 5,856, which moves the common phase onto subcarrier 7 with its
+tracked offset. Whether that move is a design step or the oscillator walk
+over 53 symbols (up to 69 LSB rms between two 64-word means) was not
+settled in two further attempts (a chain of references through the
+handovers, and circular means). Seeds 13 and 19 at NUM_SC = 8 (72 and
+65 LSB) and seed 8 at NUM_SC = 2 (84 LSB) fail in the same way with a
+single subcarrier in place or the reference alone.
+
+Seed 17 at NUM_SC = 8 and seed 2 at NUM_SC = 2 fail the bit-exact
+comparison. Every enabled subcarrier was failed at the commit, the commit
+enabled a new one and set a new PREF_REF, the reference moved to the newly
+enabled (restoring) subcarrier while the common phase held, and lock set at
+the commit. At the first re-initialization after that the RTL's offsets
+differ from the model's (seed 17: subcarrier 3, 457 against 503 at aligned
+word 8,523; seed 2: subcarriers 0 and 1, 296 and 3,740 against 53 and 3,516
+at aligned word 8,525). The held common phase turned against the channel by
+about 110 LSB per word there, so a window one or two words apart gives these
+differences. The interval positions of the RTL are not probed, so which side
+departs from the specification is open.
 
 Continuity, gap and frequency results
 -------------------------------------

@@ -893,19 +893,24 @@ package mh_tb_pkg;
       end
     endfunction
 
-    // mean of one subcarrier's deviation over the words up to `last`, at least half of them valid
+    // Circular mean of one subcarrier's deviation modulo a quarter turn over the words up to
+    // `last`, at least half of them valid. The deviation of one word spreads by a few hundred LSB
+    // at the lowest Es/N0, so a mean unwrapped against one of the words can fold near the
+    // quarter-turn boundary.
     function bit sc_window_mean(int sc, int last, int count, output int mean);
-      int sum = 0;
+      real sum_cos = 0.0;
+      real sum_sin = 0.0;
+      real angle;
       int found = 0;
-      int anchor = 0;
       for (int n = last - count + 1; n <= last; n++) begin
         if (n < 0 || n <= last - RING || !sc_deviation_valid[n%RING][sc]) continue;
-        if (found == 0) anchor = sc_deviation[n%RING][sc];
-        sum += quarter_distance(sc_deviation[n%RING][sc] - anchor);
+        angle = TWO_PI * real'(sc_deviation[n%RING][sc]) / real'(QUARTER_TURN);
+        sum_cos += $cos(angle);
+        sum_sin += $sin(angle);
         found++;
       end
       if (2 * found < count) return 0;
-      mean = quarter_distance(anchor + sum / found);
+      mean = quarter_distance(int'($floor($atan2(sum_sin, sum_cos) / TWO_PI * real'(QUARTER_TURN) + 0.5)));
       return 1;
     endfunction
 
