@@ -421,9 +421,10 @@ beside others is refined from its own interval before it has weight. Seed 5
 at NUM_SC = 8 measures the held case after its commit (word 8,770, 7 LSB),
 so it must fail there by about 96 LSB. The second moves the common phase by
 the difference of the two offsets as the new reference's weight ramps in,
-and seed 1 at NUM_SC = 8 hands over from subcarrier 7 to 4 at word 5,300,
-whose offsets differ by 422 LSB. Neither fault has been planted yet, so
-neither run has been made.
+which the check sees in any measured event that holds a handover between
+subcarriers with different offsets. Neither fault has been planted yet, so
+neither run has been made, and the seed that shows the second was not
+picked.
 
 Skew and slip results
 ---------------------
