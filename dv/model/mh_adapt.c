@@ -17,6 +17,7 @@
 #define STATS_CLOCK 12
 #define LOCK_WORD 18
 #define RESEED_WAIT 48
+#define RECENT_DEROTATION 32
 #define LEAK_OFFSET 4
 
 enum { MODE_FROZEN, MODE_CMA, MODE_DD, MODE_AUTO };
@@ -52,6 +53,7 @@ typedef struct {
   int align;
   int align_start;
   int align_end;
+  int derotated;
   int alpha;
   int degenerate;
   int checked_clock;
@@ -92,6 +94,7 @@ void mh_adapt_reset(void)
     s->clock = -1;
     s->last_load = -1000;
     s->checked_clock = -1000;
+    s->derotated = -1000;
     s->align = ALIGN_IDLE;
   }
 }
@@ -375,14 +378,17 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
       new_im[k] = mh_sat(mh_round(im * c - re * sn, 10), STATE_W);
     }
     s->align = ALIGN_IDLE;
+    s->derotated = t;
     s->restore_next = 1;
   }
 
   /* interval boundary */
   if (boundary) {
     int start_align = 0;
-    int good = word_at(s, t - LOCK_WORD)->locked && s->count == INTERVAL &&
-               mh_asr(s->dispersion, 11) < now->cma_threshold;
+    int locked = word_at(s, t - LOCK_WORD)->locked;
+    int locked_before = word_at(s, t - INTERVAL - LOCK_WORD)->locked;
+    int recent = t - s->derotated <= RECENT_DEROTATION;
+    int good = locked && s->count == INTERVAL && mh_asr(s->dispersion, 11) < now->cma_threshold;
 
     if (s->degenerate && now->mode != MODE_FROZEN && !align_busy &&
         s->last_load < s->checked_clock && s->checked_clock > t - INTERVAL) {
@@ -396,7 +402,8 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
       }
     }
 
-    if (s->align == ALIGN_WAITING && t >= s->align_start)
+    /* the wait after a re-seed ends only with lock at this boundary and the one before */
+    if (s->align == ALIGN_WAITING && t >= s->align_start && locked && locked_before)
       start_align = 1;
     if (now->mode == MODE_AUTO && !s->dd_phase) {
       int needed = now->cma_intervals ? now->cma_intervals : 1;
@@ -405,7 +412,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
         s->dd_phase = 1;
         s->good_count = 0;
         s->restore_next = 1;
-        if (!held && s->align != ALIGN_WAITING && !reseed)
+        if (!held && s->align != ALIGN_WAITING && !reseed && !recent)
           start_align = 1;
       }
     } else if (now->mode == MODE_AUTO && s->dd_phase && failed_at(s, t)) {
@@ -450,6 +457,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
     s->dd_phase = 0;
     s->good_count = 0;
     s->align = ALIGN_IDLE;
+    s->derotated = -1000;
     s->reseed_pulse = 0;
     s->last_load = t;
     s->restore_next = t > 1;

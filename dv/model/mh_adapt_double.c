@@ -13,6 +13,7 @@
 #define STATS_CLOCK 12
 #define LOCK_WORD 18
 #define RESEED_WAIT 48
+#define RECENT_DEROTATION 32
 #define LEAK_OFFSET 4
 #define STATE_FRAC 18
 #define STATE_LIMIT 2.0
@@ -42,6 +43,7 @@ typedef struct {
   int align;
   int align_start;
   int align_end;
+  int derotated;
   double alpha;
   int degenerate;
   int checked_clock;
@@ -76,6 +78,7 @@ void mh_dadapt_reset(const mh_cfg_t *cfg)
     for (int c = 0; c < MH_NUM_COEF; c++)
       s->h[c] = (cfg->coef_re[sc][c] + I * cfg->coef_im[sc][c]) / 1024.0;
     s->checked_clock = -1000;
+    s->derotated = -1000;
     s->align = ALIGN_IDLE;
   }
 }
@@ -220,12 +223,16 @@ void mh_dadapt_clock(int t, int sc, int failed)
     for (int c = 2 * MH_NUM_TAPS; c < MH_NUM_COEF; c++)
       next[c] = clamp_complex(s->h[c] * cexp(-2.0 * M_PI * I * s->alpha), STATE_LIMIT);
     s->align = ALIGN_IDLE;
+    s->derotated = t;
     s->restore_next = 1;
   }
 
   if (boundary) {
     int start_align = 0;
-    int good = t >= LOCK_WORD && locked_ring[mh_mod(t - LOCK_WORD, WORD_RING)] && s->count == INTERVAL && s->dispersion / 2048.0 < dcfg.cma_threshold;
+    int locked = t >= LOCK_WORD && locked_ring[mh_mod(t - LOCK_WORD, WORD_RING)];
+    int locked_before = t >= INTERVAL + LOCK_WORD && locked_ring[mh_mod(t - INTERVAL - LOCK_WORD, WORD_RING)];
+    int recent = t - s->derotated <= RECENT_DEROTATION;
+    int good = locked && s->count == INTERVAL && s->dispersion / 2048.0 < dcfg.cma_threshold;
 
     if (s->degenerate && mode != MODE_FROZEN && !align_busy && s->checked_clock > t - INTERVAL) {
       reseed = 1;
@@ -235,7 +242,8 @@ void mh_dadapt_clock(int t, int sc, int failed)
       }
     }
 
-    if (s->align == ALIGN_WAITING && t >= s->align_start)
+    /* the wait after a re-seed ends only with lock at this boundary and the one before */
+    if (s->align == ALIGN_WAITING && t >= s->align_start && locked && locked_before)
       start_align = 1;
     if (mode == MODE_AUTO && !s->dd_phase) {
       int needed = dcfg.cma_intervals ? dcfg.cma_intervals : 1;
@@ -244,7 +252,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
         s->dd_phase = 1;
         s->good_count = 0;
         s->restore_next = 1;
-        if (!held && s->align != ALIGN_WAITING && !reseed)
+        if (!held && s->align != ALIGN_WAITING && !reseed && !recent)
           start_align = 1;
       }
     } else if (mode == MODE_AUTO && s->dd_phase && failed) {
