@@ -1,5 +1,5 @@
 ADAPT_TESTS := t_regs t_cma t_auto_switch t_dd_offset t_degenerate t_leakage t_coef_load_adapt \
-               t_resets_adapt t_resets_degenerate t_adapt_delay t_reference_late t_reseed_wait
+               t_resets_adapt t_resets_degenerate t_adapt_delay t_reference_late t_reseed_wait t_reseed_unlocked
 
 TESTS += $(ADAPT_TESTS)
 TB_C_SRCS += dv/tb/mh_tb_regs_dpi.c

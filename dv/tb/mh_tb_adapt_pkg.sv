@@ -241,31 +241,36 @@ package mh_tb_adapt_pkg;
       end
     endtask
 
-    // Crosstalk of the adapted equalizer against the channel's Jones matrix
-    // [[cos(t) e^(j p), -sin(t)], [sin(t), cos(t) e^(-j p)]], whichever output order fits better.
-    task check_separation(string label, real pol_theta, real pol_phi, real limit);
+    // Gains of the adapted equalizer through the channel's Jones matrix
+    // [[cos(t) e^(j p), -sin(t)], [sin(t), cos(t) e^(-j p)]], output by input.
+    task read_gains(int sc, real pol_theta, real pol_phi, output real g_re[4], output real g_im[4]);
       real sum_re[NUM_ROWS];
       real sum_im[NUM_ROWS];
       bit [31:0] taps[NUM_COEF];
       real j_re[4];
       real j_im[4];
+      j_re = '{$cos(pol_theta) * $cos(pol_phi), -$sin(pol_theta), $sin(pol_theta), $cos(pol_theta) * $cos(pol_phi)};
+      j_im = '{$cos(pol_theta) * $sin(pol_phi), 0.0, 0.0, -$cos(pol_theta) * $sin(pol_phi)};
+      read_row_sums(sc, sum_re, sum_im, taps);
+      for (int out = 0; out < 2; out++)
+        for (int in = 0; in < 2; in++) begin
+          g_re[out*2+in] = 0.0;
+          g_im[out*2+in] = 0.0;
+          for (int k = 0; k < 2; k++) begin
+            g_re[out*2+in] += sum_re[out*2+k] * j_re[k*2+in] - sum_im[out*2+k] * j_im[k*2+in];
+            g_im[out*2+in] += sum_re[out*2+k] * j_im[k*2+in] + sum_im[out*2+k] * j_re[k*2+in];
+          end
+        end
+    endtask
+
+    // crosstalk against the channel, whichever output order fits better
+    task check_separation(string label, real pol_theta, real pol_phi, real limit);
       real g_re[4];
       real g_im[4];
       real power[4];
       real ratio;
-      j_re = '{$cos(pol_theta) * $cos(pol_phi), -$sin(pol_theta), $sin(pol_theta), $cos(pol_theta) * $cos(pol_phi)};
-      j_im = '{$cos(pol_theta) * $sin(pol_phi), 0.0, 0.0, -$cos(pol_theta) * $sin(pol_phi)};
       for (int sc = 0; sc < env.num_sc; sc++) begin
-        read_row_sums(sc, sum_re, sum_im, taps);
-        for (int out = 0; out < 2; out++)
-          for (int in = 0; in < 2; in++) begin
-            g_re[out*2+in] = 0.0;
-            g_im[out*2+in] = 0.0;
-            for (int k = 0; k < 2; k++) begin
-              g_re[out*2+in] += sum_re[out*2+k] * j_re[k*2+in] - sum_im[out*2+k] * j_im[k*2+in];
-              g_im[out*2+in] += sum_re[out*2+k] * j_im[k*2+in] + sum_im[out*2+k] * j_re[k*2+in];
-            end
-          end
+        read_gains(sc, pol_theta, pol_phi, g_re, g_im);
         foreach (power[k]) power[k] = g_re[k] * g_re[k] + g_im[k] * g_im[k];
         ratio = (power[1] + power[2]) / (power[0] + power[3] + 1e-9);
         if (ratio > 1.0) ratio = (power[0] + power[3]) / (power[1] + power[2] + 1e-9);
@@ -273,6 +278,31 @@ package mh_tb_adapt_pkg;
                            power[0], power[1], power[2], power[3]));
         if (ratio > limit) env.error($sformatf("%s: sc %0d crosstalk %0.3f above %0.3f", label, sc, ratio, limit));
       end
+    endtask
+
+    // Phase of output Y against output X through the channel, in degrees. The decisions of 16QAM
+    // cannot tell a quarter turn, so the phase is folded into -45 to 45 degrees.
+    task read_row_phase(int sc, real pol_theta, real pol_phi, output real degrees);
+      real g_re[4];
+      real g_im[4];
+      int x;
+      int y;
+      real phase;
+      read_gains(sc, pol_theta, pol_phi, g_re, g_im);
+      x = g_re[0] ** 2 + g_im[0] ** 2 >= g_re[1] ** 2 + g_im[1] ** 2 ? 0 : 1;
+      y = g_re[3] ** 2 + g_im[3] ** 2 >= g_re[2] ** 2 + g_im[2] ** 2 ? 3 : 2;
+      phase = $atan2(g_im[y] * g_re[x] - g_re[y] * g_im[x], g_re[y] * g_re[x] + g_im[y] * g_im[x]);
+      while (phase > TWO_PI / 8.0) phase -= TWO_PI / 4.0;
+      while (phase <= -TWO_PI / 8.0) phase += TWO_PI / 4.0;
+      degrees = phase * 360.0 / TWO_PI;
+    endtask
+
+    task check_row_phase(string label, int sc, real pol_theta, real pol_phi, real limit);
+      real degrees;
+      read_row_phase(sc, pol_theta, pol_phi, degrees);
+      env.note($sformatf("%s: sc %0d output Y %0.1f degrees from output X", label, sc, degrees));
+      if (degrees > limit || degrees < -limit)
+        env.error($sformatf("%s: sc %0d rows %0.1f degrees apart, at most %0.1f allowed", label, sc, degrees, limit));
     endtask
 
     task read_state(int sc, output int mode, output bit acquiring, output bit tracking);
@@ -306,6 +336,32 @@ package mh_tb_adapt_pkg;
         write_coef(sc, ROW_YY, tap, coef_re[ROW_XY*NUM_TAPS+tap], coef_im[ROW_XY*NUM_TAPS+tap]);
       end
     endtask
+
+    // rows XX and XY invert the channel turned by an angle, and rows YX and YY copy them
+    task write_turned_degenerate_taps(int sc, real angle);
+      int coef_re[NUM_COEF];
+      int coef_im[NUM_COEF];
+      int re;
+      int im;
+      mh_chan_taps(sc, coef_re, coef_im);
+      for (int row = ROW_XX; row <= ROW_XY; row++)
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          re = int'(coef_re[row*NUM_TAPS+tap] * $cos(angle) - coef_im[row*NUM_TAPS+tap] * $sin(angle));
+          im = int'(coef_re[row*NUM_TAPS+tap] * $sin(angle) + coef_im[row*NUM_TAPS+tap] * $cos(angle));
+          write_coef(sc, row, tap, re, im);
+          write_coef(sc, row + ROW_YX, tap, re, im);
+        end
+    endtask
+
+    // rows YX and YY of the model's state changed at the end of clock t
+    function bit rows_moved(int sc, int t);
+      for (int row = ROW_YX; row <= ROW_YY; row++)
+        for (int tap = 0; tap < NUM_TAPS; tap++)
+          if (mh_adapt_probe("adapt_state_re", t - 1, sc, row, tap) != mh_adapt_probe("adapt_state_re", t - 2, sc, row, tap) ||
+              mh_adapt_probe("adapt_state_im", t - 1, sc, row, tap) != mh_adapt_probe("adapt_state_im", t - 2, sc, row, tap))
+            return 1;
+      return 0;
+    endfunction
 
     // The degenerate rule of the specification on the coefficients that mh_eq uses for a word, taken from the
     // model, which the bound probe holds equal to the design in every clock.
@@ -1615,6 +1671,137 @@ package mh_tb_adapt_pkg;
 
   // A degenerate load in automatic mode is re-seeded in the CMA phase, and the automatic change to
   // DD-LMS that follows inside the wait must not start the row alignment before the wait ends.
+  // Every subcarrier in configured CMA at +100 MHz, one of them loaded degenerate at the datapath reset, so
+  // that it is re-seeded long before the frequency loop locks. The alignment must wait for lock at two
+  // boundaries in a row, and the rows it leaves must stay aligned under the later DD-LMS.
+  class t_reseed_unlocked extends mh_adapt_test;
+    localparam int VICTIM = 1;
+    localparam int MODEL_BEHIND = 2;
+    localparam int LOCK_BEHIND = 18;
+    localparam int RESEED_WAIT_CLOCKS = 48;
+    localparam int ALIGN_CLOCKS = 32;
+    localparam int FOLLOW_WORDS = 9000;
+    localparam int DD_SETTLE_WORDS = 2000;
+    localparam real THETA = 0.6;
+    localparam real PHI = 0.3;
+    localparam real LOAD_TURN = 0.3;
+    localparam real PHASE_LIMIT = 10.0;
+    localparam real BER_LIMIT = 1e-2;
+    localparam real BER_RATIO = 4.0;
+
+    function new(mh_env env);
+      super.new(env, "t_reseed_unlocked");
+      min_sc = 2;
+    endfunction
+
+    function string list_text(int values[$]);
+      string text = "";
+      foreach (values[k]) text = {text, $sformatf(" %0d", values[k])};
+      return text;
+    endfunction
+
+    // the model's victim from the datapath reset to the end of the alignment that follows its re-seed
+    task follow_reseed();
+      int boundary = -1;
+      int start = -1;
+      int first_lock = -1;
+      int restores[$];
+      int expected[$];
+      bit moved[int];
+      bit locked[int];
+      bit adapted = 0;
+      int t;
+      while (env.word < FOLLOW_WORDS) begin
+        watch(1);
+        t = env.word - MODEL_BEHIND;
+        if (t < 2) continue;
+        if (boundary < 0 && mh_adapt_probe("adapt_reseeds", t - 1, VICTIM, 0, 0) != 0) boundary = t - 1;
+        if (mh_adapt_restore(t, VICTIM) > 0) restores.push_back(t);
+        moved[t] = rows_moved(VICTIM, t);
+        if (t % ADAPT_INTERVAL_WORDS != ADAPT_INTERVAL_WORDS - 1) continue;
+
+        // wait end as the lock flags of the boundaries give it
+        locked[t] = mh_model_probe("locked", t - LOCK_BEHIND, 0, 0, 0) != 0;
+        if (first_lock < 0 && locked[t]) first_lock = t;
+        if (start < 0 && boundary >= 0 && t >= boundary + RESEED_WAIT_CLOCKS && locked[t] &&
+            locked.exists(t - ADAPT_INTERVAL_WORDS) && locked[t - ADAPT_INTERVAL_WORDS])
+          start = t;
+        if (start >= 0 && t > start + ALIGN_CLOCKS) break;
+      end
+      env.note($sformatf("re-seed boundary %0d, first boundary in lock %0d, alignment from %0d, restores in%s", boundary,
+                         first_lock, start, list_text(restores)));
+      if (boundary < 0) begin
+        env.error($sformatf("sc %0d never re-seeded from the degenerate load", VICTIM));
+        return;
+      end
+      if (start < 0) begin
+        env.error($sformatf("no two boundaries in lock after the re-seed at %0d by word %0d", boundary, FOLLOW_WORDS));
+        return;
+      end
+      if (start == boundary + RESEED_WAIT_CLOCKS)
+        env.error($sformatf("locked at boundary %0d already, the case needs the loop unlocked there",
+                            boundary + RESEED_WAIT_CLOCKS));
+
+      // only the re-seed and the derotation restore, and that one at the end of the alignment
+      foreach (restores[k])
+        if (restores[k] > boundary) expected.push_back(restores[k]);
+      if (expected != '{boundary + 1, start + ALIGN_CLOCKS + 1})
+        env.error($sformatf("restores after the re-seed in%s, expected in %0d %0d", list_text(expected), boundary + 1,
+                            start + ALIGN_CLOCKS + 1));
+
+      // CMA adapts rows YX and YY through the wait, then the alignment holds and derotates them
+      for (t = boundary + RESEED_WAIT_CLOCKS + 1; t <= start; t++) adapted |= moved[t];
+      if (!adapted) env.error($sformatf("rows YX and YY held in clocks %0d to %0d of the wait", boundary + 49, start));
+      for (t = start + 1; t < start + ALIGN_CLOCKS; t++)
+        if (moved[t]) begin
+          env.error($sformatf("rows YX and YY changed in clock %0d of the alignment", t));
+          break;
+        end
+      if (!moved[start + ALIGN_CLOCKS])
+        env.error($sformatf("rows YX and YY not derotated at the end of clock %0d", start + ALIGN_CLOCKS));
+    endtask
+
+    task body();
+      real ber[NUM_SC_MAX];
+      real others = 0.0;
+      int reseeds;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 100e6);
+      mh_chan_set("pol_theta", THETA);
+      mh_chan_set("pol_phi", PHI);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      program_channel_taps();
+      write_turned_degenerate_taps(VICTIM, LOAD_TURN);
+      set_all_modes(int'(MODE_CMA));
+      release_datapath();
+      follow_reseed();
+      acquire();
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        read_reseeds(sc, reseeds);
+        if ((sc == VICTIM) != (reseeds != 0)) env.error($sformatf("sc %0d: %0d re-seeds in CMA", sc, reseeds));
+      end
+
+      // DD-LMS commit, which starts no alignment
+      set_all_modes(int'(MODE_DD));
+      commit(8'h0);
+      watch(DD_SETTLE_WORDS);
+      start_score();
+      run_scored(words - env.word - 200);
+      check_ber("in DD-LMS", BER_LIMIT);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        ber[sc] = bit_error_rate(sc);
+        if (sc != VICTIM) others += ber[sc] / (env.num_sc - 1);
+      end
+      if (ber[VICTIM] > BER_RATIO * others + 1e-4)
+        env.error($sformatf("sc %0d BER %0.2e against %0.2e on the others", VICTIM, ber[VICTIM], others));
+      check_separation("in DD-LMS", THETA, PHI, 0.05);
+      for (int sc = 0; sc < env.num_sc; sc++) check_row_phase("in DD-LMS", sc, THETA, PHI, PHASE_LIMIT);
+      clocks(words - env.word);
+      check_state();
+    endtask
+  endclass
+
   class t_reseed_wait extends mh_adapt_test;
     localparam int VICTIM = 2;
     localparam int WATCH_CLOCKS = 160;
@@ -1627,22 +1814,16 @@ package mh_tb_adapt_pkg;
     localparam int BOUNDARY_BEHIND = 40;
     localparam int DECISION_CLOCK = 31;
     localparam int CANCEL_LEADS[2] = '{49, 17};
+    localparam int LATE_INTERVALS = 7;
+    localparam int LATE_THRESHOLD = 'h1000;
+    localparam real LOAD_TURN = 0.3;
+    localparam real THETA = 0.6;
+    localparam real PHI = 0.3;
+    localparam real PHASE_LIMIT = 10.0;
 
     function new(mh_env env);
       super.new(env, "t_reseed_wait");
       min_sc = 3;
-    endfunction
-
-    // rows YX and YY of the model's state changed at the end of clock t
-    function bit rows_moved(int t);
-      for (int row = ROW_YX; row <= ROW_YY; row++)
-        for (int tap = 0; tap < NUM_TAPS; tap++)
-          if (mh_adapt_probe("adapt_state_re", t - 1, VICTIM, row, tap) !=
-                  mh_adapt_probe("adapt_state_re", t - 2, VICTIM, row, tap) ||
-              mh_adapt_probe("adapt_state_im", t - 1, VICTIM, row, tap) !=
-                  mh_adapt_probe("adapt_state_im", t - 2, VICTIM, row, tap))
-            return 1;
-      return 0;
     endfunction
 
     // The offset must hold from the re-seed until the first decision that can clear the request of
@@ -1722,7 +1903,7 @@ package mh_tb_adapt_pkg;
         t = env.word - MODEL_BEHIND;
         if (t <= commit_word) continue;
         if (mh_adapt_restore(t, VICTIM) > 0) restores.push_back(t);
-        moved[t] = rows_moved(t);
+        moved[t] = rows_moved(VICTIM, t);
         acquiring[t] = mh_adapt_probe("adapt_acquiring", t - 1, VICTIM, 0, 0) != 0;
         if (switch_boundary < 0 && t > commit_word + 2 && mh_adapt_probe("adapt_mode", t - 1, VICTIM, 0, 0) == int'(MODE_DD))
           switch_boundary = t - 1;
@@ -1772,6 +1953,70 @@ package mh_tb_adapt_pkg;
         end
     endtask
 
+    // The load is turned, so the alignment after the re-seed derotates by a clear angle. With seven good
+    // intervals from the load the change to DD-LMS falls on B + 96, 16 clocks after that derotation, where
+    // it must start no alignment of its own. One would measure words from before the derotation.
+    task run_derotated_case();
+      string label = "change to DD-LMS 16 clocks after the derotation";
+      int commit_word;
+      int boundary;
+      int derotation;
+      int switch_boundary = -1;
+      int reseeds_before;
+      int reseeds_after;
+      int restores[$];
+      int expected[$];
+      bit moved[int];
+      bit updated = 0;
+      int t;
+      // At 18 dB the dispersion of an interval is near the reset CMA_THRESHOLD, so the threshold is
+      // raised to make every interval in lock good and to place the change exactly.
+      write(reg_addr_of("CMA_SWITCH"), (LATE_INTERVALS << 16) | LATE_THRESHOLD);
+      write_turned_degenerate_taps(VICTIM, LOAD_TURN);
+      read_reseeds(VICTIM, reseeds_before);
+      wait_superframe_clock(SUPERFRAME_CLOCKS / 2);
+      commit_word = env.word + SUPERFRAME_CLOCKS / 2;
+      boundary = commit_word + ADAPT_INTERVAL_WORDS - 1;
+      derotation = boundary + RESEED_WAIT_CLOCKS + ALIGN_CLOCKS;
+      request_commit(8'(1 << VICTIM));
+      while (env.word < derotation + 3 * ALIGN_CLOCKS + MODEL_BEHIND) begin
+        watch(1);
+        t = env.word - MODEL_BEHIND;
+        if (t <= commit_word) continue;
+        if (mh_adapt_restore(t, VICTIM) > 0) restores.push_back(t);
+        moved[t] = rows_moved(VICTIM, t);
+        if (switch_boundary < 0 && t > commit_word + 2 && mh_adapt_probe("adapt_mode", t - 1, VICTIM, 0, 0) == int'(MODE_DD))
+          switch_boundary = t - 1;
+      end
+      if (env.last_commit_word != commit_word)
+        env.error($sformatf("%s: load committed on word %0d, planned for word %0d", label, env.last_commit_word,
+                            commit_word));
+      read_reseeds(VICTIM, reseeds_after);
+      env.note($sformatf("%s: load on word %0d, re-seed boundary %0d, change to DD-LMS at %0d, restores in%s", label,
+                         commit_word, boundary, switch_boundary, list_text(restores)));
+      if (reseeds_after - reseeds_before != 1)
+        env.error($sformatf("%s: %0d re-seeds after the degenerate load, one expected", label,
+                            reseeds_after - reseeds_before));
+      if (switch_boundary != derotation + ADAPT_INTERVAL_WORDS) begin
+        env.error($sformatf("%s: change to DD-LMS at %0d, the case needs it at %0d", label, switch_boundary,
+                            derotation + ADAPT_INTERVAL_WORDS));
+        return;
+      end
+
+      // load, re-seed, derotation and change, and no second derotation
+      expected = '{commit_word + 2, boundary + 1, derotation + 1, switch_boundary + 1};
+      if (restores != expected)
+        env.error($sformatf("%s: restores in%s, expected in%s", label, list_text(restores), list_text(expected)));
+      if (!moved[derotation]) env.error($sformatf("%s: rows YX and YY not derotated at the end of clock %0d", label, derotation));
+      for (t = switch_boundary + 1; t < switch_boundary + ALIGN_CLOCKS; t++) updated |= moved[t];
+      if (!updated)
+        env.error($sformatf("%s: rows YX and YY held in clocks %0d to %0d after the change", label, switch_boundary + 1,
+                            switch_boundary + ALIGN_CLOCKS - 1));
+      write(reg_addr_of("CMA_SWITCH"), reset_of("CMA_SWITCH"));
+      watch(4 * SUPERFRAME_CLOCKS);
+      check_row_phase(label, VICTIM, THETA, PHI, PHASE_LIMIT);
+    endtask
+
     // model's view of the victim in every clock, recorded beside the commits of the cancel cases
     int record_restores[$];
     bit record_moved[int];
@@ -1786,7 +2031,7 @@ package mh_tb_adapt_pkg;
         t = env.word - MODEL_BEHIND;
         if (t < 2) continue;
         if (mh_adapt_restore(t, VICTIM) > 0) record_restores.push_back(t);
-        record_moved[t] = rows_moved(t);
+        record_moved[t] = rows_moved(VICTIM, t);
         record_acquiring[t] = mh_adapt_probe("adapt_acquiring", t - 1, VICTIM, 0, 0) != 0;
         record_reseeds[t] = mh_adapt_probe("adapt_reseeds", t - 1, VICTIM, 0, 0);
       end
@@ -1889,8 +2134,8 @@ package mh_tb_adapt_pkg;
     task body();
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("freq_offset_hz", 10e6);
-      mh_chan_set("pol_theta", 0.6);
-      mh_chan_set("pol_phi", 0.3);
+      mh_chan_set("pol_theta", THETA);
+      mh_chan_set("pol_phi", PHI);
       mh_chan_set("snr_db", 18.0);
       power_up();
       program_channel_taps();
@@ -1903,6 +2148,7 @@ package mh_tb_adapt_pkg;
         run_case(INTERVALS[k], DROP[k]);
         watch(4 * SUPERFRAME_CLOCKS);
       end
+      run_derotated_case();
       fork
         record();
       join_none
@@ -1935,6 +2181,7 @@ package mh_tb_adapt_pkg;
     t_adapt_delay adapt_delay;
     t_reference_late reference_late;
     t_reseed_wait reseed_wait;
+    t_reseed_unlocked reseed_unlocked;
     case (name)
       "t_regs": begin regs = new(env); return regs; end
       "t_cma": begin cma = new(env); return cma; end
@@ -1948,6 +2195,7 @@ package mh_tb_adapt_pkg;
       "t_adapt_delay": begin adapt_delay = new(env); return adapt_delay; end
       "t_reference_late": begin reference_late = new(env); return reference_late; end
       "t_reseed_wait": begin reseed_wait = new(env); return reseed_wait; end
+      "t_reseed_unlocked": begin reseed_unlocked = new(env); return reseed_unlocked; end
       default: return null;
     endcase
   endfunction
