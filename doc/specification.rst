@@ -350,8 +350,8 @@ phase, and it counts good intervals. At every boundary:
 * In the CMA phase, a good interval increments the count and any other
   interval clears it. When the count reaches CMA_INTERVALS (a value of 0
   acts as 1), the subcarrier changes to the DD-LMS phase, clears the count and
-  starts a row alignment at this boundary, except after a re-seed as
-  `Row alignment`_ describes.
+  starts a row alignment at this boundary, except shortly after a re-seed or
+  a derotation as `Row alignment`_ describes.
 * In the DD-LMS phase, the subcarrier returns to the CMA phase when mh_wavg
   reports it failed in the boundary clock.
 
@@ -364,11 +364,22 @@ Row alignment
 
 An alignment starts at a boundary, either at the automatic change to DD-LMS
 or at the end of the wait that follows a re-seed (see `Degenerate
-solution`_). An automatic change to DD-LMS at the boundary of a re-seed or
-while an alignment waits starts no alignment of its own, because the two
-intervals that it would measure still hold words of the degenerate rows. The
-alignment then starts at the end of the wait, whatever CMA_INTERVALS is. A
-start that falls while an alignment runs is dropped, and the running one
+solution`_). An automatic change to DD-LMS starts no alignment of its own in
+these cases:
+
+* at the boundary of a re-seed or while an alignment waits, because the two
+  intervals that it would measure still hold words of the degenerate rows.
+  The alignment then starts at the end of the wait, whatever CMA_INTERVALS
+  is.
+* at boundary D + 16 or D + 32 after a derotation at the end of boundary
+  clock D, because the rows were just aligned and the interval that ends at
+  D + 16 still holds 10 words equalized with the rows from before the
+  derotation. Measuring it would apply the old angle a second time. This
+  also holds when the subcarrier fell back to the CMA phase in between. A
+  load after the derotation ends this rule, and a change at D + 48 or later
+  starts its alignment as usual.
+
+A start that falls while an alignment runs is dropped, and the running one
 completes. With j the interval that ends at the boundary, the angle comes
 from the cross sums of interval j and of interval j - 1:
 
@@ -428,10 +439,10 @@ output and error, take the same update and stay identical, so CMA never
 leaves the solution by itself. A subcarrier is therefore checked and
 re-seeded under CMA as under DD-LMS, whether CMA is its configured mode or
 the CMA phase of automatic mode. The re-seed does not depend on the lock of
-the frequency loop, and neither does the wait or the alignment that follows
-it. A frozen subcarrier keeps its taps as software froze them. It is never
-re-seeded, and once the updates of the words before the commit of frozen
-have taken effect, its taps change only by loads.
+the frequency loop, but the alignment that follows it starts only in lock,
+as described below. A frozen subcarrier keeps its taps as software froze
+them. It is never re-seeded, and once the updates of the words before the
+commit of frozen have taken effect, its taps change only by loads.
 
 ==================  ===========================  ==================================
 Configured mode     Degenerate subcarrier        Waiting or running alignment
@@ -446,23 +457,40 @@ Automatic           re-seeded in either phase,   goes on, whatever the phase
                     the wait
 ==================  ===========================  ==================================
 
-After a re-seed at boundary B an alignment waits and starts at boundary
-B + 48, the third after the re-seed. The re-seeded rows are used from word
-B - 1 on, so the interval that ends at B + 16 still holds 10 words of the
-degenerate rows, and the two intervals that end at B + 32 and B + 48 hold
-only words of the re-seeded rows. The alignment then measures exactly these
-two intervals. The wait counts boundaries whatever the mode in use. The
-alignment also starts at B + 48 after a change of phase in either direction
-at B or in the wait, and after a commit that changes the configured mode
-between CMA, DD-LMS and automatic, unless a load or a configured mode of
-frozen cancels it.
+After a re-seed at boundary B an alignment waits. The wait ends at the
+first boundary C at or after B + 48 at which the lock flag is set both in
+clock C and in clock C - 16, and the alignment starts at C. The lock flag of
+a boundary is the one read for the good intervals. The re-seeded rows are
+used from word B - 1 on, so the interval that ends at B + 16 still holds 10
+words of the degenerate rows, and every interval from the one that ends at
+B + 32 holds only words of the re-seeded rows. The alignment measures the
+intervals that end at C - 16 and C. Both are in lock, because the fourth
+powers of a subcarrier that the frequency loop is still pulling in are
+turned from one interval to the next by the residual, and an angle measured
+then leaves the rows tens of degrees apart. The wait counts boundaries
+whatever the mode in use. C does not change after a change of phase in
+either direction at B or in the wait, or after a commit that changes the
+configured mode between CMA, DD-LMS and automatic. Only a load or a
+configured mode of frozen cancels the wait.
+
+A wait has no time limit. While the lock flag stays clear, or is never set
+at two boundaries in a row, the subcarrier keeps waiting, is not checked
+for re-seeds, and stays acquiring towards mh_wavg (see `Adaptation state`_),
+so mh_wavg keeps it RESTORING with weight zero. Its rows adapt as the mode
+in use allows, so in CMA they go on adapting and in DD-LMS they hold until
+lock. A subcarrier in automatic mode cannot change to DD-LMS without good
+intervals, which need lock. A load or a commit of frozen ends the wait at
+any time. The lock flag is read only at the boundaries, so a lock that drops
+and returns between two boundaries is not seen, and a lock that drops after
+C changes neither the running alignment nor its derotation.
 
 In configured CMA this alignment is the only one that the second row gets,
 because no change to DD-LMS follows to start another. It runs in clocks
-B + 49 to B + 80 and derotates rows YX and YY at the end of clock B + 80 as
+C + 1 to C + 32 and derotates rows YX and YY at the end of clock C + 32 as
 in automatic mode. CMA does not pull the phase of an output, so the rows keep
 the alignment while they adapt, and a later commit of DD-LMS, which starts
-no alignment, finds them aligned.
+no alignment, finds them aligned as closely as the two measured intervals
+allow.
 
 A datapath reset ends with a load of every subcarrier, so no re-seed, wait
 or alignment survives it, and it clears the re-seed counters with the rest of
@@ -514,6 +542,11 @@ Load in automatic mode                   The subcarrier returns to the CMA phase
                                          count of zero
 Automatic change to DD-LMS while an      The alignment goes on waiting and starts at
 alignment waits                          the end of the wait
+Automatic change to DD-LMS at boundary   The change is made and starts no alignment
+D + 16 or D + 32 after a derotation at
+the end of clock D, with no load since
+Wait after a re-seed and a clear lock    The wait goes on to the next boundary
+flag at a boundary or at the one before
 Re-seed and automatic change to DD-LMS   Both are made, and the alignment waits as after
 at one boundary                          every re-seed
 Re-seed and update                       Rows YX and YY take the re-seed, rows XX and XY
@@ -533,31 +566,33 @@ in clock t + 1 when one of these took effect at the end of clock t:
 * the automatic change from CMA to DD-LMS,
 * a load, except the load at the end of a datapath reset,
 * a re-seed,
-* the derotation that ends a row alignment (t = B + 32 for an alignment that
-  started at boundary B).
+* the derotation that ends a row alignment (t = C + 32 for an alignment that
+  started at boundary C).
 
 mh_eq equalizes word t - 1 and every later word with the changed
 coefficients (see `mh_eq`_), and word t - 1 reaches the mh_wavg input in
-clock t + 21, 20 clocks after the ``restore`` pulse. A re-seed is followed
-80 clocks later by the restore of its alignment, and an automatic change to
-DD-LMS that starts an alignment 32 clocks later, unless a load or a
-configured mode of frozen cancels the alignment first. mh_wavg treats
-a restored subcarrier as its own
-section describes (weight zero, offset re-initialized and refined, neither an
+clock t + 21, 20 clocks after the ``restore`` pulse. An alignment that
+starts at boundary C restores in clock C + 33, so an automatic change to
+DD-LMS that starts an alignment is followed by a second restore 32 clocks
+after its own. A re-seed at boundary B is followed by the restore of its
+alignment in clock C + 33, at the earliest B + 81, and later by 16 clocks
+for every boundary that the lock flag holds back. A load or a configured
+mode of frozen cancels the alignment, and then no restore of it follows.
+mh_wavg treats a restored subcarrier as its own section describes (weight zero, offset re-initialized and refined, neither an
 anchor nor a preferred reference until that is done).
 
 After a re-seed at boundary B, ``acquiring`` is also high in clocks B + 1 to
-B + 81, up to and including the clock of the restore pulse that ends the
-alignment. A cancelled alignment ends this at the end of the clock that
-cancels it (a load, or a configured mode of frozen). The rows of a
-re-seeded subcarrier are not aligned until the end of clock B + 80, and the
-words equalized before that carry a second polarization whose phase the
-derotation will move. mh_wavg keeps the subcarrier RESTORING and excluded in
-these clocks, so its offset is not re-initialized from them, and the restore
-pulse in B + 81 starts the only wait that counts. The decision clock of
-mh_wavg does not see a restore pulse of its own clock as a pending request,
-which is why the level also covers clock B + 81. ``acquiring`` on the status
-bus and the ACQUIRING field of SC_STATE show only the mode in use.
+C + 33, up to and including the clock of the restore pulse that ends the
+alignment, however long the wait for lock is. A cancelled alignment ends
+this at the end of the clock that cancels it (a load, or a configured mode
+of frozen). The rows of a re-seeded subcarrier are not aligned until the end
+of clock C + 32, and the words equalized before that carry a second
+polarization whose phase the derotation will move. mh_wavg keeps the
+subcarrier RESTORING and excluded in these clocks, so its offset is not
+re-initialized from them, and the restore pulse in C + 33 starts the only
+wait that counts. The decision clock of mh_wavg does not see a restore pulse
+of its own clock as a pending request, which is why the level also covers
+clock C + 33. ``acquiring`` on the status bus and the ACQUIRING field of SC_STATE show only the mode in use.
 
 Status
 ~~~~~~
