@@ -28,6 +28,7 @@ module mh_eq_adapt_control
 
   localparam int TIMER_W = $clog2(ADAPT_ALIGN_CLOCKS);
   localparam int WAIT_W = $clog2(ADAPT_RESEED_WAIT + 1);
+  localparam int SKIP_W = $clog2(ADAPT_ALIGN_SKIP + 1);
 
   typedef enum logic [1:0] {
     ALIGN_IDLE,
@@ -42,6 +43,8 @@ module mh_eq_adapt_control
   logic [ADAPT_COUNT_W-1:0] good_count;
   logic check_armed;
   logic reseed_pending;
+  logic locked_last;
+  logic [SKIP_W-1:0] derotated;
 
   logic automatic_mode;
   logic good;
@@ -51,6 +54,7 @@ module mh_eq_adapt_control
   logic fall_back;
   logic align_mode;
   logic wait_done;
+  logic change_align;
 
   // mode in use
   always_comb begin
@@ -79,10 +83,11 @@ module mh_eq_adapt_control
   assign reseed = boundary && !load && reseed_pending && align_mode && align_state == ALIGN_IDLE;
 
   // A change to DD-LMS at a re-seed or during its wait leaves the alignment to the end of the wait,
-  // because the cross sums until then still hold words of the degenerate rows.
-  assign wait_done = align_state == ALIGN_WAIT && align_wait == '0;
-  assign align_start = boundary && !load && align_mode &&
-      (wait_done || (switch_to_dd && align_state == ALIGN_IDLE && !reseed));
+  // because the cross sums until then still hold words of the degenerate rows. Nor does a change
+  // in the two boundaries after a derotation align, because it would measure the old rows again.
+  assign wait_done = align_state == ALIGN_WAIT && align_wait == '0 && locked && locked_last;
+  assign change_align = switch_to_dd && align_state == ALIGN_IDLE && !reseed && derotated == '0;
+  assign align_start = boundary && !load && align_mode && (wait_done || change_align);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -122,8 +127,30 @@ module mh_eq_adapt_control
       align_timer <= '0;
     end else if (hold) begin
       align_timer <= align_timer + 1'b1;
-    end else if (boundary && align_state == ALIGN_WAIT) begin
+    end else if (boundary && align_state == ALIGN_WAIT && align_wait != '0) begin
       align_wait <= align_wait - 1'b1;
+    end
+  end
+
+  // lock of the previous boundary for the end of the wait
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked_last <= 1'b0;
+    end else if (boundary) begin
+      locked_last <= locked;
+    end
+  end
+
+  // boundaries left in which a change to DD-LMS does not align
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      derotated <= '0;
+    end else if (load) begin
+      derotated <= '0;
+    end else if (align_write) begin
+      derotated <= SKIP_W'(ADAPT_ALIGN_SKIP);
+    end else if (boundary && derotated != '0) begin
+      derotated <= derotated - 1'b1;
     end
   end
 

@@ -144,6 +144,7 @@ package mh_pkg;
   localparam int ADAPT_CROSS_SUM_W = 33;
   localparam int ADAPT_CROSS_W = 20;
   localparam int ADAPT_RESEED_WAIT = 2;
+  localparam int ADAPT_ALIGN_SKIP = 2;
   localparam int ADAPT_DISP_W = 29;
   localparam int ADAPT_DISP_SHIFT = 11;
   localparam int ADAPT_CMA_SHIFT = 8;

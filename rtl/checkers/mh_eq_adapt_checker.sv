@@ -41,6 +41,9 @@ module mh_eq_adapt_checker
   logic reseed_align_q;
   logic locked_q;
   logic [1:0] boundaries_since_reseed;
+  logic reseed_waiting;
+  logic locked_last;
+  logic [5:0] clocks_since_write;
   logic checked;
   logic found_degenerate;
   logic aligning;
@@ -189,13 +192,50 @@ module mh_eq_adapt_checker
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || load || !align_mode || align_start) begin
+      reseed_waiting <= 1'b0;
+    end else if (reseed) begin
+      reseed_waiting <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked_last <= 1'b0;
+    end else if (boundary) begin
+      locked_last <= locked;
+    end
+  end
+
   a_no_alignment_in_reseed_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       align_start |-> !reseed && boundaries_since_reseed >= 2'd2);
 
+  // the wait ends at the first boundary that closes two locked intervals
+  a_reseed_alignment_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      align_start && reseed_waiting |-> locked && locked_last);
+
   a_alignment_after_reseed_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boundary && boundaries_since_reseed == 2'd2 && !load && align_mode |-> align_start);
+      boundary && reseed_waiting && boundaries_since_reseed >= 2'd2 && locked && locked_last &&
+      !load && align_mode |-> align_start);
+
+  // a change to DD-LMS just after a derotation would measure the old rows again
+  always_ff @(posedge clk) begin
+    if (!rst_n || load) begin
+      clocks_since_write <= '1;
+    end else if (align_write) begin
+      clocks_since_write <= '0;
+    end else if (clocks_since_write != '1) begin
+      clocks_since_write <= clocks_since_write + 1'b1;
+    end
+  end
+
+  a_no_alignment_after_derotation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      align_start && !reseed_waiting |-> clocks_since_write >= 6'd32);
 
 endmodule
 
