@@ -688,7 +688,25 @@ t_reseed_wait        five re-seeds of subcarrier 2 by a degenerate load in autom
                      B + 79 and derotated at the end of B + 80, restores in B + 1, B + 81 and
                      B + 97, and the next re-seed at B + 96. The frozen commit must cancel the
                      alignment with no restore after the re-seed's own and no further re-seed,
-                     and the rows must hold from M + 3. SC_RESEEDS must equal the model's count
+                     and the rows must hold from M + 3. SC_RESEEDS must equal the model's count.
+                     A last re-seed from a load turned by 0.3 rad, with CMA_INTERVALS 7 and
+                     CMA_THRESHOLD 0x1000 so that every interval in lock is good, places the change
+                     to DD-LMS on D + 16 after the derotation at D = B + 80. Restores must come
+                     only at the load, B + 1, D + 1 and D + 17, rows YX and YY must adapt in the
+                     32 clocks after the change, and output Y must end within 10 degrees of
+                     output X
+t_reseed_unlocked    every subcarrier in configured CMA at +100 MHz with a polarization rotation,
+                     subcarrier 1 loaded at the datapath reset with rows XX and XY the channel's
+                     inverse turned by 0.3 rad and rows YX and YY copies of them (minimum 2). The
+                     re-seed comes long before lock. The alignment must start at the first
+                     boundary C at or after B + 48 with the model's lock flag set at C and C - 16,
+                     and C must lie beyond B + 48. Restores must come only at B + 1 and C + 33,
+                     and rows YX and YY must adapt in the wait, hold in C + 1 to C + 31 and be
+                     derotated at the end of C + 32. One re-seed on subcarrier 1 and none on the
+                     others is read. A commit of DD-LMS after acquisition follows, with BER
+                     below 1e-2 on every subcarrier, subcarrier 1 at most 4 times the mean of
+                     the others plus 1e-4, crosstalk below 0.05 and output Y within 10 degrees of
+                     output X on every subcarrier
 unit_eq_adapt        mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), random words on every
                      input at the clock the schedule of the specification gives for them, commits
                      with random modes, steps, thresholds, loads and degenerate taps, a lock drop

@@ -54,6 +54,7 @@ typedef struct {
   int align_start;
   int align_end;
   int derotated;
+  int boundary_locked;
   int alpha;
   int degenerate;
   int checked_clock;
@@ -386,7 +387,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
   if (boundary) {
     int start_align = 0;
     int locked = word_at(s, t - LOCK_WORD)->locked;
-    int locked_before = word_at(s, t - INTERVAL - LOCK_WORD)->locked;
+    int locked_before = s->boundary_locked;
     int recent = t - s->derotated <= RECENT_DEROTATION;
     int good = locked && s->count == INTERVAL && mh_asr(s->dispersion, 11) < now->cma_threshold;
 
@@ -430,6 +431,7 @@ static void process_clock(int sc, int t, int load, const mh_cfg_t *cfg)
       s->reseed_pulse = 1;
       s->restore_next = 1;
     }
+    s->boundary_locked = locked;
     s->dispersion = 0;
     s->count = 0;
     s->last_cross_re = s->cross_re;

@@ -44,6 +44,7 @@ typedef struct {
   int align_start;
   int align_end;
   int derotated;
+  int boundary_locked;
   double alpha;
   int degenerate;
   int checked_clock;
@@ -230,7 +231,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
   if (boundary) {
     int start_align = 0;
     int locked = t >= LOCK_WORD && locked_ring[mh_mod(t - LOCK_WORD, WORD_RING)];
-    int locked_before = t >= INTERVAL + LOCK_WORD && locked_ring[mh_mod(t - INTERVAL - LOCK_WORD, WORD_RING)];
+    int locked_before = s->boundary_locked;
     int recent = t - s->derotated <= RECENT_DEROTATION;
     int good = locked && s->count == INTERVAL && s->dispersion / 2048.0 < dcfg.cma_threshold;
 
@@ -270,6 +271,7 @@ void mh_dadapt_clock(int t, int sc, int failed)
       s->reseeds++;
       s->restore_next = 1;
     }
+    s->boundary_locked = locked;
     s->dispersion = 0.0;
     s->count = 0;
     s->last_cross = s->cross;

@@ -1776,16 +1776,19 @@ package mh_tb_adapt_pkg;
       set_all_modes(int'(MODE_CMA));
       release_datapath();
       follow_reseed();
-      acquire();
+      watch_to(SETTLE_WORDS);
       for (int sc = 0; sc < env.num_sc; sc++) begin
         read_reseeds(sc, reseeds);
         if ((sc == VICTIM) != (reseeds != 0)) env.error($sformatf("sc %0d: %0d re-seeds in CMA", sc, reseeds));
       end
 
-      // DD-LMS commit, which starts no alignment
+      // Configured CMA leaves the phase of each output free, so decisions are judged only under DD-LMS,
+      // which starts no alignment when committed.
       set_all_modes(int'(MODE_DD));
       commit(8'h0);
       watch(DD_SETTLE_WORDS);
+      env.symbols.active = 1;
+      env.symbols.start_word = env.word;
       start_score();
       run_scored(words - env.word - 200);
       check_ber("in DD-LMS", BER_LIMIT);
