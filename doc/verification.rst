@@ -703,10 +703,12 @@ t_reseed_unlocked    every subcarrier in configured CMA at +100 MHz with a polar
                      and C must lie beyond B + 48. Restores must come only at B + 1 and C + 33,
                      and rows YX and YY must adapt in the wait, hold in C + 1 to C + 31 and be
                      derotated at the end of C + 32. One re-seed on subcarrier 1 and none on the
-                     others is read. A commit of DD-LMS after acquisition follows, with BER
-                     below 1e-2 on every subcarrier, subcarrier 1 at most 4 times the mean of
-                     the others plus 1e-4, crosstalk below 0.05 and output Y within 10 degrees of
-                     output X on every subcarrier
+                     others is read. DD-LMS is committed after word 3,000, and decisions are
+                     judged from 2,000 words later, because configured CMA leaves the phase of
+                     each output free. BER must be below 1e-2 on every subcarrier and, on
+                     subcarrier 1, at most 4 times the mean of the others plus 1e-4. Crosstalk
+                     must be below 0.05 and output Y within 10 degrees of output X on every
+                     subcarrier
 unit_eq_adapt        mh_eq_adapt alone at NUM_SC = 2 (``dv/unit/eq_adapt``), random words on every
                      input at the clock the schedule of the specification gives for them, commits
                      with random modes, steps, thresholds, loads and degenerate taps, a lock drop
@@ -746,11 +748,38 @@ t_resets_degenerate  passes, frozen taps held in clocks 4,098 to 4,864 across   
                      crosstalk at most 0.001, largest common-phase step 14 LSB
 t_adapt_delay        passes, loop delay 24 clocks                                          6 s
 t_reference_late     passes, largest common-phase step 9 LSB                               7 s
+t_reseed_wait        passes, the change to DD-LMS 16 clocks after the derotation at        22 s
+                     11,119 with restores in 11,010, 11,024, 11,104 and 11,120, output Y
+                     1.7 degrees from output X
+t_reseed_unlocked    passes, re-seed at boundary 31, first boundary in lock 831,           25 s
+                     alignment from 847 with its restore in 880, BER 3.1e-4 to 4.4e-4
+                     (4.4e-4 on subcarrier 1), crosstalk below 0.001, output Y at most
+                     1.0 degree from output X
 unit_eq_adapt        passes at NUM_SC = 2, 832,048 tap comparisons over 14,860 clocks,     1 s
-                     207 restore pulses, 156,520 mirrored leak pairs, 2 alignments
-                     cancelled by the configured mode, 5,804 clocks of acquiring after a
+                     226 restore pulses, 156,520 mirrored leak pairs, 4 alignments
+                     cancelled by the configured mode, 5,939 clocks of acquiring after a
                      re-seed
 ===================  ====================================================================  ======
+
+At NUM_SC = 3, t_reseed_unlocked, t_reseed_wait, t_degenerate,
+t_resets_degenerate, t_resets_adapt, t_cma, t_auto_switch and t_regs pass,
+and so does unit_eq_adapt at its own NUM_SC = 2. In t_reseed_unlocked the
+loop locks later there, at boundary 1,327, and the alignment starts at 1,343.
+
+Both new checks were also run at NUM_SC = 3 against the RTL of the previous
+release, in which the alignment after a re-seed started at B + 48 whatever
+the lock and an automatic change to DD-LMS just after a derotation started an
+alignment of its own. In t_reseed_unlocked the coefficient state of
+subcarrier 1 leaves the model after clock 80, when that RTL holds rows YX and
+YY for an alignment started at boundary 79 before lock, and the test fails
+with 564,267 errors. At seed 1 its BER and phase checks alone would not
+catch the fault (BER 5.15e-4, rows 0.0 degrees apart). At seeds 3 and 6 they
+do, with BER 1.05e-1 and 1.24e-1 on subcarrier 1 and its rows 29.4 and
+-32.0 degrees apart, where the current RTL gives 4.53e-4 and 3.07e-4 with
+the rows within 0.5 degrees. In t_reseed_wait the state leaves the model
+after clock 11,120, when that RTL holds the rows for a second alignment
+started at the change to DD-LMS. Output Y then ends 29.1 degrees from output
+X, and the test fails with 149,896 errors.
 
 The accuracy and slip targets with adaptation are held by the adaptation part
 of `Accuracy run`_.
