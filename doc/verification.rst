@@ -502,7 +502,9 @@ The table gives seed 1 of ``make test`` at each size on this release. Every
 other test and unit testbench passes at both sizes. At NUM_SC = 2, 48 results
 pass, t_random fails as its known issue and 5 fail, four of them at once for
 their minimum of 3. At NUM_SC = 1, 35 pass and the 19 that fail all need more
-subcarriers.
+subcarriers. t_reseed_unlocked was added after these runs. It passes at
+NUM_SC = 2, where the loop locks at boundary 2,927, and fails at once at
+NUM_SC = 1 for its minimum of 2.
 
 =====================  ===========================================  ===========================================
 Test                   NUM_SC = 2                                   NUM_SC = 1

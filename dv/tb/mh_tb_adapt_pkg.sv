@@ -357,8 +357,10 @@ package mh_tb_adapt_pkg;
     function bit rows_moved(int sc, int t);
       for (int row = ROW_YX; row <= ROW_YY; row++)
         for (int tap = 0; tap < NUM_TAPS; tap++)
-          if (mh_adapt_probe("adapt_state_re", t - 1, sc, row, tap) != mh_adapt_probe("adapt_state_re", t - 2, sc, row, tap) ||
-              mh_adapt_probe("adapt_state_im", t - 1, sc, row, tap) != mh_adapt_probe("adapt_state_im", t - 2, sc, row, tap))
+          if (mh_adapt_probe("adapt_state_re", t - 1, sc, row, tap) !=
+                  mh_adapt_probe("adapt_state_re", t - 2, sc, row, tap) ||
+              mh_adapt_probe("adapt_state_im", t - 1, sc, row, tap) !=
+                  mh_adapt_probe("adapt_state_im", t - 2, sc, row, tap))
             return 1;
       return 0;
     endfunction
@@ -1751,7 +1753,9 @@ package mh_tb_adapt_pkg;
 
       // CMA adapts rows YX and YY through the wait, then the alignment holds and derotates them
       for (t = boundary + RESEED_WAIT_CLOCKS + 1; t <= start; t++) adapted |= moved[t];
-      if (!adapted) env.error($sformatf("rows YX and YY held in clocks %0d to %0d of the wait", boundary + 49, start));
+      if (!adapted)
+        env.error($sformatf("rows YX and YY held in clocks %0d to %0d of the wait", boundary + RESEED_WAIT_CLOCKS + 1,
+                            start));
       for (t = start + 1; t < start + ALIGN_CLOCKS; t++)
         if (moved[t]) begin
           env.error($sformatf("rows YX and YY changed in clock %0d of the alignment", t));
@@ -1988,7 +1992,8 @@ package mh_tb_adapt_pkg;
         if (t <= commit_word) continue;
         if (mh_adapt_restore(t, VICTIM) > 0) restores.push_back(t);
         moved[t] = rows_moved(VICTIM, t);
-        if (switch_boundary < 0 && t > commit_word + 2 && mh_adapt_probe("adapt_mode", t - 1, VICTIM, 0, 0) == int'(MODE_DD))
+        if (switch_boundary < 0 && t > commit_word + 2 &&
+            mh_adapt_probe("adapt_mode", t - 1, VICTIM, 0, 0) == int'(MODE_DD))
           switch_boundary = t - 1;
       end
       if (env.last_commit_word != commit_word)
@@ -2010,7 +2015,8 @@ package mh_tb_adapt_pkg;
       expected = '{commit_word + 2, boundary + 1, derotation + 1, switch_boundary + 1};
       if (restores != expected)
         env.error($sformatf("%s: restores in%s, expected in%s", label, list_text(restores), list_text(expected)));
-      if (!moved[derotation]) env.error($sformatf("%s: rows YX and YY not derotated at the end of clock %0d", label, derotation));
+      if (!moved[derotation])
+        env.error($sformatf("%s: rows YX and YY not derotated at the end of clock %0d", label, derotation));
       for (t = switch_boundary + 1; t < switch_boundary + ALIGN_CLOCKS; t++) updated |= moved[t];
       if (!updated)
         env.error($sformatf("%s: rows YX and YY held in clocks %0d to %0d after the change", label, switch_boundary + 1,
