@@ -432,7 +432,9 @@ reset, a subcarrier disabled and enabled again, and a mass skew change.
        pulse.
      - ``unit_eq_adapt`` (cancels while waiting and while running). No
        top-level test, because a commit comes at least 241 clocks after the
-       re-seed that a load causes.
+       re-seed that a load causes. Since configured CMA is re-seeded as well,
+       only a configured frozen mode cancels (see the review of the re-seed
+       in configured CMA).
    * - 36
      - After a re-seed the offset was re-initialized from words of the
        unaligned rows 1 to 16 clocks before the alignment rotated them, and
@@ -479,3 +481,58 @@ against the requirements by a verifier who wrote none of it.
        lock within 9,000 words at +40 and -60 MHz, fails on the old rule),
        the model self-test, and the lock assertions of mh_fo's checker.
 
+Review of the re-seed in configured CMA
+---------------------------------------
+
+A degenerate subcarrier configured to CMA is now checked and re-seeded as in
+automatic mode, and only a configured frozen mode cancels an alignment. The
+new rules were read against the requirements by a reviewer who wrote none of
+them and who worked the cases through the fixed-point model. The fixes of
+rows 38 and 39 were then read in the same way by a second reviewer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - Every subcarrier in configured CMA at +100 MHz, subcarrier 1 loaded
+       with degenerate rows at the datapath reset. The re-seed at boundary
+       31 was aligned from the intervals ending at 63 and 79 while the
+       frequency loop was still 40 to 67 MHz off. Over 100 seeds the rows
+       were left 17.7 degrees apart rms (43.7 at most), CMA kept the error,
+       and the later commit of DD-LMS started no alignment, so the
+       subcarrier ran at a symbol error rate of 0.12 against 4e-3 on the
+       others.
+     - High
+     - The wait after a re-seed at B ends at the first boundary C at or
+       after B + 48 at which the lock flag is set in clock C and in clock
+       C - 16, so both measured intervals are in lock. The subcarrier stays
+       acquiring, and so RESTORING with weight zero, until the restore of
+       the alignment. A load or a configured frozen mode still cancels the
+       wait.
+     - ``t_reseed_unlocked`` (fails on the previous rules with 564,267
+       mismatches at seed 1 and a symbol error rate of 0.105 and 0.124 at
+       seeds 3 and 6), ``unit_eq_adapt``, and the assertions
+       ``a_reseed_alignment_locked`` and ``a_alignment_after_reseed_wait``.
+   * - 39
+     - Automatic mode, re-seed at B, automatic change to DD-LMS at B + 96.
+       The alignment that the change started measured the interval ending
+       at B + 80, equalized with the rows held before the derotation, and
+       the one ending at B + 96, of which 10 words were also older. It
+       applied the old angle a second time and left the rows 43.8 degrees
+       apart (symbol error rate 0.116). The fault was already in the rules
+       before the re-seed in configured CMA, which opened a second way to
+       reach it.
+     - High
+     - An automatic change to DD-LMS at the first or second boundary after
+       a derotation (D + 16 or D + 32) starts no alignment, because the rows
+       were just aligned. A load ends this rule.
+     - The case after a derotation in ``t_reseed_wait`` (fails on the
+       previous rules with 149,896 mismatches, rows 29.1 degrees apart) and
+       the assertion ``a_no_alignment_after_derotation``. A change at D + 32
+       is caught by the assertion only.
