@@ -488,7 +488,8 @@ A degenerate subcarrier configured to CMA is now checked and re-seeded as in
 automatic mode, and only a configured frozen mode cancels an alignment. The
 new rules were read against the requirements by a reviewer who wrote none of
 them and who worked the cases through the fixed-point model. The fixes of
-rows 38 and 39 were then read in the same way by a second reviewer.
+rows 38 and 39 were then read in the same way by a second reviewer, who
+found rows 40 to 42.
 
 .. list-table::
    :header-rows: 1
@@ -536,3 +537,42 @@ rows 38 and 39 were then read in the same way by a second reviewer.
        previous rules with 149,896 mismatches, rows 29.1 degrees apart) and
        the assertion ``a_no_alignment_after_derotation``. A change at D + 32
        is caught by the assertion only.
+   * - 40
+     - CMA_INTERVALS of 0 or 1. A re-seed at D + 16 after a derotation D,
+       its wait cancelled by a commit of frozen, then automatic mode and a
+       change to DD-LMS at D + 32. The skip rule of row 39 starts no
+       alignment, so the re-seeded rows enter DD-LMS unaligned. A change at
+       the first boundary after such a cancelled wait also aligns on
+       intervals that hold words of the degenerate rows.
+     - Low
+     - None. Both need CMA_INTERVALS below its legal range of 4 to 64
+       (specification, section Configuration ranges). Listed in the known
+       issues of the README.
+     - The skip assertion of mh_eq_adapt's checker. No test drives
+       CMA_INTERVALS below 4 into this order of events.
+   * - 41
+     - CMA_INTERVALS of 1 or 2. A load at L with rows aligned 30 degrees
+       apart before it, and an automatic change to DD-LMS at L + 16 or
+       L + 32. The change aligns on intervals that hold words of the taps
+       from before the load and turns the loaded rows by up to 30 degrees.
+     - Low
+     - None. It needs CMA_INTERVALS below its legal range. Listed in the
+       known issues of the README.
+     - No test.
+   * - 42
+     - Configured CMA, then a commit of DD-LMS, while the channel's
+       differential phase between the polarizations moves (0.3 rad over
+       words 20,000 to 60,000 in a changed copy of the model's channel).
+       CMA does not pull the output phases, so the rows end 29 to 36
+       degrees apart, and the commit of DD-LMS, which starts no alignment,
+       leaves them 26 to 33 degrees apart. Under DD-LMS from the start they
+       stay within 2.6 degrees. This path never aligned, also before the
+       re-seed in configured CMA.
+     - Medium
+     - None yet. The proposed fix is a locked two-interval alignment
+       started by a commit that changes configured CMA to DD-LMS. Until
+       then the specification's claim is limited to a fixed differential
+       phase, automatic mode is the configuration that aligns at the change
+       to DD-LMS, and the case is listed in the known issues of the README.
+     - No test, because the channel model has no event that moves the
+       differential phase.

@@ -487,10 +487,13 @@ C changes neither the running alignment nor its derotation.
 In configured CMA this alignment is the only one that the second row gets,
 because no change to DD-LMS follows to start another. It runs in clocks
 C + 1 to C + 32 and derotates rows YX and YY at the end of clock C + 32 as
-in automatic mode. CMA does not pull the phase of an output, so the rows keep
-the alignment while they adapt, and a later commit of DD-LMS, which starts
+in automatic mode. CMA does not pull the phase of an output, so while the
+channel's differential phase between the polarizations stays fixed the rows
+keep the alignment as they adapt, and a later commit of DD-LMS, which starts
 no alignment, finds them aligned as closely as the two measured intervals
-allow.
+allow. When that phase moves during CMA, the rows move apart with it and a
+commit of DD-LMS does not bring them back. Automatic mode aligns at its
+change to DD-LMS and is the mode to use on such a channel.
 
 A datapath reset ends with a load of every subcarrier, so no re-seed, wait
 or alignment survives it, and it clears the re-seed counters with the rest of

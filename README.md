@@ -23,7 +23,7 @@ demapper with a fixed latency of 40 clocks at 450 MHz.
 | Unit | Function |
 |---|---|
 | mh_eq | eight 2x2 butterflies, 7 T/2-spaced taps, 12-bit coefficients, three real multiplies per complex product, every product registered |
-| mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0 with one rounded gradient per component, DD-LMS steps only while the frequency loop is locked, sign-and-magnitude leakage, frozen, CMA, DD-LMS and automatic modes, row alignment from word-by-word fourth-power cross sums over two intervals, degenerate-solution check with re-seed in CMA, DD-LMS and automatic mode, a wait of two intervals before the alignment, an alignment cancelled by a change to frozen, per-subcarrier loads, adaptation loop delay of 24 clocks |
+| mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0 with one rounded gradient per component, DD-LMS steps only while the frequency loop is locked, sign-and-magnitude leakage, frozen, CMA, DD-LMS and automatic modes, row alignment from word-by-word fourth-power cross sums over two intervals, degenerate-solution check with re-seed in CMA, DD-LMS and automatic mode, a wait of at least two intervals and then two locked boundaries before the alignment, no second alignment in the two intervals after a derotation, an alignment cancelled by a change to frozen, per-subcarrier loads, adaptation loop delay of 24 clocks |
 | mh_fo | fourth-power differential detector over every included subcarrier, one symbol apart while acquiring and four symbols apart in lock, second-order loop with acquisition and tracking gains and a gear shift of the proportional gain after lock, integral cleared when lock sets, lock detector that keeps its in-band count over words without any detector term, one NCO with four lane phasors |
 | mh_bps | 16 test phases over a quarter turn, joint over both polarizations, centered 32-symbol window, arg-min and quality, +t and -t rotations from shared products |
 | mh_align | unwrap, symbol-granular skew of 0 to 63 symbols with restart on a skew change, per-lane phases, valids and pilot flags, offset removal, data delay in register-file macros |
