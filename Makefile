@@ -31,6 +31,7 @@ lint-elab-tests:
 
 include dv/model/model.mk
 include dv/tb/tb.mk
+include dv/tb/gate.mk
 
 LINT_STEPS := lint-verilator lint-verilator-checkers lint-slang lint-slang-checkers
 

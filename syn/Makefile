@@ -13,7 +13,7 @@ SHELL := bash
 FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(SYN_DIR)/config.mk NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth
+.PHONY: synth gate-netlist
 
 # Full-size timing by hierarchy. A flat netlist of the whole block does not
 # fit the timer, and one synthesis of it takes hours, so every module below
@@ -82,5 +82,29 @@ $(SYNTH_REPORTS): $(REPORT_DIR)/%.rpt: $(SYNTH_DIR)/%.v $$(addprefix $(REPORT_DI
 	TIMING_REPORT=$(REPORT_DIR)/$*.rpt $(if $(filter $*,$(DESIGN)),,MODEL_FILE=$(MODEL_DIR)/$*.lib) \
 		nice sta -no_splash -exit $(SYN_DIR)/sta.tcl > $(REPORT_DIR)/$*.log 2>&1 \
 		|| { tail -20 $(REPORT_DIR)/$*.log; exit 1; }
+
+# Gate-level netlist of the whole design, from the module runs of synth at this NUM_SC and
+# the top, joined into one hierarchical file. Yosys checks that every black box of the top has
+# its netlist with the same ports, counts the cells and writes the simulation netlist, whose
+# cells are the logic of their Liberty functions. The cell check compares those with the PDK's
+# models. Each module is a hierarchical block for Verilator, so it is built once.
+GATE_NETLIST = $(BUILD)/$(DESIGN)_gate.v
+GATE_SIM_NETLIST = $(BUILD)/$(DESIGN)_gate_sim.v
+GATE_REPORT = $(BUILD)/$(DESIGN)_gate_cells.txt
+GATE_CONFIG = $(BUILD)/$(DESIGN)_gate.vlt
+
+gate-netlist:
+	@mkdir -p $(SYNTH_DIR) $(BUILD)/cells
+	$(MAKE) --no-print-directory -j $(SYNTH_JOBS) BUILD=$(BUILD) NUM_SC=$(NUM_SC) \
+		$(SYNTH_DIR)/$(DESIGN).v $(SYNTH_FIRST) $(SYNTH_NETLISTS)
+	cat $(SYNTH_NETLISTS) > $(GATE_NETLIST)
+	DESIGN=$(DESIGN) NETLIST=$(GATE_NETLIST) LIB_FILES="$(SYNTH_LIB_FILES)" REPORT=$(GATE_REPORT) \
+	SIM_NETLIST=$(GATE_SIM_NETLIST) CELL_MODELS=$(BUILD)/cells/liberty.v \
+		nice yosys -q -e "Resizing cell port" -l $(BUILD)/$(DESIGN)_gate.log -c $(SYN_DIR)/gate_netlist.tcl
+	{ echo '`verilator_config'; for module in $(SYNTH_MODULES); do echo "hier_block -module \"$$module\""; done; } \
+		> $(GATE_CONFIG)
+	python3 $(SYN_DIR)/cell_check.py --liberty-models $(BUILD)/cells/liberty.v --report $(GATE_REPORT) \
+		--work $(BUILD)/cells $(STDCELL_MODELS)
+	@grep -A 3 "design hierarchy" $(GATE_REPORT) || true
 
 include $(SYN_DIR)/pnr.mk

@@ -921,7 +921,9 @@ package mh_tb_pkg;
     int errors_shown;
     bit stop_on_error;
     bit reported;
+    bit ports_only;
     longint compared;
+    longint reads_checked;
     longint valid_lanes_seen;
     longint invalid_lanes_seen;
 
@@ -1070,7 +1072,7 @@ package mh_tb_pkg;
         model.step(word, drive_word);
         predictor.record(word, drive_word);
         if (word == 0) invariants.restart();
-        if (vif.checks_on) invariants.check(word);
+        if (vif.checks_on && !ports_only) invariants.check(word);
       end else begin
         reset_run++;
       end
@@ -1120,6 +1122,7 @@ package mh_tb_pkg;
         if (item.rdata != 0) error($sformatf("failed read of 0x%03x returns 0x%08x", item.addr, item.rdata));
       end else begin
         expect_read(item.addr, expected, check_mask);
+        if (check_mask != 0) reads_checked++;
         if ((item.rdata & check_mask) != (expected & check_mask))
           error($sformatf("read 0x%03x: expected 0x%08x (mask 0x%08x), seen 0x%08x", item.addr,
                           expected, check_mask, item.rdata));
@@ -1304,7 +1307,7 @@ package mh_tb_pkg;
         for (int sc = 0; sc < num_sc; sc++)
           $display("%s: sc %0d symbol error rate %0.2e, %0d of %0d polarization words in another quadrant in %0d runs",
                    test_name, sc, symbols.error_rate(sc), symbols.wrong[sc], symbols.judged[sc], symbols.runs[sc]);
-      if (invariants.weight_checks == 0) error("the invariant checks never ran");
+      if (invariants.weight_checks == 0 && !ports_only) error("the invariant checks never ran");
       if (errors == 0) $display("%s PASSED", test_name);
       else $display("%s FAILED with %0d errors", test_name, errors);
       $finish;

@@ -258,6 +258,33 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  // A channel with offset, drift and skew, with a status read always in flight, for the
+  // gate-level build, which sees the ports only.
+  class t_ports extends mh_test;
+    function new(mh_env env);
+      super.new(env, "t_ports");
+    endfunction
+
+    task body();
+      int skew;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("freq_offset_hz", 40e6);
+      mh_chan_set("drift_hz_per_symbol", 20.0);
+      mh_chan_set("snr_db", 18.0);
+      power_up();
+      program_channel_taps();
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        skew = (7 * sc + 3) % 64;
+        mh_chan_set_sc(sc, "skew_symbols", real'(skew));
+        set_sc_cfg(sc, skew, 'h20);
+      end
+      release_datapath();
+      watch(words);
+      env.note($sformatf("%0d status reads checked", env.reads_checked));
+      if (env.reads_checked < words / 4) env.error("too few status reads checked");
+    endtask
+  endclass
+
   class t_channel extends mh_test;
     function new(mh_env env);
       super.new(env, "t_channel");
@@ -2225,6 +2252,7 @@ package mh_tb_tests_pkg;
 
   function automatic mh_test create_test(string name, mh_env env);
     t_smoke smoke;
+    t_ports ports;
     t_channel channel;
     t_random random;
     t_valid_gaps valid_gaps;
@@ -2261,6 +2289,7 @@ package mh_tb_tests_pkg;
     t_pilot_pause_acquire pilot_pause_acquire;
     case (name)
       "t_smoke": begin smoke = new(env); return smoke; end
+      "t_ports": begin ports = new(env); return ports; end
       "t_channel": begin channel = new(env); return channel; end
       "t_random": begin random = new(env); return random; end
       "t_valid_gaps": begin valid_gaps = new(env); return valid_gaps; end

@@ -24,9 +24,15 @@ module tb_top
     forever #1 bus.clk = ~bus.clk;
   end
 
+  // The netlist has its size built in and keeps no internal names, so the gate-level build
+  // sees the ports only.
+`ifdef MH_GATE_LEVEL
+  mh_cpr dut (
+`else
   mh_cpr #(
       .NUM_SC(NUM_SC)
   ) dut (
+`endif
       .clk      (bus.clk),
       .rst_n    (bus.rst_n),
       .presetn  (bus.presetn),
@@ -64,6 +70,7 @@ module tb_top
     bus.out_hard[NUM_SC-1:0] = out_hard;
   end
 
+`ifndef MH_GATE_LEVEL
   assign bus.nco_phase = dut.nco_bus.phase;
 
   // averaging probes
@@ -154,9 +161,13 @@ module tb_top
       .commit_write  (dut.u_csr.commit_write),
       .frame_position(dut.u_csr.frame_count)
   );
+`endif
 
   initial begin
     env = new(bus, NUM_SC);
+`ifdef MH_GATE_LEVEL
+    env.ports_only = 1;
+`endif
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "t_smoke";
     test = create_test(test_name, env);
     if (test == null) test = create_adapt_test(test_name, env);
