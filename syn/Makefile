@@ -84,10 +84,12 @@ $(SYNTH_REPORTS): $(REPORT_DIR)/%.rpt: $(SYNTH_DIR)/%.v $$(addprefix $(REPORT_DI
 		|| { tail -20 $(REPORT_DIR)/$*.log; exit 1; }
 
 # Gate-level netlist of the whole design, from the module runs of synth at this NUM_SC and
-# the top, joined into one hierarchical file. Yosys checks that every black box of the top has
-# its netlist with the same ports, counts the cells and writes the simulation netlist, whose
-# cells are the logic of their Liberty functions. The cell check compares those with the PDK's
-# models. Each module is a hierarchical block for Verilator, so it is built once.
+# the top, joined into one hierarchical file. A black box keeps the parameters of its RTL
+# instance, which its own netlist does not have, so they are removed. Yosys checks that every
+# black box has its netlist with the same port widths, which depend on NUM_SC in the sized
+# modules, counts the cells and writes the simulation netlist, whose cells are the logic of
+# their Liberty functions. The cell check compares those with the PDK's models. Each module
+# is a hierarchical block for Verilator, so it is built once.
 GATE_NETLIST = $(BUILD)/$(DESIGN)_gate.v
 GATE_SIM_NETLIST = $(BUILD)/$(DESIGN)_gate_sim.v
 GATE_REPORT = $(BUILD)/$(DESIGN)_gate_cells.txt
@@ -97,7 +99,8 @@ gate-netlist:
 	@mkdir -p $(SYNTH_DIR) $(BUILD)/cells
 	$(MAKE) --no-print-directory -j $(SYNTH_JOBS) BUILD=$(BUILD) NUM_SC=$(NUM_SC) \
 		$(SYNTH_DIR)/$(DESIGN).v $(SYNTH_FIRST) $(SYNTH_NETLISTS)
-	cat $(SYNTH_NETLISTS) > $(GATE_NETLIST)
+	cat $(SYNTH_NETLISTS) | perl -0pe 's/(\n\s*(?:$(subst $(eval) ,|,$(SYNTH_MODULES)))) #\((?:[^()]|\([^()]*\))*\)/$$1/g' \
+		> $(GATE_NETLIST)
 	DESIGN=$(DESIGN) NETLIST=$(GATE_NETLIST) LIB_FILES="$(SYNTH_LIB_FILES)" REPORT=$(GATE_REPORT) \
 	SIM_NETLIST=$(GATE_SIM_NETLIST) CELL_MODELS=$(BUILD)/cells/liberty.v \
 		nice yosys -q -e "Resizing cell port" -l $(BUILD)/$(DESIGN)_gate.log -c $(SYN_DIR)/gate_netlist.tcl

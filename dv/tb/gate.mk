@@ -8,8 +8,6 @@ GATE_TESTS ?= t_smoke t_ports
 GATE_RESET_CLOCKS ?= 16
 GATE_CHECK_CLOCKS ?= 200
 
-CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 MACRO_MODELS := $(wildcard rtl/macros/*.sv)
 
 # the bound checkers, cover collectors and coefficient probe look inside the RTL
@@ -60,14 +58,14 @@ $(GATE_DIR)/tb/%.result: $(GATE_BIN) tb-always
 gls-tests: $(addprefix $(GATE_DIR)/tb/,$(addsuffix .result,$(GATE_TESTS)))
 	@! grep -l failed $^
 
-# The netlist with the PDK's cell models starts from x in Icarus, and every control output
-# must be known from the first clock after both resets are released.
-gls-reset: $(GATE_NETLIST)
+# The simulation netlist starts from x in Icarus, and every control output must be known from
+# the first clock after both resets are released. The PDK's cell models would need about twice
+# the memory in Icarus.
+gls-reset: $(GATE_SIM_NETLIST)
 	@mkdir -p $(GATE_DIR)/reset
 	nice iverilog -g2012 -Ptb_gate_reset.RESET_CLOCKS=$(GATE_RESET_CLOCKS) \
 	  -Ptb_gate_reset.CHECK_CLOCKS=$(GATE_CHECK_CLOCKS) \
-	  -o $(GATE_DIR)/reset/tb_gate_reset.vvp rtl/mh_pkg.sv dv/tb/tb_gate_reset.sv $(GATE_NETLIST) \
-	  $(CELL_MODELS) $(MACRO_MODELS) 2> $(GATE_DIR)/reset/iverilog.log \
-	  || { grep -v "sorry: ifnone" $(GATE_DIR)/reset/iverilog.log | tail -20; exit 1; }
+	  -o $(GATE_DIR)/reset/tb_gate_reset.vvp rtl/mh_pkg.sv dv/tb/tb_gate_reset.sv $(GATE_SIM_NETLIST) \
+	  $(MACRO_MODELS)
 	nice vvp -n $(GATE_DIR)/reset/tb_gate_reset.vvp | tee $(GATE_DIR)/reset/reset.log
 	@grep -q "^reset check: pass" $(GATE_DIR)/reset/reset.log
