@@ -145,6 +145,45 @@ paths at the top. The cells of the adaptation unit are mostly the gradient
 products and coefficient update (160,515 cells per subcarrier in
 mh_eq_adapt_coef). The summary of ``make synth`` gives every module and path.
 
+Gate-level netlist
+~~~~~~~~~~~~~~~~~~
+
+``make gls`` builds a netlist of the whole block at NUM_SC = 1 from the
+flow's synthesis and runs the top-level test on it (see Verification,
+section Gate-level test). It runs the module netlists of ``make synth`` at
+that size into ``build/gls/flow``, without their timing, and joins them with
+the top into one hierarchical file, ``build/gls/mh_cpr_gate.v``. The modules
+with a NUM_SC parameter (``SYNTH_SIZED``) are synthesized at NUM_SC = 1 like
+the top. The netlists of the other modules do not depend on NUM_SC, so
+those of ``make gls`` serve ``make synth`` as they are.
+
+A black box of the top keeps the parameters of its RTL instance in the
+netlist, which the module's own netlist does not have, so they are removed
+when the files are joined. Yosys then reads the joined file with the cells
+and macros as black boxes and stops when a module that the top instantiates
+has no netlist, or when its ports differ in width from the instance
+(``Resizing cell port``). The ports of both sized modules depend on NUM_SC,
+so a sized module synthesized at another size fails there. The same run
+counts the cells with every instance expanded and writes the simulation
+netlist, in which every cell is replaced by the logic of its Liberty
+function and the modules are kept.
+
+=====================================  ==========================================
+Figure                                 Value
+=====================================  ==========================================
+Cells of mh_cpr at NUM_SC = 1          1,107,377, with 10 register-file macros
+Cells of the distinct modules          656,487
+Largest module                         mh_eq_adapt_coef, 162,943 cells
+Synthesis, 22 runs                     72 min wall, 81 min of processor time
+Longest run                            mh_eq_adapt_coef, 64 min wall
+Joining, checks, simulation netlist    490 s
+=====================================  ==========================================
+
+The runs were made on a shared machine of 8 cores at a load average of
+about 21, with two to eight runs at a time, and each run got about a third
+of a core. The largest run needed 0.7 GB. The Yosys step of joining and
+checking needed about 7 GB.
+
 Layout
 ------
 

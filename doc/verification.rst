@@ -868,6 +868,95 @@ were taken while 17 of the 33 tests failed on their own checks (none of them
 on a formal checker), so these tests stopped early and covered less than they
 will once they pass.
 
+Gate-level test
+---------------
+
+``make gls`` runs the top-level testbench on the synthesized netlist of the
+whole block at NUM_SC = 1. It is not part of ``make ci``. The netlist comes
+from the same module runs as ``make synth`` (see Implementation, section
+Gate-level netlist), and one binary runs t_smoke and t_ports.
+
+The gate-level build is the testbench of ``make test`` compiled with the
+define ``MH_GATE_LEVEL``. The netlist keeps no internal names and has its
+size built in, so this build instantiates ``mh_cpr`` without a parameter and
+leaves out everything that looks inside the RTL: the bound checkers, the
+probes of mh_wavg and mh_slice with the checks of every clock on them, the
+cover collectors and the coefficient probe of the adaptation tests. It keeps
+the scoreboard, which compares ``out_valid`` of every lane and, for valid
+lanes, ``out_pilot``, ``out_i``, ``out_q`` and ``out_hard`` bit for bit with
+the model in every clock, the lane predictor, the APB checks and the port
+assertions of ``tb_top``. The RTL build is unchanged. Only tests that need
+no probe can run in the gate-level build.
+
+t_ports runs a channel with a 40 MHz offset, drift, 150 kHz linewidth,
+programmed taps and a skew, with one status read always in flight. Every
+read of STATUS and of the subcarrier registers is compared with the model
+in the fields that the model predicts, and the test fails when fewer than
+one read per four words is checked. On the RTL at NUM_SC = 1 it passes with
+8,192 reads checked, and t_smoke passes with 131,072 symbols compared.
+
+The standard cells are simulated as the logic of their Liberty functions,
+which Yosys writes into each module of the netlist. With the PDK's Verilog
+models Verilator produced about 1 kB of C++ per cell (5 MB for the 5,413
+cells of mh_bps_lane), against about 0.24 kB with the Liberty models, which for the 656,487 cells
+of the distinct modules is about 650 MB of C++ against about 160 MB.
+Before the build, ``syn/cell_check.py`` compares the Liberty model of every
+cell that the netlist uses with the PDK's model in Icarus Verilog. A
+combinational cell gets every input combination. A flop gets every pair of
+successive input combinations, with inputs that also change while the clock
+is high, so that a flop on the wrong edge differs. A model with one gate
+changed and one with a flop on the wrong edge both failed the check. The
+register-file macros are simulated with the models in ``rtl/macros``.
+
+Each synthesized module is a hierarchical block of Verilator
+(``--hierarchical``), so it is verilated and compiled once however often it
+is instantiated. Each block's own Verilator run still reads the testbench
+and the whole netlist, because they are on its command line, so the build
+needs far more memory than its largest block.
+
+The reset check runs the simulation netlist in Icarus Verilog from x. It
+holds both resets for 16 clocks with random input words, then drives random
+words and back-to-back reads of random addresses for 200 clocks. It fails
+when ``out_valid``, ``out_pilot``, ``pready``, ``pslverr`` or ``prdata``, or
+the data of a valid lane, is x in any clock after the resets are released.
+The Liberty models keep the x of a flop until it is written, as the PDK's
+models do. Icarus needed about 10 kB per cell to compile a module with the
+PDK's models and about 6 kB with the Liberty models.
+
+Results
+~~~~~~~
+
+The only run of ``make gls`` so far did not reach the test. Synthesis, the
+joining and the cell check passed, and the testbench build was stopped each
+time before the machine's memory ran out. The machine was shared with other
+builds that used 9 to 11 GB of its 24 GB throughout.
+
+===============================  ===================================================
+Step                             Result
+===============================  ===================================================
+Synthesis at NUM_SC = 1          22 runs in 72 min of wall time, 1,107,377 cells
+Joining and port check           passed, 490 s with the simulation netlist
+Cell check                       passed, 68 cells
+Testbench build                  not finished (below)
+t_smoke and t_ports on the       not run
+netlist
+Netlist with one output bit      not run. The copy has bit 5 of ``out_i`` inverted
+inverted                         at the output of mh_slice.
+Reset check in Icarus            RESET_RESULT
+===============================  ===================================================
+
+Two builds started together, one of them on the copy with the inverted bit,
+and the first pass of one was killed for lack of memory. A single build took
+8.8 GB in its first pass and then started the runs of two blocks, each of
+which had passed 0.95 GB while still reading the netlist when it was
+stopped. A third build found the modules by name in a folder of one file
+each, which did not help, because the testbench's instance of ``mh_cpr``
+made every block run read the whole netlist again. Its first pass took
+8.5 GB and its block runs of mh_align_sc and mh_eq_adapt_degen 2.8 and
+3.0 GB, and it was stopped with no memory left on the machine. The build
+needs a machine without other work, or each block built as a library of its
+own from its own module only.
+
 Layout
 ------
 

@@ -16,7 +16,8 @@ GATE_TB_SRCS := rtl/mh_pkg.sv $(filter-out dv/tb/mh_tb_adapt_probe.sv dv/tb/mh_t
 
 # Each synthesized module is its own hierarchical block, built once however often it is
 # instantiated. The netlist's C++ is compiled without optimization, because its compile time,
-# not the test, is the longest step.
+# not the test, is the longest step. Every block's own Verilator run reads the testbench and
+# with it the whole netlist, so the build needs far more memory than one block.
 GATE_TB_FLAGS := --binary --timing --assert --hierarchical -O3 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                  -Wno-style -Werror-USERERROR --x-initial unique --x-assign unique -DMH_GATE_LEVEL \
                  --top-module tb_top -GNUM_SC=$(GATE_NUM_SC) -j $(JOBS) -LDFLAGS -lm \
