@@ -898,8 +898,9 @@ one read per four words is checked. On the RTL at NUM_SC = 1 it passes with
 The standard cells are simulated as the logic of their Liberty functions,
 which Yosys writes into each module of the netlist. With the PDK's Verilog
 models Verilator produced about 1 kB of C++ per cell (5 MB for the 5,413
-cells of mh_bps_lane), against about 0.24 kB with the Liberty models, which for the 656,487 cells
-of the distinct modules is about 650 MB of C++ against about 160 MB.
+cells of mh_bps_lane), against about 0.24 kB with the Liberty models (12 MB
+for the 49,269 cells of mh_eq_adapt_delay). For the 656,487 cells of the
+distinct modules that is about 650 MB of C++ against about 160 MB.
 Before the build, ``syn/cell_check.py`` compares the Liberty model of every
 cell that the netlist uses with the PDK's model in Icarus Verilog. A
 combinational cell gets every input combination. A flop gets every pair of
@@ -927,9 +928,9 @@ Results
 ~~~~~~~
 
 The only run of ``make gls`` so far did not reach the test. Synthesis, the
-joining and the cell check passed, and the testbench build was stopped each
-time before the machine's memory ran out. The machine was shared with other
-builds that used 9 to 11 GB of its 24 GB throughout.
+joining and the cell check passed, and the testbench build and the reset
+check did not fit the memory of the machine, which was shared with layout
+runs and other builds that used 9 to 17 GB of its 24 GB.
 
 ===============================  ===================================================
 Step                             Result
@@ -942,7 +943,8 @@ t_smoke and t_ports on the       not run
 netlist
 Netlist with one output bit      not run. The copy has bit 5 of ``out_i`` inverted
 inverted                         at the output of mh_slice.
-Reset check in Icarus            RESET_RESULT
+Reset check in Icarus            not finished. The compiler was killed for lack of
+                                 memory at 7.1 GB after 617 s.
 ===============================  ===================================================
 
 Two builds started together, one of them on the copy with the inverted bit,
@@ -956,6 +958,20 @@ made every block run read the whole netlist again. Its first pass took
 3.0 GB, and it was stopped with no memory left on the machine. The build
 needs a machine without other work, or each block built as a library of its
 own from its own module only.
+
+The gate-level build of the testbench itself was checked on the RTL. With
+``MH_GATE_LEVEL`` the testbench instantiates ``mh_cpr`` at its default size,
+so this check ran at NUM_SC = 8, without the bound checkers, on the same
+file list as the gate-level build with the RTL in place of the netlist.
+
+===================================================  ==========================================
+Run (RTL, port-only build, NUM_SC = 8)               Result
+===================================================  ==========================================
+t_smoke                                              passed, 1,048,576 symbols compared
+t_ports                                              passed, 8,192 status reads checked
+t_smoke with bit 5 of ``out_i`` inverted at the      failed with 16,384 errors, the first at
+output of mh_slice, in a copy of ``mh_slice.sv``     the first valid output word (clock 46)
+===================================================  ==========================================
 
 Layout
 ------
