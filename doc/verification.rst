@@ -959,10 +959,12 @@ made every block run read the whole netlist again. Its first pass took
 needs a machine without other work, or each block built as a library of its
 own from its own module only.
 
-The gate-level build of the testbench itself was checked on the RTL. With
-``MH_GATE_LEVEL`` the testbench instantiates ``mh_cpr`` at its default size,
-so this check ran at NUM_SC = 8, without the bound checkers, on the same
-file list as the gate-level build with the RTL in place of the netlist.
+The gate-level build of the testbench itself was checked on the RTL with
+``make gls-rtl``, which builds it with the RTL in place of the netlist and
+without the bound checkers, and runs the same tests. With ``MH_GATE_LEVEL``
+the testbench instantiates ``mh_cpr`` at its default size, so this check runs
+at NUM_SC = 8. ``GATE_RTL_F`` names another file list, which is how the copy
+with the inverted bit was built.
 
 ===================================================  ==========================================
 Run (RTL, port-only build, NUM_SC = 8)               Result

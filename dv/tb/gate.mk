@@ -18,12 +18,13 @@ GATE_TB_SRCS := rtl/mh_pkg.sv $(filter-out dv/tb/mh_tb_adapt_probe.sv dv/tb/mh_t
 # instantiated. The netlist's C++ is compiled without optimization, because its compile time,
 # not the test, is the longest step. Every block's own Verilator run reads the testbench and
 # with it the whole netlist, so the build needs far more memory than one block.
-GATE_TB_FLAGS := --binary --timing --assert --hierarchical -O3 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-                 -Wno-style -Werror-USERERROR --x-initial unique --x-assign unique -DMH_GATE_LEVEL \
-                 --top-module tb_top -GNUM_SC=$(GATE_NUM_SC) -j $(JOBS) -LDFLAGS -lm \
-                 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 $(VERILATOR_EXTRA)
+GATE_COMMON_FLAGS := --binary --timing --assert -O3 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+                     -Werror-USERERROR --x-initial unique --x-assign unique -DMH_GATE_LEVEL --top-module tb_top \
+                     -j $(JOBS) -LDFLAGS -lm $(VERILATOR_EXTRA)
+GATE_TB_FLAGS := $(GATE_COMMON_FLAGS) --hierarchical -GNUM_SC=$(GATE_NUM_SC) -MAKEFLAGS OPT_FAST=-O0 \
+                 -MAKEFLAGS OPT_SLOW=-O0
 
-.PHONY: gls gls-netlist gls-tests gls-reset
+.PHONY: gls gls-netlist gls-tests gls-reset gls-rtl
 
 # Every step runs and is timed, so that one failure does not hide another.
 gls:
@@ -70,3 +71,22 @@ gls-reset: $(GATE_SIM_NETLIST)
 	  $(MACRO_MODELS)
 	nice vvp -n $(GATE_DIR)/reset/tb_gate_reset.vvp | tee $(GATE_DIR)/reset/reset.log
 	@grep -q "^reset check: pass" $(GATE_DIR)/reset/reset.log
+
+# The same port-only testbench on the RTL, which it instantiates at the default NUM_SC, to
+# check the testbench without a netlist. GATE_RTL_F can name a file list with a changed unit.
+GATE_RTL_F ?= $(RTL_F)
+GATE_RTL_DIR := $(BUILD)/gls_rtl
+
+gls-rtl: $(TB_MODEL_LIB)
+	@mkdir -p $(GATE_RTL_DIR)
+	nice verilator $(GATE_COMMON_FLAGS) -fno-inline -MAKEFLAGS OPT_FAST=$(OPT_FAST) \
+	  -f $(GATE_RTL_F) $(filter-out rtl/mh_pkg.sv,$(GATE_TB_SRCS)) $(abspath $(TB_MODEL_LIB)) \
+	  -Mdir $(GATE_RTL_DIR)/obj -o $(abspath $(GATE_RTL_DIR))/Vtb_top > $(GATE_RTL_DIR)/build.log 2>&1 \
+	  || { tail -20 $(GATE_RTL_DIR)/build.log; exit 1; }
+	@status=0; \
+	for test in $(GATE_TESTS); do \
+	  $(GATE_RTL_DIR)/Vtb_top +TEST=$$test $(TB_RUN_FLAGS) > $(GATE_RTL_DIR)/$$test.log 2>&1 \
+	    && grep -q "^$$test PASSED" $(GATE_RTL_DIR)/$$test.log || status=1; \
+	  grep -E "^$$test (PASSED|FAILED)" $(GATE_RTL_DIR)/$$test.log || echo "$$test FAILED without a result line"; \
+	done; \
+	exit $$status
