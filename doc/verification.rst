@@ -963,8 +963,9 @@ The gate-level build of the testbench itself was checked on the RTL with
 ``make gls-rtl``, which builds it with the RTL in place of the netlist and
 without the bound checkers, and runs the same tests. With ``MH_GATE_LEVEL``
 the testbench instantiates ``mh_cpr`` at its default size, so this check runs
-at NUM_SC = 8. ``GATE_RTL_F`` names another file list, which is how the copy
-with the inverted bit was built.
+at NUM_SC = 8. ``GATE_RTL_F`` names another file list, such as one with a
+changed copy of a unit. The copy with the inverted bit was built with the
+same flags from such a list.
 
 ===================================================  ==========================================
 Run (RTL, port-only build, NUM_SC = 8)               Result
