@@ -964,8 +964,9 @@ The gate-level build of the testbench itself was checked on the RTL with
 without the bound checkers, and runs the same tests. With ``MH_GATE_LEVEL``
 the testbench instantiates ``mh_cpr`` at its default size, so this check runs
 at NUM_SC = 8. ``GATE_RTL_F`` names another file list, such as one with a
-changed copy of a unit. The copy with the inverted bit was built with the
-same flags from such a list.
+changed copy of a unit, and the copy with the inverted bit was run that way
+(``make gls-rtl GATE_RTL_F=... GATE_TESTS=t_smoke``), which failed the
+target.
 
 ===================================================  ==========================================
 Run (RTL, port-only build, NUM_SC = 8)               Result
