@@ -25,6 +25,7 @@ rtl/mh_eq_adapt_error.sv
 rtl/mh_eq_adapt_stats.sv
 rtl/mh_eq_adapt_control.sv
 rtl/mh_eq_adapt_align.sv
+rtl/mh_eq_adapt_tap.sv
 rtl/mh_eq_adapt_coef.sv
 rtl/mh_eq_adapt_degen.sv
 rtl/mh_eq_adapt_sc.sv

@@ -1,6 +1,7 @@
 rtl/checkers/mh_ram_checker.sv
 rtl/checkers/mh_eq_checker.sv
 rtl/checkers/mh_eq_adapt_checker.sv
+rtl/checkers/mh_eq_adapt_tap_checker.sv
 rtl/checkers/mh_fo_checker.sv
 rtl/checkers/mh_bps_checker.sv
 rtl/checkers/mh_align_checker.sv

@@ -69,6 +69,7 @@ mh_eq_adapt_error.sv
 mh_eq_adapt_stats.sv
 mh_eq_adapt_control.sv
 mh_eq_adapt_align.sv
+mh_eq_adapt_tap.sv
 mh_eq_adapt_coef.sv
 mh_eq_adapt_degen.sv
 mh_eq_adapt_sc.sv
@@ -126,6 +127,7 @@ rtl/mh_eq_adapt_error.sv
 rtl/mh_eq_adapt_stats.sv
 rtl/mh_eq_adapt_control.sv
 rtl/mh_eq_adapt_align.sv
+rtl/mh_eq_adapt_tap.sv
 rtl/mh_eq_adapt_coef.sv
 rtl/mh_eq_adapt_degen.sv
 rtl/mh_eq_adapt_sc.sv
