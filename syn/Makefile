@@ -23,17 +23,19 @@ FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # all of them as black boxes and its units kept as hierarchy. The runs stop
 # at the netlist, because the flow's database step flattens the design.
 SYNTH_MODULES ?= mh_eq_mult mh_eq_sum mh_eq_sc mh_eq_adapt_delay mh_eq_adapt_error \
-	mh_eq_adapt_stats mh_eq_adapt_control mh_eq_adapt_align mh_eq_adapt_coef mh_eq_adapt_sc \
-	mh_eq_adapt_degen mh_fo_derotator mh_fo_detector mh_fo_loop mh_bps_lane mh_bps_argmin \
-	mh_bps_sc mh_align_sc mh_wavg_sc mh_wavg_weights mh_slice_sc
+	mh_eq_adapt_stats mh_eq_adapt_control mh_eq_adapt_align mh_eq_adapt_tap mh_eq_adapt_coef \
+	mh_eq_adapt_sc mh_eq_adapt_degen mh_fo_derotator mh_fo_detector mh_fo_loop mh_bps_lane \
+	mh_bps_argmin mh_bps_sc mh_align_sc mh_wavg_sc mh_wavg_weights mh_slice_sc
 # modules with a NUM_SC parameter
 SYNTH_SIZED ?= mh_eq_adapt_degen mh_wavg_weights
 # black boxes inside each module, whose models its timing needs
 mh_eq_sc_PARTS = mh_eq_mult mh_eq_sum
+mh_eq_adapt_coef_PARTS = mh_eq_adapt_tap
 mh_eq_adapt_sc_PARTS = mh_eq_adapt_delay mh_eq_adapt_error mh_eq_adapt_stats mh_eq_adapt_control \
 	mh_eq_adapt_align mh_eq_adapt_coef
 mh_bps_sc_PARTS = mh_bps_lane mh_bps_argmin
-$(DESIGN)_PARTS = $(filter-out $(mh_eq_sc_PARTS) $(mh_eq_adapt_sc_PARTS) $(mh_bps_sc_PARTS),$(SYNTH_MODULES))
+$(DESIGN)_PARTS = $(filter-out $(mh_eq_sc_PARTS) $(mh_eq_adapt_coef_PARTS) $(mh_eq_adapt_sc_PARTS) \
+	$(mh_bps_sc_PARTS),$(SYNTH_MODULES))
 # units of the top that keep their own hierarchy for the report
 SYNTH_UNITS ?= mh_eq mh_eq_adapt mh_fo mh_bps mh_align mh_wavg mh_slice mh_csr
 SYNTH_JOBS ?= 3

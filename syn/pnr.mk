@@ -11,6 +11,7 @@ PNR_UNITS ?= \
 	mh_eq_adapt_stats:- \
 	mh_eq_adapt_control:- \
 	mh_eq_adapt_align:- \
+	mh_eq_adapt_tap:- \
 	mh_fo_derotator:- \
 	mh_fo_detector:- \
 	mh_wavg_layout:2 \
