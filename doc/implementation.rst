@@ -62,6 +62,36 @@ at five sizes: two in flops, one row of 32x46 tiles in the shape of an
 alignment bank, two columns of 64x64 and two rows of 128x64 at a depth of 200.
 It also checks that each size takes the expected form.
 
+Coefficient update
+------------------
+
+mh_eq_adapt_coef holds the coefficient state of one subcarrier as 28
+instances of mh_eq_adapt_tap, one per complex coefficient, generated over
+the output polarization P, the input polarization Q and the tap i. The
+instance of tap i of row PQ reads the error e_P and sample 6 - i of the
+window of polarization Q. The update flag and the leak shift are registered
+once in mh_eq_adapt_coef and shared by every instance. The hold, re-seed and
+rotation reach only the instances of rows YX and YY, and each of them takes
+its re-seed value from the state of the mirrored tap of row XY or XX.
+
+=========================  ========  ========================================
+Register of one tap        Bits      Contents
+=========================  ========  ========================================
+``gradient_re``,           25 each   summed products P of the component,
+``gradient_im``                      doubled and shifted right by mu
+``state``                  2 x 20    coefficient state h
+``coef``                   2 x 12    upper 12 bits of the next state
+``pair``                   2 x 13    c.re + c.im and c.im - c.re
+=========================  ========  ========================================
+
+The gradient register keeps one bit below the rounded gradient. Its upper
+24 bits are the gradient rounded down, and its low bit is the rounding half,
+which the update adds as a second carry beside that of the leak. mu then
+steers only the shifter at the end of the product path instead of entering
+the carry chain with the rounding constant. mu drives all 28 instances, and
+before placement that net has no buffer, so it arrives late when
+mh_eq_adapt_coef is timed alone.
+
 Synthesis and timing
 --------------------
 
@@ -83,6 +113,7 @@ the register read multiplexer and the configuration and status fan-out.
 Module               Black boxes inside
 ===================  =====================================================
 mh_eq_sc             mh_eq_mult, mh_eq_sum
+mh_eq_adapt_coef     mh_eq_adapt_tap
 mh_eq_adapt_sc       mh_eq_adapt_delay, mh_eq_adapt_error,
                      mh_eq_adapt_stats, mh_eq_adapt_control,
                      mh_eq_adapt_align, mh_eq_adapt_coef
@@ -142,8 +173,31 @@ Total          8,463,684   1,052,219   +109.4, no failing path
 
 The slack of a unit is the worst of its own modules timed alone and of its
 paths at the top. The cells of the adaptation unit are mostly the gradient
-products and coefficient update (160,515 cells per subcarrier in
-mh_eq_adapt_coef). The summary of ``make synth`` gives every module and path.
+products and coefficient update. The summary of ``make synth`` gives every
+module and path.
+
+The coefficient update was split into mh_eq_adapt_tap after the run of the
+table. Its figures below come from ``make synth`` with ``SYNTH_MODULES``
+limited to mh_eq_adapt_tap and mh_eq_adapt_coef. The cells of
+mh_eq_adapt_coef count the tap as synthesized alone, 28 times, so they
+include the re-seed and rotation logic that rows XX and XY tie off.
+
+================  ==============  ========  ==========  ========================
+Module            Instances per   Cells     Area (um2)  Worst setup slack (ps)
+                  subcarrier
+================  ==============  ========  ==========  ========================
+mh_eq_adapt_tap   28              6,511     752.8       +244.4 (error into the
+                                                        gradient register)
+mh_eq_adapt_coef  1               182,318   21,081.0    +64.0 (error port into
+                                                        the taps)
+================  ==============  ========  ==========  ========================
+
+Before the split, mh_eq_adapt_coef was synthesized flat at 160,515 cells,
+and timed alone its gradient registers behind the ``window`` input missed the
+boundary budget by 88.4 ps. With the same budget that path now has +252 ps.
+A first split, with the rounding constant still added before the shifter, met
+in the tap alone but missed by 186.8 ps in mh_eq_adapt_coef on ``mu``, which
+reaches the 28 taps without a buffer before placement.
 
 Layout
 ------
@@ -180,6 +234,8 @@ mh_eq_adapt_error             23,737    the error and step of one subcarrier
 mh_eq_adapt_stats             51,235    the cross sums of one subcarrier
 mh_eq_adapt_control           206       the mode control of one subcarrier
 mh_eq_adapt_align             17,707    the row alignment of one subcarrier
+mh_eq_adapt_tap               6,677     the update of one coefficient of one
+                                        subcarrier
 mh_fo_derotator               35,491    the derotation of one subcarrier
 mh_fo_detector                48,837    the fourth-power detector of one
                                         subcarrier
@@ -202,10 +258,10 @@ fourth-power detector per subcarrier, so mh_fo_detector needs no wrapper to
 be laid out as one subcarrier's share.
 
 One subcarrier of the adaptation (mh_eq_adapt_sc) is about 304,000 cells,
-the sum of its parts, and its coefficient update mh_eq_adapt_coef alone is
-160,515. Neither fits the memory of these machines, so the adaptation is
-laid out as its other parts, and mh_eq_adapt_coef has no layout. Its timing
-is known from synthesis only (see Results under Synthesis and timing).
+the sum of its parts, which does not fit the memory of these machines, so
+the adaptation is laid out as its parts. Its coefficient update
+(mh_eq_adapt_coef) is 28 instances of mh_eq_adapt_tap and a few shared
+registers, so it is laid out as one mh_eq_adapt_tap.
 
 Constraints and pass criteria
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -257,7 +313,11 @@ mh_bps_lane           1,073.2   26.3     1,435.7   32.0     747       43.1   6,1
 mh_fo_loop            500.5     19.2     1,147.9   27.5     570       40.9   4,795  0    pass
 mh_fo_angle           310.0     37.2     1,054.5   40.0     583       40.4   5,073  0    pass
 mh_eq_adapt_control   689.9     34.7     921.5     42.7     29        47.0   281    0    pass
+mh_eq_adapt_tap       200.8     16.8     994.1     28.9     785       41.3   7,074  0    pass
 ====================  ========  =======  ========  =======  ========  =====  =====  ===  ==========
+
+The layout of mh_eq_adapt_tap took 46 minutes on two cores of a shared
+machine and needed at most 2.7 GB.
 
 The other units have no routed result. On a machine shared with other
 builds the runs went at a fraction of the usual 30,000 cells an hour, so
