@@ -94,13 +94,20 @@ module mh_eq_adapt_tap
     return result;
   endfunction
 
+  function automatic coef_t coef_of(input tap_state_t value);
+    coef_t result;
+    result.re = value.re[ADAPT_STATE_W-1-:COEF_W];
+    result.im = value.im[ADAPT_STATE_W-1-:COEF_W];
+    return result;
+  endfunction
+
   coef_t reset_coef;
   logic signed [SCALED_W-1:0] gradient_re;
   logic signed [SCALED_W-1:0] gradient_im;
   tap_state_t adapted;
   tap_state_t seeded;
   tap_state_t state_next;
-  coef_t coef_next;
+  coef_pair_t pair_next;
 
   // gradient e conj(x)
   always_ff @(posedge clk) begin
@@ -116,20 +123,29 @@ module mh_eq_adapt_tap
   assign seeded.re  = seed_negate ? sat_state(-SUM_W'(seed.re)) : seed.re;
   assign seeded.im  = seed_negate ? seed.im : sat_state(-SUM_W'(seed.im));
 
-  // load wins over rotation, re-seed and update
+  // Load wins over rotation, re-seed and update. The sums are formed for every candidate and then
+  // selected, so that the controls, which reach all taps of a row, only drive the selects.
   always_comb begin
     state_next = state;
-    if (update) state_next = adapted;
-    if (reseed) state_next = seeded;
-    if (align_write) state_next = rotated;
+    pair_next  = pair;
+    if (update) begin
+      state_next = adapted;
+      pair_next  = pair_of(coef_of(adapted));
+    end
+    if (reseed) begin
+      state_next = seeded;
+      pair_next  = pair_of(coef_of(seeded));
+    end
+    if (align_write) begin
+      state_next = rotated;
+      pair_next  = pair_of(coef_of(rotated));
+    end
     if (load) begin
       state_next.re = ADAPT_STATE_W'(load_coef.re) <<< ADAPT_EXTRA_FRAC;
       state_next.im = ADAPT_STATE_W'(load_coef.im) <<< ADAPT_EXTRA_FRAC;
+      pair_next = pair_of(load_coef);
     end
   end
-
-  assign coef_next.re  = state_next.re[ADAPT_STATE_W-1-:COEF_W];
-  assign coef_next.im  = state_next.im[ADAPT_STATE_W-1-:COEF_W];
 
   // coefficient and its sums, registered with the state
   assign reset_coef.re = identity ? COEF_W'(COEF_ONE) : '0;
@@ -143,8 +159,8 @@ module mh_eq_adapt_tap
       pair <= pair_of(reset_coef);
     end else begin
       state <= state_next;
-      coef  <= coef_next;
-      pair  <= pair_of(coef_next);
+      coef  <= coef_of(state_next);
+      pair  <= pair_next;
     end
   end
 
