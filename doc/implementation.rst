@@ -90,7 +90,10 @@ which the update adds as a second carry beside that of the leak. mu then
 steers only the shifter at the end of the product path instead of entering
 the carry chain with the rounding constant. mu drives all 28 instances, and
 before placement that net has no buffer, so it arrives late when
-mh_eq_adapt_coef is timed alone.
+mh_eq_adapt_coef is timed alone. For the same reason the coefficient sums are
+formed for each candidate next state (update, re-seed, rotation and load) and
+only then selected, so that the controls, which reach 14 or 28 instances,
+drive no adder.
 
 Synthesis and timing
 --------------------
@@ -178,26 +181,32 @@ module and path.
 
 The coefficient update was split into mh_eq_adapt_tap after the run of the
 table. Its figures below come from ``make synth`` with ``SYNTH_MODULES``
-limited to mh_eq_adapt_tap and mh_eq_adapt_coef. The cells of
-mh_eq_adapt_coef count the tap as synthesized alone, 28 times, so they
-include the re-seed and rotation logic that rows XX and XY tie off.
+limited to the modules of mh_eq_adapt_sc. The cells of mh_eq_adapt_coef
+count the tap as synthesized alone, 28 times, so they include the re-seed and
+rotation logic that rows XX and XY tie off.
 
 ================  ==============  ========  ==========  ========================
 Module            Instances per   Cells     Area (um2)  Worst setup slack (ps)
                   subcarrier
 ================  ==============  ========  ==========  ========================
-mh_eq_adapt_tap   28              6,511     752.8       +244.4 (error into the
+mh_eq_adapt_tap   28              6,732     782.9       +295.3 (sample into the
                                                         gradient register)
-mh_eq_adapt_coef  1               182,318   21,081.0    +64.0 (error port into
+mh_eq_adapt_coef  1               188,506   21,922.3    +112.4 (error port into
                                                         the taps)
+mh_eq_adapt_sc    1               329,771   40,132.2    +103.9 (in
+                                                        mh_eq_adapt_stats),
+                                                        +132.0 for its own paths
 ================  ==============  ========  ==========  ========================
 
 Before the split, mh_eq_adapt_coef was synthesized flat at 160,515 cells,
 and timed alone its gradient registers behind the ``window`` input missed the
-boundary budget by 88.4 ps. With the same budget that path now has +252 ps.
-A first split, with the rounding constant still added before the shifter, met
-in the tap alone but missed by 186.8 ps in mh_eq_adapt_coef on ``mu``, which
-reaches the 28 taps without a buffer before placement.
+boundary budget by 88.4 ps. With the same budget that path now has +268 ps.
+Two earlier forms of the split missed because a control or step input drove
+the start of a carry chain in every tap without a buffer: ``mu`` by 186.8 ps
+in mh_eq_adapt_coef, while the rounding constant was added before the
+shifter, and ``reseed`` by 183.1 ps in mh_eq_adapt_sc (from ``load`` through
+mh_eq_adapt_control), while the sums were formed after the selection. Inside
+mh_eq_adapt_sc the inputs of mh_eq_adapt_coef now have at least +469 ps.
 
 Layout
 ------
@@ -234,7 +243,7 @@ mh_eq_adapt_error             23,737    the error and step of one subcarrier
 mh_eq_adapt_stats             51,235    the cross sums of one subcarrier
 mh_eq_adapt_control           206       the mode control of one subcarrier
 mh_eq_adapt_align             17,707    the row alignment of one subcarrier
-mh_eq_adapt_tap               6,677     the update of one coefficient of one
+mh_eq_adapt_tap               6,732     the update of one coefficient of one
                                         subcarrier
 mh_fo_derotator               35,491    the derotation of one subcarrier
 mh_fo_detector                48,837    the fourth-power detector of one
