@@ -322,11 +322,11 @@ mh_bps_lane           1,073.2   26.3     1,435.7   32.0     747       43.1   6,1
 mh_fo_loop            500.5     19.2     1,147.9   27.5     570       40.9   4,795  0    pass
 mh_fo_angle           310.0     37.2     1,054.5   40.0     583       40.4   5,073  0    pass
 mh_eq_adapt_control   689.9     34.7     921.5     42.7     29        47.0   281    0    pass
-mh_eq_adapt_tap       200.8     16.8     994.1     28.9     785       41.3   7,074  0    pass
+mh_eq_adapt_tap       173.9     19.9     975.8     31.0     796       40.9   7,078  0    pass
 ====================  ========  =======  ========  =======  ========  =====  =====  ===  ==========
 
-The layout of mh_eq_adapt_tap took 46 minutes on two cores of a shared
-machine and needed at most 2.7 GB.
+The layout of mh_eq_adapt_tap took 42 minutes on two cores of a shared
+machine and needed at most 2.5 GB.
 
 The other units have no routed result. On a machine shared with other
 builds the runs went at a fraction of the usual 30,000 cells an hour, so
