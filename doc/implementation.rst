@@ -55,7 +55,9 @@ mh_eq_adapt_delay, 3 slices  32 x 128 bits      flops              none
 
 The simulation models in ``rtl/macros`` are written from the timing views and
 carry the macros' names, so the same file list serves simulation and
-synthesis. The flow replaces them with the platform's views. The unit bench
+synthesis. Each is a thin wrapper that sets the size of one model,
+``mh_regfile_model``. The flow replaces the wrappers with the platform's
+views, so the model itself is never synthesized. The unit bench
 ``unit_ram`` (``dv/unit/ram``) runs random writes and reads, with read pauses
 and without reads of the word being written, against a behavioural reference
 at five sizes: two in flops, one row of 32x46 tiles in the shape of an

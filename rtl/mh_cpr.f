@@ -11,6 +11,7 @@ rtl/mh_health_if.sv
 rtl/mh_cfg_if.sv
 rtl/mh_status_if.sv
 rtl/mh_adapt_if.sv
+rtl/macros/mh_regfile_model.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_128x64.sv

@@ -55,6 +55,7 @@ mh_health_if.sv
 mh_cfg_if.sv
 mh_status_if.sv
 mh_adapt_if.sv
+mh_regfile_model.sv
 fakeregfile_32x46.sv
 fakeregfile_64x64.sv
 fakeregfile_128x64.sv
@@ -112,6 +113,7 @@ rtl/mh_health_if.sv
 rtl/mh_cfg_if.sv
 rtl/mh_status_if.sv
 rtl/mh_adapt_if.sv
+rtl/macros/mh_regfile_model.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_128x64.sv

@@ -12,22 +12,19 @@ module fakeregfile_128x64 (
     input logic [63:0] wmask_in
 );
 
-  logic [63:0] memory[128];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // The output is x after a clock without a read and after a read of the word
-  // written at the same edge, so a user that relies on either sees x.
-  always_ff @(posedge rclk) begin
-    if (!ren_in || (wen_in && waddr_in == raddr_in)) begin
-      rdata_out <= 'x;
-    end else begin
-      rdata_out <= memory[raddr_in];
-    end
-  end
+  mh_regfile_model #(
+      .WORDS(128),
+      .WIDTH(64)
+  ) u_model (
+      .rclk,
+      .wclk,
+      .raddr_in,
+      .ren_in,
+      .rdata_out,
+      .waddr_in,
+      .wen_in,
+      .wdata_in,
+      .wmask_in
+  );
 
 endmodule
