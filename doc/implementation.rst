@@ -236,6 +236,12 @@ another name. Both start from x. The testbench holds the resets low for
 compares every output of the netlist with the RTL after every clock. An
 output bit that is x, or that differs from the RTL, fails the check.
 
+Outputs that are read from a memory without reset (``out_tag`` and
+``out_data`` of mh_align_sc, ``window`` of mh_eq_adapt_delay) are listed in
+``syn/pnr.mk``. They are still compared bit for bit, x included, but may be
+x until the word behind them has been written, and must be known in the last
+clock of the check. ``make pnr-gate`` repeats the check of a routed unit.
+
 A copy of the synthesized mh_csr netlist in which one ``AND2x2`` cell was
 replaced by an ``OR2x2`` failed the check at four of six positions tried.
 The other two were not reached by random APB traffic within 2,000 clocks,

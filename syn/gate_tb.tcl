@@ -1,6 +1,6 @@
 package require json
 
-lassign $argv json_file design tb_file reset_cycles check_cycles
+lassign $argv json_file design tb_file reset_cycles check_cycles memory_outputs
 
 set file [open $json_file r]
 set netlist [json::json2dict [read $file]]
@@ -32,6 +32,11 @@ dict for {name port} $ports {
     error "port $name is $direction"
   }
   incr index
+}
+foreach name $memory_outputs {
+  if { [lsearch -index 0 $outputs $name] < 0 } {
+    error "$design has no output $name"
+  }
 }
 if { [llength $outputs] == 0 } {
   error "$design has no outputs"
@@ -86,15 +91,19 @@ puts $out "    end"
 puts $out "  endtask"
 puts $out ""
 
-# every output must be known and equal to the reference once reset is left
+# Every output must be known and equal to the reference once reset is left.
+# An output read from a memory without reset is compared bit for bit, x
+# included, but may stay x until the word behind it is written.
 puts $out "  task automatic compare_outputs;"
 puts $out "    begin"
 foreach port $outputs {
   lassign $port name width signal
-  puts $out "      if (^gate_$signal === 1'bx) begin"
-  puts $out "        unknowns = unknowns + 1;"
-  puts $out "        if (unknowns <= 10) \$display(\"cycle %0d: $name unknown %b\", cycle, gate_$signal);"
-  puts $out "      end"
+  if { $name ni $memory_outputs } {
+    puts $out "      if (^gate_$signal === 1'bx) begin"
+    puts $out "        unknowns = unknowns + 1;"
+    puts $out "        if (unknowns <= 10) \$display(\"cycle %0d: $name unknown %b\", cycle, gate_$signal);"
+    puts $out "      end"
+  }
   puts $out "      if (gate_$signal !== reference_$signal) begin"
   puts $out "        mismatches = mismatches + 1;"
   puts $out "        if (mismatches <= 10) \$display(\"cycle %0d: $name gate %h reference %h\", cycle, gate_$signal, reference_$signal);"
@@ -122,6 +131,16 @@ puts $out "      drive_inputs;"
 puts $out "      @(negedge clk);"
 puts $out "      compare_outputs;"
 puts $out "    end"
+# a memory output must be known by the end, when random writes have filled the memory
+foreach port $outputs {
+  lassign $port name width signal
+  if { $name in $memory_outputs } {
+    puts $out "    if (^gate_$signal === 1'bx) begin"
+    puts $out "      unknowns = unknowns + 1;"
+    puts $out "      \$display(\"last cycle: $name unknown %b\", gate_$signal);"
+    puts $out "    end"
+  }
+}
 puts $out "    if (mismatches == 0 && unknowns == 0)"
 puts $out "      \$display(\"gate check: pass, $check_cycles cycles\");"
 puts $out "    else"

@@ -19,6 +19,9 @@ PNR_UNITS ?= \
 UNIT_NUM_SC ?= -
 GATE_RESET_CYCLES ?= 16
 GATE_CHECK_CYCLES ?= 2000
+# outputs read from a memory without reset, which the gate-level check lets stay x until written
+mh_align_sc_MEMORY_OUTPUTS = out_tag out_data
+mh_eq_adapt_delay_MEMORY_OUTPUTS = window
 
 STDCELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -31,7 +34,7 @@ UNIT_RUN = $(FLOW) WORK_HOME=$(UNIT_DIR) DESIGN=$(DESIGN) FILE_LIST=$(UNIT_DIR)/
 	TOP_PARAMS="$(UNIT_PARAMS)"
 UNIT_RESULTS = $(UNIT_DIR)/results/asap7/$(DESIGN)/base
 
-.PHONY: pnr pnr-unit pnr-synth pnr-summary
+.PHONY: pnr pnr-unit pnr-synth pnr-gate pnr-summary
 
 # every unit is laid out before the summary judges them all
 pnr:
@@ -59,13 +62,17 @@ pnr-synth: $(UNIT_DIR)/unit.f
 	nice $(UNIT_RUN) synth
 
 pnr-unit: $(UNIT_DIR)/unit.f
-	@mkdir -p $(UNIT_DIR)/gate
 	DESIGN=$(DESIGN) UNIT_NUM_SC=$(UNIT_NUM_SC) FILE_LIST=$(UNIT_DIR)/unit.f REPO_DIR=$(REPO_DIR) \
 	UNIT_DIR=$(UNIT_DIR) yosys -q -l $(UNIT_DIR)/reference.log -c $(SYN_DIR)/unit.tcl
 	nice $(UNIT_RUN) finish
 	nice $(UNIT_RUN) run RUN_SCRIPT=$(SYN_DIR)/signoff.tcl RUN_LOG_NAME_STEM=signoff
+	$(MAKE) --no-print-directory pnr-gate BUILD=$(BUILD) DESIGN=$(DESIGN) UNIT_NUM_SC=$(UNIT_NUM_SC)
+
+# the gate-level check of a routed unit, which can be repeated alone
+pnr-gate:
+	@mkdir -p $(UNIT_DIR)/gate
 	tclsh $(SYN_DIR)/gate_tb.tcl $(UNIT_DIR)/reference.json $(DESIGN) $(UNIT_DIR)/gate/gate_tb.v \
-		$(GATE_RESET_CYCLES) $(GATE_CHECK_CYCLES)
+		$(GATE_RESET_CYCLES) $(GATE_CHECK_CYCLES) "$($(DESIGN)_MEMORY_OUTPUTS)"
 	iverilog -g2012 -o $(UNIT_DIR)/gate/gate_tb.vvp $(UNIT_DIR)/gate/gate_tb.v \
 		$(UNIT_RESULTS)/6_final.v $(UNIT_DIR)/reference.v $(STDCELL_MODELS) $(MACRO_MODELS)
 	vvp -n $(UNIT_DIR)/gate/gate_tb.vvp | tee $(UNIT_DIR)/gate/gate.log
