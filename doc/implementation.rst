@@ -271,13 +271,14 @@ The other units have no routed result. On a machine shared with other
 builds the runs went at a fraction of the usual 30,000 cells an hour, so
 only some of them reached routing. The table gives the last stage each run
 finished and its best figure, taken from the flow's report of that stage
-at the slow corner.
+at the slow corner. Both runs of mh_fo_derotator and mh_align_sc gave the
+same figures up to global routing.
 
-=====================  =====================  ========  =======
-Unit                   Last stage finished    Setup WC  Hold WC
-=====================  =====================  ========  =======
-mh_fo_derotator        global route           212.9     45.0
-mh_align_sc            global route           970.6     15.9
+=====================  =====================  ========  =======  ==========
+Unit                   Last stage finished    Setup WC  Hold WC  Run time
+=====================  =====================  ========  =======  ==========
+mh_fo_derotator        global route           212.9     45.0     1 h 16 min
+mh_align_sc            global route           970.6     15.9     40 min
 mh_slice_sc            detailed placement     485.7
 mh_wavg_layout         synthesis
 mh_eq_adapt_align      synthesis
@@ -285,15 +286,39 @@ mh_eq_adapt_error      synthesis
 mh_eq_adapt_delay      synthesis
 mh_eq_adapt_stats      synthesis
 mh_fo_detector         synthesis
-=====================  =====================  ========  =======
+=====================  =====================  ========  =======  ==========
 
-The first pass of the detailed router left 5,191 violations in
-mh_fo_derotator, and the run was stopped in its second pass at 2,754.
-mh_align_sc was stopped in the pin access of the detailed router, and
-mh_slice_sc in clock tree synthesis. An earlier run
-of mh_slice_sc, before the single pilot sequence and at 58,513 cells,
-finished global routing without overflow and without a setup or hold
-violation, with 207.6 ps of setup slack and 10.1 ps of hold slack at the
-slow corner after clock tree synthesis. mh_align_sc places its 10 macros
-with their halos of 2 um. A hold figure is reported from clock tree
-synthesis on.
+Run time is wall time from synthesis to the end of global routing. Global
+routing left no overflow in either unit, with 11.5 % of the routing
+resources of mh_fo_derotator in use and 19.1 % of those of mh_align_sc.
+In the second run of mh_fo_derotator the first pass of the detailed router
+stood at 854 violations after 30 % of the design, and the run was stopped
+there, because beside mh_align_sc the two detailed routers needed 14 GB
+(7.8 and 6.4 GB). The first pass over mh_align_sc took 50 minutes and left
+4,822 violations for the passes that follow. In the first run the first
+pass left 5,191 violations in mh_fo_derotator, and mh_slice_sc was stopped
+in clock tree synthesis. An earlier run of mh_slice_sc, before the single
+pilot sequence and at 58,513 cells, finished global routing without
+overflow and without a setup or hold violation, with 207.6 ps of setup
+slack and 10.1 ps of hold slack at the slow corner after clock tree
+synthesis. mh_align_sc places its 10 macros with their halos of 2 um. A
+hold figure is reported from clock tree synthesis on.
+
+The gate-level check of mh_align_sc was run on its synthesized netlist,
+because the routed one is not yet there. The netlist and the RTL agree in
+every clock, but ``out_valid`` and ``out_pilot`` are x in both for
+13 clocks after reset. The check drives ``block_marker`` and ``skew`` at
+random, and a marker that arrives within the read lag of reset allows
+lanes whose words were never written to the banks, so their ``valid`` bit is
+read as x. The check therefore fails for mh_align_sc until the lane mask
+excludes words from before reset.
+
+Four units are above 40,000 cells after synthesis: mh_slice_sc (56,265),
+mh_eq_adapt_stats (51,235), mh_eq_adapt_delay (50,424) and mh_fo_detector
+(48,837). None of them has a size parameter. mh_eq_adapt_stats and
+mh_fo_detector contain no submodule, and the parts of mh_slice_sc
+(mh_phasor and mh_slice_pilot) hold only a small share of its cells, so
+these three can be laid out below 40,000 cells only after a split of their
+RTL. Most cells of mh_eq_adapt_delay are in its three flop arrays of
+mh_ram_1r1w, and one 32 x 128 bit array with its own wrapper would be the
+part to lay out.
