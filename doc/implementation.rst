@@ -240,7 +240,8 @@ Outputs that are read from a memory without reset (``out_tag`` and
 ``out_data`` of mh_align_sc, ``window`` of mh_eq_adapt_delay) are listed in
 ``syn/pnr.mk``. They are still compared bit for bit, x included, but may be
 x until the word behind them has been written, and must be known in the last
-clock of the check. ``make pnr-gate`` repeats the check of a routed unit.
+clock of the check. ``make -C syn pnr-gate BUILD=... DESIGN=...`` repeats the
+check of a routed unit.
 
 A copy of the synthesized mh_csr netlist in which one ``AND2x2`` cell was
 replaced by an ``OR2x2`` failed the check at four of six positions tried.
