@@ -44,8 +44,6 @@ module mh_wavg
   wavg_cfg_t held;
   logic [NUM_SC-1:0] word_enable;
   logic [7:0] word_outlier_phase;
-  logic [QUAL_W-1:0] word_outlier_quality;
-  logic [15:0] word_var_threshold;
 
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -64,8 +62,6 @@ module mh_wavg
 
   assign word_enable = in_if.marker ? committed.enable : held.enable;
   assign word_outlier_phase = in_if.marker ? committed.outlier_phase : held.outlier_phase;
-  assign word_outlier_quality = in_if.marker ? committed.outlier_quality : held.outlier_quality;
-  assign word_var_threshold = in_if.marker ? committed.var_threshold : held.var_threshold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,8 +129,11 @@ module mh_wavg
         .in_restart          (in_if.restart[sc]),
         .in_quiet            (quiet_restart[sc]),
         .enable              (word_enable[sc]),
-        .outlier_quality     (word_outlier_quality),
-        .anchor_quality      (word_var_threshold),
+        .threshold_new       (in_if.marker),
+        .outlier_quality_new (committed.outlier_quality),
+        .outlier_quality_held(held.outlier_quality),
+        .anchor_quality_new  (committed.var_threshold),
+        .anchor_quality_held (held.var_threshold),
         .can_anchor          (can_anchor[sc]),
         .anchor              (anchor),
         .anchor_is_subcarrier(anchor_is_subcarrier),
@@ -256,7 +255,7 @@ module mh_wavg
     mass = in_if.marker ? mass_now : mass_held;
     mass_reference = in_if.marker ? reference : mass_reference_held;
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      quiet_restart[sc] = in_if.restart[sc] && mass && mass_reference == REF_W'(sc);
+      quiet_restart[sc]   = in_if.restart[sc] && mass && mass_reference == REF_W'(sc);
       restore_request[sc] = adapt_if.restore[sc] || (in_if.restart[sc] && !quiet_restart[sc]);
     end
   end

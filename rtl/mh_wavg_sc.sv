@@ -13,8 +13,11 @@ module mh_wavg_sc
     input  logic                                    in_restart,
     input  logic                                    in_quiet,
     input  logic                                    enable,
-    input  logic        [   QUAL_W-1:0]             outlier_quality,
-    input  logic        [         15:0]             anchor_quality,
+    input  logic                                    threshold_new,
+    input  logic        [   QUAL_W-1:0]             outlier_quality_new,
+    input  logic        [   QUAL_W-1:0]             outlier_quality_held,
+    input  logic        [         15:0]             anchor_quality_new,
+    input  logic        [         15:0]             anchor_quality_held,
     output logic        [NUM_LANES-1:0]             can_anchor,
     input  lane_phase_t                             anchor,
     input  logic        [NUM_LANES-1:0]             anchor_is_subcarrier,
@@ -93,10 +96,20 @@ module mh_wavg_sc
   // lanes that are ok on arrival
   logic excluded;
   logic [NUM_LANES-1:0] lane_ok_now;
+  logic [NUM_LANES-1:0] within_outlier;
+
+  // Both thresholds are compared and the result is selected, so the commit marker that picks
+  // the new configuration reaches the anchor choice after the comparators rather than before.
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      within_outlier[lane] = threshold_new ? in_quality[lane] <= outlier_quality_new :
+          in_quality[lane] <= outlier_quality_held;
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_ok_now[lane] = in_valid[lane] && enable && !excluded && in_quality[lane] <= outlier_quality;
+      lane_ok_now[lane] = in_valid[lane] && enable && !excluded && within_outlier[lane];
     end
   end
 
@@ -160,7 +173,8 @@ module mh_wavg_sc
     end else begin
       flags_pipe <= {
         flags_pipe[STAGE_DELAY-2:0],
-        stage_flags_t'{usable: in_valid[0] && enable, pilot: |(in_valid & in_pilot), quiet: in_quiet}
+        stage_flags_t
+'{usable: in_valid[0] && enable, pilot: |(in_valid & in_pilot), quiet: in_quiet}
       };
     end
   end
@@ -351,7 +365,7 @@ module mh_wavg_sc
   assign refine_now = refine_due && !bad;
 
   // a request is taken only once the words before its change have left the next window
-  assign wait_down = wait_left == '0 ? '0 : wait_left - 1'b1;
+  assign wait_down  = wait_left == '0 ? '0 : wait_left - 1'b1;
 
   // a request in the decision clock outlives that clock's clear, and a new request never shortens the wait
   always_ff @(posedge clk) begin
@@ -467,7 +481,8 @@ module mh_wavg_sc
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      quiet[lane] = in_quality[lane] <= QUAL_W'(anchor_quality);
+      quiet[lane] = threshold_new ? in_quality[lane] <= QUAL_W'(anchor_quality_new) :
+          in_quality[lane] <= QUAL_W'(anchor_quality_held);
       can_anchor[lane] = lane_ok_now[lane] && quiet[lane] && !noisy && live && !high_run;
     end
   end

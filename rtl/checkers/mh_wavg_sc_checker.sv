@@ -30,7 +30,9 @@ module mh_wavg_sc_checker
     input logic                                  is_reference,
     input logic                                  tracking,
     input logic [     NUM_LANES-1:0][QUAL_W-1:0] in_quality,
-    input logic [              15:0]             anchor_quality
+    input logic                                  threshold_new,
+    input logic [              15:0]             anchor_quality_new,
+    input logic [              15:0]             anchor_quality_held
 );
 
   default clocking cb @(posedge clk);
@@ -103,39 +105,42 @@ module mh_wavg_sc_checker
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     a_block_no_anchor :
-    assert property (in_quality[lane] > QUAL_W'(anchor_quality) |-> !can_anchor[lane]);
+    assert property (in_quality[lane] > QUAL_W'(threshold_new ? anchor_quality_new : anchor_quality_held) |->
+        !can_anchor[lane]);
   end
 
 endmodule
 
 bind mh_wavg_sc mh_wavg_sc_checker u_mh_wavg_sc_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .decide        (decide),
-    .pending       (pending),
-    .waiting       (wait_left != '0),
-    .request       (request),
-    .request_wait  (request_wait),
-    .wait_left     (wait_left),
-    .high_run      (high_run),
-    .fail_run      (fail_run),
-    .late_noise    (noisy_late != '0),
-    .failed        (state == FAILED),
-    .restoring     (state == RESTORING),
-    .excluded      (excluded),
-    .noisy         (noisy),
-    .can_anchor    (can_anchor),
-    .settle        (settle),
-    .contributes   (contributes),
-    .settle_before (settle_before),
-    .active        (active),
-    .update_offset (update_offset),
-    .offset        (offset),
-    .mean_step     (phase_t'(mean_deviation)),
-    .settling      (settling),
-    .bad           (bad),
-    .is_reference  (is_reference),
-    .tracking      (state == TRACKING),
-    .in_quality    (in_quality),
-    .anchor_quality(anchor_quality)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .decide             (decide),
+    .pending            (pending),
+    .waiting            (wait_left != '0),
+    .request            (request),
+    .request_wait       (request_wait),
+    .wait_left          (wait_left),
+    .high_run           (high_run),
+    .fail_run           (fail_run),
+    .late_noise         (noisy_late != '0),
+    .failed             (state == FAILED),
+    .restoring          (state == RESTORING),
+    .excluded           (excluded),
+    .noisy              (noisy),
+    .can_anchor         (can_anchor),
+    .settle             (settle),
+    .contributes        (contributes),
+    .settle_before      (settle_before),
+    .active             (active),
+    .update_offset      (update_offset),
+    .offset             (offset),
+    .mean_step          (phase_t'(mean_deviation)),
+    .settling           (settling),
+    .bad                (bad),
+    .is_reference       (is_reference),
+    .tracking           (state == TRACKING),
+    .in_quality         (in_quality),
+    .threshold_new      (threshold_new),
+    .anchor_quality_new (anchor_quality_new),
+    .anchor_quality_held(anchor_quality_held)
 );
