@@ -68,18 +68,23 @@ module mh_fo_loop
 
   assign residual = in_lag ? in_angle >>> 2 : in_angle;
 
-  // The gear shifted here is the one before the previous word's update, which can still step it
-  // by one. The update clock then takes the step or its half, and the comparisons for both cases
-  // are made here against the configuration of this word.
+  // The previous word's update runs in this clock. Unlocked, it reloads the gear with that word's
+  // ACQ_KP, which a commit on the word can change, so the shift takes that value here. Locked, it
+  // can still step the gear by one, so the update clock takes the step or its half, and the
+  // comparisons for both cases are made here against the configuration of this word.
+  logic [GAIN_W-1:0] gear_ahead;
+
+  assign gear_ahead = locked ? gear : word_acq_kp;
+
   always_ff @(posedge clk) begin
     angle <= residual;
     r_step_acq <= (R_STEP_W'(residual) <<< 10) >>> acq_ki;
     r_step_trk <= (R_STEP_W'(residual) <<< 10) >>> trk_ki;
     f_step_acq <= (F_STEP_W'(residual) <<< 14) >>> acq_kp;
     f_step_trk <= (F_STEP_W'(residual) <<< 14) >>> trk_kp;
-    f_step_gear <= (F_STEP_W'(residual) <<< 14) >>> gear;
-    gear_below <= gear < trk_kp;
-    gear_next_below <= {1'b0, gear} + 1'b1 < {1'b0, trk_kp};
+    f_step_gear <= (F_STEP_W'(residual) <<< 14) >>> gear_ahead;
+    gear_below <= gear_ahead < trk_kp;
+    gear_next_below <= {1'b0, gear_ahead} + 1'b1 < {1'b0, trk_kp};
     word_acq_kp <= acq_kp;
   end
 
