@@ -515,12 +515,12 @@ NUM_SC  Seed  Verdict  Step      Events  Unmeasured  Locked words
 8       14    passed   36        22      1/1/0       7375/4576
 8       15    passed   1         1       0/0/0       6451/8192
 8       16    passed   6         1       0/0/0       5909/8192
-8       17    failed   0         0       0/0/0       3434/8181
+8       17    passed   0         0       0/0/0       3434/8181
 8       18    passed   40        20      0/0/0       6709/8192
 8       19    failed   65        20      0/2/0       7653/8192
 8       20    passed   18        1       0/0/0       7223/8192
 2       1     passed   0         0       0/0/0       5580/8192
-2       2     failed   0         0       0/0/0       3116/8181
+2       2     passed   0         0       0/0/0       3116/8181
 2       3     passed   44        1       0/0/0       7460/8192
 2       4     passed   33        16      0/0/0       7282/8192
 2       5     passed   8         4       1/0/0       7436/8192
@@ -554,17 +554,20 @@ handovers, and circular means). Seeds 13 and 19 at NUM_SC = 8 (72 and
 65 LSB) and seed 8 at NUM_SC = 2 (84 LSB) fail in the same way with a
 single subcarrier in place or the reference alone.
 
-Seed 17 at NUM_SC = 8 and seed 2 at NUM_SC = 2 fail the bit-exact
-comparison. Every enabled subcarrier was failed at the commit, the commit
-enabled a new one and set a new PREF_REF, the reference moved to the newly
-enabled (restoring) subcarrier while the common phase held, and lock set at
-the commit. At the first re-initialization after that the RTL's offsets
-differ from the model's (seed 17: subcarrier 3, 457 against 503 at aligned
-word 8,523; seed 2: subcarriers 0 and 1, 296 and 3,740 against 53 and 3,516
-at aligned word 8,525). The held common phase turned against the channel by
-about 110 LSB per word there, so a window one or two words apart gives these
-differences. The interval positions of the RTL are not probed, so which side
-departs from the specification is open.
+Seed 17 at NUM_SC = 8 and seed 2 at NUM_SC = 2 failed the bit-exact
+comparison in the offsets of mh_wavg after their commit (seed 2: subcarriers
+0 and 1 at 296 and 3,740 against 53 and 3,516 at aligned word 8,525). The
+interval positions, rephases, restore waits, decision clocks and windows of
+mh_wavg matched the model clock by clock. The phases at its input did not,
+from aligned word 8,467 on. The loop filter update of word 8,449 already
+differed, which changed the derotation from word 8,464 and the phase search
+from block 8,463. In both seeds the commit on word 8,448 raised
+ACQ_KP from 7 to 8 and the update of that word set the lock flag. The
+specification's rule for the gear shift (section mh_fo) loads the gear with
+the ACQ_KP of that word, so word 8,449 takes the proportional shift 8. The
+RTL shifted the step of word 8,449 by the gear before word 8,448's update,
+so it took 7 and doubled the step. The RTL was corrected to shift by the
+ACQ_KP that the update loads, and both seeds are now bit exact.
 
 The smaller sizes are covered in `Small sizes`_.
 
