@@ -399,7 +399,7 @@ cases (section Restore requests) give the continuity:
 =====================================  ================================================================
 Case                                   Measured against
 =====================================  ================================================================
-Mass skew change, or a reference      the reference of the start of the event, through its own skew
+Mass skew change, or a reference       the reference of the start of the event, through its own skew
 whose weight alone drops               change, when it stays enabled and not failed with its equalizer
 Common phase held while every          the restored reference at the measurement, once it is weighted
 carrier restored                       and not failed, against the mean of its deviation over the window
@@ -432,16 +432,41 @@ Handover without the handover rule          at a boundary that changes the refer
                                             reference instead of keeping its value
 ==========================================  ==================================================================
 
-The first fault moves the common phase only where a re-initialized offset
-carries it, which is the held case above, because a subcarrier re-initialized
-beside others is refined from its own interval before it has weight. Seed 5
-at NUM_SC = 8 measures the held case after its commit (word 8,770, 7 LSB),
-so it must fail there by about 96 LSB. The second moves the common phase by
-the difference of the two offsets as the new reference's weight ramps in,
-which the check sees in any measured event that holds a handover between
-subcarriers with different offsets. Neither fault has been planted yet, so
-neither run has been made, and the seed that shows the second was not
-picked.
+Both faults were planted in copies of the RTL, never in the design, and
+each copy was built at NUM_SC = 8 without the bound checkers, because the
+checker of mh_wavg stops the first fault at its first offset move. Seeds 1
+to 20 were run on each copy. The table gives the runs in which the check
+failed at an event that passes on the design, and the suggested seed 5,
+with the step of the same event on the design beside each.
+
+==========================================  ====  ======  ======  =====================  ============
+Planted fault                               Seed  NUM_SC  Check   Step, fault            Step, design
+==========================================  ====  ======  ======  =====================  ============
+Re-initialized offset off by 96 LSB         2     8       failed  104 LSB (word 10,085)  8 LSB
+Re-initialized offset off by 96 LSB         4     8       failed  125 LSB (word 8,723)   29 LSB
+Re-initialized offset off by 96 LSB         11    8       failed  95 LSB (word 8,842)    1 LSB
+Re-initialized offset off by 96 LSB         13    8       failed  119 LSB (word 11,590)  23 LSB
+Re-initialized offset off by 96 LSB         5     8       passed  10 LSB (word 8,770)    7 LSB
+Handover without the handover rule          11    8       failed  79 LSB (word 8,842)    1 LSB
+Handover without the handover rule          5     8       passed  19 LSB (largest)       17 LSB
+==========================================  ====  ======  ======  =====================  ============
+
+Both faults also failed seeds 1 and 19, but only at events that fail on
+the design as well (words 6,002 and 8,732), and the second failed seed 13
+only at the event that fails on the design (word 14,459). Every other seed
+passed with both faults, although the model comparison failed in each of
+them, so both faults were active there.
+
+Seed 5, the suggested seed, catches neither fault. Its held case at word
+8,770 follows a mass skew change in which subcarrier 4 keeps its offset and
+carries the common phase alone until the restored subcarriers take weight
+at word 8,592. The new reference, subcarrier 0, then holds about a third of
+the weight. With the first fault the step there grew by 3 LSB only, and why
+it did not grow by more was not traced. The second fault moves the common
+phase by the offset difference times the new reference's weight in use. In
+seed 5 the offsets on the two sides of each handover differ by 6 to 40 LSB,
+so the move stays below the limit of 64 LSB. Seed 11 fails at its held
+case at word 8,842, whose reference is the restored subcarrier 3.
 
 Skew and slip results
 ---------------------
