@@ -21,7 +21,11 @@ module mh_fo_checker
     input logic loop_in_band,
     input logic loop_out_reach,
     input logic [LOCK_COUNT_W-1:0] loop_in_count,
-    input logic [GAIN_W-1:0] loop_gear
+    input logic [GAIN_W-1:0] loop_gear,
+    input logic loop_locked,
+    input logic loop_below_trk,
+    input logic signed [ANGLE_W-1:0] loop_angle,
+    input logic signed [ANGLE_W+13:0] loop_f_step
 );
 
   default clocking cb @(posedge clk);
@@ -93,6 +97,13 @@ module mh_fo_checker
   assert property (status_locked && locked_before && loop_gear != gear_before |->
       loop_gear == gear_before + 1'b1 && update_before);
 
+  // below the tracking gain a locked word steps by the gear that the previous update left
+  localparam int STEP_W = ANGLE_W + 14;
+
+  a_gear_shift :
+  assert property (loop_update && loop_locked && loop_below_trk |->
+      loop_f_step == (STEP_W'(loop_angle) <<< 14) >>> loop_gear);
+
 endmodule
 
 bind mh_fo mh_fo_checker #(
@@ -116,5 +127,9 @@ bind mh_fo mh_fo_checker #(
     .loop_in_band  (u_loop.in_band),
     .loop_out_reach(u_loop.out_reach),
     .loop_in_count (u_loop.in_count),
-    .loop_gear     (u_loop.gear)
+    .loop_gear     (u_loop.gear),
+    .loop_locked   (u_loop.locked),
+    .loop_below_trk(u_loop.below_trk),
+    .loop_angle    (u_loop.angle),
+    .loop_f_step   (u_loop.f_step)
 );
