@@ -399,7 +399,7 @@ cases (section Restore requests) give the continuity:
 =====================================  ================================================================
 Case                                   Measured against
 =====================================  ================================================================
-Mass skew change, or a reference      the reference of the start of the event, through its own skew
+Mass skew change, or a reference       the reference of the start of the event, through its own skew
 whose weight alone drops               change, when it stays enabled and not failed with its equalizer
 Common phase held while every          the restored reference at the measurement, once it is weighted
 carrier restored                       and not failed, against the mean of its deviation over the window
@@ -432,16 +432,41 @@ Handover without the handover rule          at a boundary that changes the refer
                                             reference instead of keeping its value
 ==========================================  ==================================================================
 
-The first fault moves the common phase only where a re-initialized offset
-carries it, which is the held case above, because a subcarrier re-initialized
-beside others is refined from its own interval before it has weight. Seed 5
-at NUM_SC = 8 measures the held case after its commit (word 8,770, 7 LSB),
-so it must fail there by about 96 LSB. The second moves the common phase by
-the difference of the two offsets as the new reference's weight ramps in,
-which the check sees in any measured event that holds a handover between
-subcarriers with different offsets. Neither fault has been planted yet, so
-neither run has been made, and the seed that shows the second was not
-picked.
+Both faults were planted in copies of the RTL, never in the design, and
+each copy was built at NUM_SC = 8 without the bound checkers, because the
+checker of mh_wavg stops the first fault at its first offset move. Seeds 1
+to 20 were run on each copy. The table gives the runs in which the check
+failed at an event that passes on the design, and the suggested seed 5,
+with the step of the same event on the design beside each.
+
+==========================================  ====  ======  ======  =====================  ============
+Planted fault                               Seed  NUM_SC  Check   Step, fault            Step, design
+==========================================  ====  ======  ======  =====================  ============
+Re-initialized offset off by 96 LSB         2     8       failed  104 LSB (word 10,085)  8 LSB
+Re-initialized offset off by 96 LSB         4     8       failed  125 LSB (word 8,723)   29 LSB
+Re-initialized offset off by 96 LSB         11    8       failed  95 LSB (word 8,842)    1 LSB
+Re-initialized offset off by 96 LSB         13    8       failed  119 LSB (word 11,590)  23 LSB
+Re-initialized offset off by 96 LSB         5     8       passed  10 LSB (word 8,770)    7 LSB
+Handover without the handover rule          11    8       failed  79 LSB (word 8,842)    1 LSB
+Handover without the handover rule          5     8       passed  19 LSB (largest)       17 LSB
+==========================================  ====  ======  ======  =====================  ============
+
+Both faults also failed seeds 1 and 19, but only at events that fail on
+the design as well (words 6,002 and 8,732), and the second failed seed 13
+only at the event that fails on the design (word 14,459). Every other seed
+passed with both faults, although the model comparison failed in each of
+them, so both faults were active there.
+
+Seed 5, the suggested seed, catches neither fault. Its held case at word
+8,770 follows a mass skew change in which subcarrier 4 keeps its offset and
+carries the common phase alone until the restored subcarriers take weight
+at word 8,592. The new reference, subcarrier 0, then holds about a third of
+the weight. With the first fault the step there grew by 3 LSB only, and why
+it did not grow by more was not traced. The second fault moves the common
+phase by the offset difference times the new reference's weight in use. In
+seed 5 the offsets on the two sides of each handover differ by 6 to 40 LSB,
+so the move stays below the limit of 64 LSB. Seed 11 fails at its held
+case at word 8,842, whose reference is the restored subcarrier 3.
 
 Skew and slip results
 ---------------------
@@ -515,12 +540,12 @@ NUM_SC  Seed  Verdict  Step      Events  Unmeasured  Locked words
 8       14    passed   36        22      1/1/0       7375/4576
 8       15    passed   1         1       0/0/0       6451/8192
 8       16    passed   6         1       0/0/0       5909/8192
-8       17    failed   0         0       0/0/0       3434/8181
+8       17    passed   0         0       0/0/0       3434/8181
 8       18    passed   40        20      0/0/0       6709/8192
 8       19    failed   65        20      0/2/0       7653/8192
 8       20    passed   18        1       0/0/0       7223/8192
 2       1     passed   0         0       0/0/0       5580/8192
-2       2     failed   0         0       0/0/0       3116/8181
+2       2     passed   0         0       0/0/0       3116/8181
 2       3     passed   44        1       0/0/0       7460/8192
 2       4     passed   33        16      0/0/0       7282/8192
 2       5     passed   8         4       1/0/0       7436/8192
@@ -554,17 +579,20 @@ handovers, and circular means). Seeds 13 and 19 at NUM_SC = 8 (72 and
 65 LSB) and seed 8 at NUM_SC = 2 (84 LSB) fail in the same way with a
 single subcarrier in place or the reference alone.
 
-Seed 17 at NUM_SC = 8 and seed 2 at NUM_SC = 2 fail the bit-exact
-comparison. Every enabled subcarrier was failed at the commit, the commit
-enabled a new one and set a new PREF_REF, the reference moved to the newly
-enabled (restoring) subcarrier while the common phase held, and lock set at
-the commit. At the first re-initialization after that the RTL's offsets
-differ from the model's (seed 17: subcarrier 3, 457 against 503 at aligned
-word 8,523; seed 2: subcarriers 0 and 1, 296 and 3,740 against 53 and 3,516
-at aligned word 8,525). The held common phase turned against the channel by
-about 110 LSB per word there, so a window one or two words apart gives these
-differences. The interval positions of the RTL are not probed, so which side
-departs from the specification is open.
+Seed 17 at NUM_SC = 8 and seed 2 at NUM_SC = 2 failed the bit-exact
+comparison in the offsets of mh_wavg after their commit (seed 2: subcarriers
+0 and 1 at 296 and 3,740 against 53 and 3,516 at aligned word 8,525). The
+interval positions, rephases, restore waits, decision clocks and windows of
+mh_wavg matched the model clock by clock. The phases at its input did not,
+from aligned word 8,467 on. The loop filter update of word 8,449 already
+differed, which changed the derotation from word 8,464 and the phase search
+from block 8,463. In both seeds the commit on word 8,448 raised
+ACQ_KP from 7 to 8 and the update of that word set the lock flag. The
+specification's rule for the gear shift (section mh_fo) loads the gear with
+the ACQ_KP of that word, so word 8,449 takes the proportional shift 8. The
+RTL shifted the step of word 8,449 by the gear before word 8,448's update,
+so it took 7 and doubled the step. The RTL was corrected to shift by the
+ACQ_KP that the update loads, and both seeds are now bit exact.
 
 The smaller sizes are covered in `Small sizes`_.
 
