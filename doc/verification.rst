@@ -330,10 +330,12 @@ Common phase step              after a weight leaves or returns to zero, a failu
                                over 64 words, taken once the zero-weight grace has passed, differs by at
                                most 64 LSB (pi/32) from its mean over the 64 words before the change,
                                and within a window that a test names, the same mean stays within 64 LSB
-                               of its value at the start of the window in every word. A change in
-                               which every weight in use reaches zero is counted as held and not
-                               measured, because no weighted subcarrier carries the common phase
-                               through it
+                               of its value at the start of the window in every word. Where the
+                               model holds the common phase (anchor Psi and no subcarrier
+                               contributing) in a change, the change is counted as held and
+                               measured by the hold rule instead: after the release, the same mean
+                               must lie within 64 LSB of the mean over the 16 words that
+                               re-initialized the offset of the subcarrier that takes it up
 Quadrant                       from 400 words after frequency lock and no earlier than word 3,000, no
                                polarization's decisions sit in another quadrant than the transmitted
                                symbols for more than 17 words, one pilot interval
@@ -347,6 +349,40 @@ with subcarrier 1 instead, because they change the skew of subcarrier 0, and
 the oscillator phase carried by a subcarrier jumps with its own skew while the
 common phase should not. t_random measures the step in another way,
 described below.
+
+Changes that come closer together than the 145 words from a change to the
+end of its measurement window form one chain, which is measured once after
+its last change against the window before its first. A chain is closed when
+its measurement would end more than 512 words after its baseline. It is then
+measured on the window that ends just before the change that would extend
+it, and that change opens the next chain with the same window as its
+baseline. Without the limit a test whose weights change every few pilot
+intervals never ends a chain and measures nothing. A chain whose baseline
+window is not valid takes a new baseline at its next change. Every change
+is counted, and a chain that ends without a valid baseline is reported
+apart.
+
+The model tells which words held the common phase, because the rule for a
+hold is its own (anchor Psi and no subcarrier contributing), and a change
+that empties the weights while some subcarrier can still anchor does not
+hold it. t_fresh_reference is the case: its two reference loads empty the
+weights for about 21 words while the fresh subcarriers carry the common
+phase, so both are measured against the window before the change. Holds are
+followed from the first word with a weight in use, because the common phase
+held from ``rst_n`` was never carried, and across chains, because a release
+can come hundreds of words after the drop. A chain that ends while the
+common phase holds, or before the hold rule below has been applied, is not
+measured. When the subcarrier that takes the common phase up (the model's
+anchor in the first word R after the hold) had its offset changed after the
+hold began, the hold rule of the specification's table of cases (section
+Restore requests) applies. That offset was re-initialized against the held
+value over the window of its boundary, words R - 28 to R - 13, so the mean
+of the common phase against the same channel over words R to R + 63 must lie
+within 64 LSB of its mean over that window. The next chain to end is counted
+as held and not measured again, because its baseline lies before the hold.
+A hold that ends without such an offset change, as in a few words without a
+contributor, resumes on offsets aligned before it and is measured like any
+other chain.
 
 Common phase step in t_random
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -378,20 +414,39 @@ lowest Es/N0), from the window before the event to
 the window that ends one interval after the last ramp (as in the common phase
 step check).
 
-The common phase follows the reference, whose offset is frozen, and the other
-offsets track it. A change df of the NCO frequency word (2^-24 turn per
-symbol) between the two windows therefore turns subcarrier k against the
-common phase by df (d_k - d_r) / 4096 LSB, where d_r is the skew of the
-reference at the measurement. This term is subtracted before the step is
-taken. In the traces it matched the turn between two subcarriers 40 symbols
-apart within 15% (235 LSB seen against 273 predicted, seed 20 at
-NUM_SC = 2). An event over which this term reaches 128 LSB for a subcarrier
-that is measured is not measured, because a turn of that size cannot be
-told apart from the quarter-turn ambiguity of the windows. Such events come
-in the first thousand words after lock, while the frequency moves by several
-MHz (4.3 MHz over 250 words in seed 1 at NUM_SC = 8). A commit that changes a skew, an enable, a load or a mode starts
+Within one chain the offsets stay nearly where they were, so the common
+phase follows the weighted mean of the subcarriers that carry it rather than
+the reference. Let r be the residual frequency, the channel frequency less
+the NCO frequency word, in 2^-24 turn per symbol. Each subcarrier's phase
+less its offset then moves by -r d_k per symbol of skew, the common phase by
+-r d_mean, where d_mean is the skew weighted by the weights in use, and the
+deviation of subcarrier k by r (d_k - d_mean). A change dr between the two
+windows therefore turns subcarrier k against the common phase by
+
+    dr (d_k - d_mean) / 4096 LSB
+
+with d_mean taken over the weights in use in the measurement window. This
+term is subtracted before the step is taken. The channel part of dr is the
+configured drift times the symbols between the two windows, at 1.8 GBd
+(below 1 LSB in t_random). The NCO part is the change of the mean frequency
+word between the windows. An earlier version subtracted the NCO change with
+the opposite sign and pivoted on the reference. Over 102 subcarrier-events
+(seeds 1, 3 and 19 at NUM_SC = 8) the measured change ran against that term
+with a slope of -0.80. Offset tracking pulls the pivot slowly towards the
+reference, so the term overstates the turn by about a fifth.
+
+No event is left out for the state of the frequency loop or for the size of
+the term. The specification gives no lock condition for the step, and a
+constant residual does not move the deviation, only a change does, which the
+term covers. The earlier skip of terms beyond 128 LSB rested on the
+quarter-turn ambiguity of the windows, which lies at 512 LSB, and could not
+be derived, so it was dropped. A commit that changes a skew, an enable, a
+load or a mode starts
 an event as well, so the window before it holds no word of the new
-configuration.
+configuration. t_random fails when its second half (from the second commit)
+measures no chain, or when its first half ends a chain besides the first one
+and measures none. The first chain of the run starts from no common phase
+and has no baseline.
 
 Where no subcarrier stays in place, the rows of the specification's table of
 cases (section Restore requests) give the continuity:
@@ -401,19 +456,12 @@ Case                                   Measured against
 =====================================  ================================================================
 Mass skew change, or a reference      the reference of the start of the event, through its own skew
 whose weight alone drops               change, when it stays enabled and not failed with its equalizer
-Common phase held while every          the restored reference at the measurement, once it is weighted
-carrier restored                       and not failed, against the mean of its deviation over the window
-                                       that re-initialized its offset (16 words ending 5 words before its
-                                       offset changed), because the held value over that window is what
-                                       the offset took up
+Common phase held (the model's         the subcarrier that takes the common phase up, against its own
+anchor is Psi and nothing              channel, by the hold rule above
+contributes)
 =====================================  ================================================================
 
 An event that fits none of these is counted and reported as not measured.
-The limit of 64 LSB is a tracking figure, so an event whose windows hold a
-word on which the frequency loop was unlocked is counted and reported apart
-and not measured. Before lock the residual frequency turns every subcarrier
-against the others by the residual times the skew difference (13 LSB per
-symbol of skew difference at 5 MHz).
 
 Two deliberate test bugs show that the check can fail. Each is planted in a
 copy of the RTL and run with ``+TEST=t_random +ONLY_STEP_ERRORS
@@ -690,12 +738,11 @@ When every subcarrier that carries the common phase restores at once, as
 at NUM_SC = 1 at every load or failure and at NUM_SC = 2 when a commit loads
 both, the common phase holds and then goes on from the held value. Against
 the channel it falls behind by the walk of the lasers over the hold, 233 to
-286 LSB rms by the specification, so the step check against the channel
-cannot apply. Every change in which the weights in use all reach zero is
-therefore counted as held and not measured. t_regs checks the hold rule
-itself at NUM_SC = 1 and 2: after each release the common phase against the
-channel must match the held value against the channel over the window that
-re-initialized the offset, within 64 LSB.
+286 LSB rms by the specification, so the window before the change cannot
+serve as the baseline. The common phase step check applies the hold rule
+instead, as described under Checks in every test, and t_regs checks the same
+rule at NUM_SC = 1 and 2 on the lane phase it sees frozen for 48 words or
+more.
 
 Results
 ~~~~~~~
@@ -744,11 +791,11 @@ t_pilot_gap,
 t_reseed_wait
 =====================  ===========================================  ===========================================
 
-The held count and the new stimulus of t_resets were also run at
-NUM_SC = 8 on t_resets, t_all_fail, t_sc_dies, t_restore, t_apb,
-t_coef_load, t_reference_dies, t_regs and t_resets_adapt. All pass with the
-steps measured before, and only t_all_fail counts one change as held, the
-one in which every subcarrier loses valid.
+The new stimulus of t_resets was also run at NUM_SC = 8 on t_resets,
+t_all_fail, t_sc_dies, t_restore, t_apb, t_coef_load, t_reference_dies,
+t_regs and t_resets_adapt. The hold rule of the common phase step check
+replaced the held count later, and its results are given under Common phase
+step in t_random.
 
 t_resets_adapt at NUM_SC = 2 is not explained. Each step comes when
 subcarrier 1 enters the average or leaves it while subcarrier 0, the

@@ -52,9 +52,10 @@ package mh_tb_pkg;
   localparam int PHASE_STEP_LIMIT = 64;
   localparam int PHASE_MEAN_WORDS = 4 * PILOT_PERIOD_WORDS;
   localparam int PHASE_SETTLE_WORDS = ZERO_WEIGHT_GRACE;
-  localparam int HOLD_BASE_LAG = 5;
+  localparam int HOLD_WINDOW_LAG = 13;
   localparam int LOCK_PROBE_LAG = 12;
-  localparam int DRIFT_LIMIT = 128;
+  localparam int CHAIN_WORDS = 512;
+  localparam real CHANNEL_SYMBOL_RATE = 1.8e9;
   localparam int REACQUIRE_WORDS = 400;
   localparam int ACQUIRE_WORDS = 400;
   localparam int SETTLE_WORDS = 3000;
@@ -637,7 +638,11 @@ package mh_tb_pkg;
     int last_lane3;
     longint weight_checks;
     longint phase_checks;
-    bit event_held;
+    bit holding;
+    bit hold_pending;
+    bit hold_checked;
+    int hold_check_word;
+    bit carried;
     bit trace_events;
     int held_events;
     longint failed_clocks[8];
@@ -663,15 +668,25 @@ package mh_tb_pkg;
     int start_weight[8];
     int place_baseline[8];
     bit [7:0] place_baseline_valid;
-    int hold_base[8];
-    bit [7:0] hold_base_valid;
     int last_offset[8];
     int unmeasured;
-    int unlocked_events;
-    int moving_events;
-    int last_unlocked = -1;
-    int place_first;
-    string step_basis;
+    int unbased;
+    int closed_chains;
+    int chains;
+    int chain_first;
+    bit chain_based;
+    int place_last;
+    real channel_drift_hz;
+    int hold_first_word;
+    int release_sc;
+    int reinit_word[8];
+    int reinit_own[8];
+    bit [7:0] reinit_own_valid;
+    int reinit_truth[8];
+    bit [7:0] reinit_truth_valid;
+    int change_word[8][4];
+    int raw_deviation[RING];
+    bit raw_valid[RING];
     int trace_first = -1;
     int trace_last = -1;
 
@@ -696,7 +711,18 @@ package mh_tb_pkg;
       foreach (sc_deviation_valid[n]) sc_deviation_valid[n] = '{default: 0};
       commit_moved.delete();
       commit_reloaded.delete();
-      hold_base_valid = '0;
+      reinit_own_valid = '0;
+      reinit_truth_valid = '0;
+      reinit_word = '{default: -1};
+      holding = 0;
+      hold_pending = 0;
+      hold_checked = 0;
+      hold_check_word = -1;
+      carried = 0;
+      hold_first_word = -1;
+      release_sc = -1;
+      foreach (change_word[sc, k]) change_word[sc][k] = -1;
+      foreach (raw_valid[n]) raw_valid[n] = 0;
       last_offset = '{default: -1};
       for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
         last_weight[sc] = '0;
@@ -773,10 +799,9 @@ package mh_tb_pkg;
       bit event_seen;
       bit [WEIGHT_W+3:0] previous_weight[8];
       int previous_reference;
+      int model_word = word - (env.model.lag + 1 > PROBE_PILOT_CLOCK ? env.model.lag + 1 : PROBE_PILOT_CLOCK);
 
       if (nco_word >= 0) nco_phase[nco_word%RING] = env.vif.nco_phase;
-      if (step_in_place && word >= LOCK_PROBE_LAG && mh_model_probe("locked", word - LOCK_PROBE_LAG, 0, 0, 0) == 0)
-        last_unlocked = word - LOCK_PROBE_LAG;
 
       // weights in use and the reference
       if (weight_word >= 0) begin
@@ -813,17 +838,50 @@ package mh_tb_pkg;
         end
         if (step_in_place && commit_moved.exists(weight_word) && (commit_moved[weight_word] | commit_reloaded[weight_word]) != 0)
           event_seen = 1;
+        // Changes closer together than the settling time join one chain, measured after the last.
+        // A chain is closed once it would end more than CHAIN_WORDS after its baseline, on the
+        // window just before the change, which then opens the next chain on the same window.
         if (event_seen) begin
-          if (measure_word < 0) begin
-            baseline_valid = window_mean(phase_index, baseline);
-            if (baseline_valid) events++;
-            event_held = 0;
-            if (baseline_valid && step_in_place) start_place(weight_word, phase_index, previous_weight, previous_reference);
+          events++;
+          if (measure_word >= 0 && chain_based && weight_word + PHASE_SETTLE_WORDS + PHASE_MEAN_WORDS - chain_first > CHAIN_WORDS) begin
+            closed_chains++;
+            measure_word = -1;
+            measure_chain(phase_index);
           end
+          if (measure_word < 0 || !chain_based) take_baseline(weight_word, phase_index, previous_weight, previous_reference);
           measure_word = weight_word + PHASE_SETTLE_WORDS + PHASE_MEAN_WORDS;
         end
-        if (measure_word >= 0 && sum == 0) event_held = 1;
         if (step_in_place && measure_word >= 0) follow_place(weight_word);
+      end
+
+      // The model tells whether the common phase held, and which subcarrier took it up after.
+      // Holds are followed across chains, because a release can come long after the drop.
+      if (model_word >= 0 && carried) begin
+        if (phase_held(model_word)) begin
+          if (!holding) begin
+            holding = 1;
+            hold_first_word = model_word;
+            if (trace_events) env.note($sformatf("aligned word %0d: the common phase holds", model_word));
+            for (int sc = 0; sc < env.num_sc; sc++)
+              for (int k = 3; k >= 0; k--)
+                if (change_word[sc][k] >= hold_first_word && (reinit_word[sc] < hold_first_word || change_word[sc][k] < reinit_word[sc]))
+                  reinit_word[sc] = change_word[sc][k];
+          end
+        end else if (holding) begin
+          holding = 0;
+          hold_pending = 1;
+          release_sc = carrier_of(model_word);
+          if (trace_events) env.note($sformatf("aligned word %0d: sc %0d takes the common phase up", model_word, release_sc));
+          if (reinitialized()) begin
+            hold_pending = 0;
+            hold_check_word = model_word + PHASE_MEAN_WORDS - 1;
+            reinit_truth_valid[release_sc] = raw_window_mean(model_word - HOLD_WINDOW_LAG, PILOT_PERIOD_WORDS,
+                                                             reinit_truth[release_sc]);
+            reinit_own_valid[release_sc] = step_in_place &&
+                                           sc_window_mean(release_sc, model_word - HOLD_WINDOW_LAG, PILOT_PERIOD_WORDS,
+                                                          reinit_own[release_sc]);
+          end
+        end
       end
 
       // pilot state after the pilots of an output word
@@ -854,21 +912,29 @@ package mh_tb_pkg;
         last_lane3 = int'(env.vif.common_phase[NUM_LANES-1]);
       end
 
-      // every subcarrier's channel phase against the common phase, and the last offset change
+      // common phase against the channel, also while it holds
+      raw_valid[phase_index%RING] = word_deviation(phase_index, raw_deviation[phase_index%RING]);
+      carried |= phase_valid[phase_index%RING];
+      deviation[phase_index%RING] = raw_deviation[phase_index%RING];
+      deviation_valid[phase_index%RING] = phase_valid[phase_index%RING] && raw_valid[phase_index%RING];
+
+      // every subcarrier's channel phase against the common phase
       if (step_in_place) begin
         frequency[phase_index%RING] = longint'(mh_model_probe("freq", phase_index, 0, 0, 0));
-        for (int sc = 0; sc < env.num_sc; sc++) begin
+        for (int sc = 0; sc < env.num_sc; sc++)
           sc_deviation_valid[phase_index%RING][sc] = channel_deviation(phase_index, sc, sc_deviation[phase_index%RING][sc]);
-          if (last_offset[sc] >= 0 && int'(env.vif.offset[sc]) != last_offset[sc])
-            hold_base_valid[sc] = sc_window_mean(sc, phase_index - HOLD_BASE_LAG, PILOT_PERIOD_WORDS, hold_base[sc]);
-          last_offset[sc] = int'(env.vif.offset[sc]);
-        end
       end
 
-      // common phase against the channel
-      deviation_valid[phase_index%RING] = 0;
-      if (phase_valid[phase_index%RING] && word_deviation(phase_index, deviation[phase_index%RING]))
-        deviation_valid[phase_index%RING] = 1;
+      // The first offset change after a hold began marks a re-initialization. The model reports
+      // the hold some words late, so the last four changes are kept.
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (last_offset[sc] >= 0 && int'(env.vif.offset[sc]) != last_offset[sc]) begin
+          for (int k = 3; k > 0; k--) change_word[sc][k] = change_word[sc][k-1];
+          change_word[sc][0] = phase_index;
+          if (!(hold_first_word >= 0 && reinit_word[sc] >= hold_first_word)) reinit_word[sc] = phase_index;
+        end
+        last_offset[sc] = int'(env.vif.offset[sc]);
+      end
       // held window
       if (phase_index == hold_first) begin
         hold_baseline_valid = window_mean(phase_index, hold_baseline);
@@ -887,26 +953,126 @@ package mh_tb_pkg;
         end
       end
 
-      // one interval after the ramp has ended, against the mean before the first change
-      if (phase_index == measure_word && step_in_place) begin
-        measure_word = -1;
-        if (baseline_valid) measure_place(phase_index);
-      end else if (phase_index == measure_word) begin
-        measure_word = -1;
-        // Once every weight in use is zero no subcarrier carries the common phase. It holds and then
-        // goes on from the held value, so the walk of the channel meanwhile is not a step.
-        if (baseline_valid && event_held) held_events++;
-        else if (baseline_valid && step_against_channel && window_mean(phase_index, mean)) begin
-          step = quarter_distance(mean - baseline);
-          if (step < 0) step = -step;
-          if (trace_events) env.note($sformatf("aligned word %0d: step %0d LSB", phase_index, step));
-          phase_checks++;
-          if (step > largest_step) largest_step = step;
-          if (step > PHASE_STEP_LIMIT)
-            env.error($sformatf("aligned word %0d: common phase moved %0d LSB across a drop, restore or handover",
-                                phase_index, step), 1);
-        end
+      // hold rule, over the words right after the release
+      if (phase_index == hold_check_word) begin
+        hold_check_word = -1;
+        hold_checked = 1;
+        check_hold(phase_index);
       end
+
+      // one interval after the ramp has ended, against the mean before the first change
+      if (phase_index == measure_word) begin
+        measure_word = -1;
+        measure_chain(phase_index);
+      end
+    endfunction
+
+    function void take_baseline(int weight_word, int phase_index, bit [WEIGHT_W+3:0] weight[8], int reference);
+      chain_first = weight_word;
+      baseline_valid = window_mean(phase_index, baseline);
+      if (step_in_place) begin
+        start_place(weight_word, phase_index, weight, reference);
+        chain_based = (in_place & place_baseline_valid) != 0 || (carrier_kept && place_baseline_valid[carrier]);
+      end else begin
+        chain_based = baseline_valid;
+      end
+    endfunction
+
+    // whether the model held the common phase of an aligned word, on anchor Psi with no contributor
+    function bit phase_held(int aligned);
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (mh_model_probe("anchor_sc", aligned, 0, 0, l) >= 0) return 0;
+        for (int sc = 0; sc < env.num_sc; sc++)
+          if (mh_model_probe("keep", aligned, sc, 0, l) != 0 && mh_model_probe("weight", aligned, sc, 0, 0) != 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    // the anchor of the first lane that has one, else the first contributor
+    function int carrier_of(int aligned);
+      int anchor;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        anchor = mh_model_probe("anchor_sc", aligned, 0, 0, l);
+        if (anchor >= 0) return anchor;
+      end
+      for (int sc = 0; sc < env.num_sc; sc++)
+        if (mh_model_probe("keep", aligned, sc, 0, 0) != 0 && mh_model_probe("weight", aligned, sc, 0, 0) != 0) return sc;
+      return -1;
+    endfunction
+
+    function void step_result(int phase_index, int step, string basis);
+      if (step < 0) step = -step;
+      phase_checks++;
+      if (step > largest_step) largest_step = step;
+      if (trace_events || step_in_place)
+        env.note($sformatf("aligned word %0d: common phase step %0d LSB against %s", phase_index, step, basis));
+      if (step > PHASE_STEP_LIMIT)
+        env.error($sformatf("aligned word %0d: common phase moved %0d LSB against %s", phase_index, step, basis), 1);
+    endfunction
+
+    // A chain in which the common phase held is measured by the hold rule. The subcarrier that
+    // takes it up was re-initialized against the held value over its window, so the common phase
+    // after the release must equal that value against the same channel.
+    function void measure_chain(int phase_index);
+      int mean;
+      if (!step_against_channel) return;
+      chains++;
+      if (step_in_place) begin
+        measure_place(phase_index);
+        return;
+      end
+      if (holding || hold_check_word >= 0) begin
+        unmeasured++;
+      end else if (hold_checked) begin
+        hold_checked = 0;
+      end else if (!baseline_valid) begin
+        hold_pending = 0;
+        unbased++;
+      end else if (window_mean(phase_index, mean)) begin
+        hold_pending = 0;
+        step_result(phase_index, quarter_distance(mean - baseline), "the window before the change");
+      end else begin
+        unmeasured++;
+      end
+    endfunction
+
+    // The subcarrier that takes the common phase up was re-initialized against the held value over
+    // the window of its boundary, words R - 28 to R - 13 for the first word R after the hold, so
+    // the common phase against the same channel over the 64 words from R must match it.
+    function void check_hold(int last);
+      int mean;
+      held_events++;
+      if (step_in_place ? reinit_own_valid[release_sc] && sc_window_mean(release_sc, last, PHASE_MEAN_WORDS, mean)
+                        : reinit_truth_valid[release_sc] && raw_window_mean(last, PHASE_MEAN_WORDS, mean))
+        step_result(last, quarter_distance(mean - (step_in_place ? reinit_own[release_sc] : reinit_truth[release_sc])),
+                    $sformatf("the value held over the window that re-initialized sc %0d", release_sc));
+      else
+        env.error($sformatf("aligned word %0d: no common phase against the channel around the hold released by sc %0d",
+                            last, release_sc), 1);
+    endfunction
+
+    // A hold that ends without a re-initialized offset, as in a few words without a contributor,
+    // resumes on offsets aligned before it, so it is measured like any other chain.
+    function bit reinitialized();
+      return release_sc >= 0 && reinit_word[release_sc] >= hold_first_word;
+    endfunction
+
+    // circular mean of the common phase against the channel over a window, held words included
+    function bit raw_window_mean(int last, int count, output int mean);
+      real sum_cos = 0.0;
+      real sum_sin = 0.0;
+      real angle;
+      int found = 0;
+      for (int n = last - count + 1; n <= last; n++) begin
+        if (n < 0 || n <= last - RING || !raw_valid[n%RING]) continue;
+        angle = TWO_PI * real'(raw_deviation[n%RING]) / real'(QUARTER_TURN);
+        sum_cos += $cos(angle);
+        sum_sin += $sin(angle);
+        found++;
+      end
+      if (2 * found < count) return 0;
+      mean = quarter_distance(int'($floor($atan2(sum_sin, sum_cos) / TWO_PI * real'(QUARTER_TURN) + 0.5)));
+      return 1;
     endfunction
 
     // Circular mean of one subcarrier's deviation modulo a quarter turn over the words up to
@@ -949,7 +1115,7 @@ package mh_tb_pkg;
       end
       carrier = reference;
       carrier_kept = reference >= 0 && in_place[reference];
-      place_first = phase_index - PHASE_MEAN_WORDS + 1;
+      place_last = phase_index;
       baseline_frequency = window_frequency(phase_index);
     endfunction
 
@@ -972,78 +1138,72 @@ package mh_tb_pkg;
 
     // The step is the weighted mean of the change of every subcarrier in place. Without one, the
     // continuity rules apply: the reference of a mass skew change carries the common phase through
-    // its own skew change, and a common phase that held is taken up by the restored reference
+    // its own skew change, and a common phase that held is taken up by the restored subcarrier
     // against the held value over the window that re-initialized it.
     function void measure_place(int phase_index);
       int mean;
-      int step = 0;
       longint weighted = 0;
       longint total = 0;
-      int reference = int'(env.vif.reference_sc);
-      bit measured = 0;
-      longint frequency_change = window_frequency(phase_index) - baseline_frequency;
-      int drift;
-      int reference_skew = env.active_skew[reference];
-      if (!step_against_channel) return;
+      real change = residual_change(phase_index);
+      real pivot = pivot_skew(phase_index);
 
-      // The limit is a tracking figure. Before lock the residual frequency turns each subcarrier's
-      // phase against the common phase by the residual times its skew difference.
-      if (last_unlocked >= place_first) begin
-        unlocked_events++;
-        env.note($sformatf("aligned word %0d: not measured, the frequency loop was unlocked on word %0d", phase_index,
-                           last_unlocked));
+      if (holding || hold_check_word >= 0) begin
+        unmeasured++;
+        env.note($sformatf("aligned word %0d: not measured, the common phase still holds", phase_index));
         return;
       end
-      // A turn of a quarter of the quarter-turn range or more cannot be told from a quadrant
-      // ambiguity of the windows, so such an event is not measured.
-      for (int sc = 0; sc < env.num_sc; sc++) begin
-        if (!(in_place[sc] || (carrier_kept && sc == carrier))) continue;
-        drift = frequency_drift(frequency_change, sc, reference_skew);
-        if (drift > DRIFT_LIMIT || drift < -DRIFT_LIMIT) begin
-          moving_events++;
-          env.note($sformatf("aligned word %0d: not measured, the NCO frequency moved by %0d, which turns sc %0d by %0d LSB",
-                             phase_index, frequency_change, sc, drift));
-          return;
-        end
+      if (hold_checked) begin
+        hold_checked = 0;
+        return;
+      end
+      hold_pending = 0;
+      if (!chain_based) begin
+        unbased++;
+        env.note($sformatf("aligned word %0d: no baseline before the change", phase_index));
+        return;
       end
       for (int sc = 0; sc < env.num_sc; sc++) begin
         if (!in_place[sc] || !place_baseline_valid[sc] || !sc_window_mean(sc, phase_index, PHASE_MEAN_WORDS, mean)) continue;
         weighted += longint'(start_weight[sc]) *
-                    quarter_distance(mean - place_baseline[sc] - frequency_drift(frequency_change, sc, reference_skew));
+                    quarter_distance(mean - place_baseline[sc] - frequency_drift(change, sc, pivot));
         total += longint'(start_weight[sc]);
       end
-      if (total != 0) begin
-        step = int'(weighted / total);
-        step_basis = $sformatf("subcarriers in place 0x%02x", in_place);
-        measured = 1;
-      end else if (carrier_kept && place_baseline_valid[carrier] && sc_window_mean(carrier, phase_index, PHASE_MEAN_WORDS, mean)) begin
-        step = quarter_distance(mean - place_baseline[carrier] - frequency_drift(frequency_change, carrier, reference_skew));
-        step_basis = $sformatf("reference %0d, which keeps its offset", carrier);
-        measured = 1;
-      end else if (hold_base_valid[reference] && env.vif.weight[reference] != 0 && !env.vif.failed[reference] &&
-                   sc_window_mean(reference, phase_index, PHASE_MEAN_WORDS, mean)) begin
-        step = quarter_distance(mean - hold_base[reference]);
-        step_basis = $sformatf("held value against restored reference %0d", reference);
-        measured = 1;
-      end
-      if (!measured) begin
+      if (total != 0)
+        step_result(phase_index, int'(weighted / total), $sformatf("subcarriers in place 0x%02x", in_place));
+      else if (carrier_kept && place_baseline_valid[carrier] && sc_window_mean(carrier, phase_index, PHASE_MEAN_WORDS, mean))
+        step_result(phase_index, quarter_distance(mean - place_baseline[carrier] - frequency_drift(change, carrier, pivot)),
+                    $sformatf("reference %0d, which keeps its offset", carrier));
+      else begin
         unmeasured++;
         env.note($sformatf("aligned word %0d: no subcarrier in place and no continuity rule to measure against", phase_index));
-        return;
       end
-      if (step < 0) step = -step;
-      phase_checks++;
-      if (step > largest_step) largest_step = step;
-      env.note($sformatf("aligned word %0d: common phase step %0d LSB against %s", phase_index, step, step_basis));
-      if (step > PHASE_STEP_LIMIT)
-        env.error($sformatf("aligned word %0d: common phase moved %0d LSB against %s", phase_index, step, step_basis), 1);
     endfunction
 
-    // The common phase follows the reference, so a change of the NCO frequency word turns a
-    // subcarrier of another skew against it by the change times the skew difference, which
-    // offset tracking follows and which is no step.
-    function int frequency_drift(longint frequency_change, int sc, int reference_skew);
-      return int'(frequency_change * longint'(env.active_skew[sc] - reference_skew) / 4096);
+    // Change of the channel frequency less the NCO frequency word between the window before the
+    // event and the window ending at `last`, in 2^-24 turn per symbol.
+    function real residual_change(int last);
+      real words = real'(last - place_last);
+      real channel = channel_drift_hz * 4.0 * words / CHANNEL_SYMBOL_RATE * 16777216.0;
+      return channel - real'(window_frequency(last) - baseline_frequency);
+    endfunction
+
+    // skew of the weighted mean over the window ending at `last`, with the weights in use
+    function real pivot_skew(int last);
+      real sum = 0.0;
+      real total = 0.0;
+      for (int n = last - PHASE_MEAN_WORDS + 1; n <= last; n++)
+        for (int sc = 0; sc < env.num_sc; sc++) begin
+          sum += real'(seen_weight[n%RING][sc]) * real'(env.active_skew[sc]);
+          total += real'(seen_weight[n%RING][sc]);
+        end
+      return total > 0.0 ? sum / total : real'(env.active_skew[int'(env.vif.reference_sc)]);
+    endfunction
+
+    // Within an event the offsets stay where they are, so the common phase follows the weighted
+    // mean of the subcarriers that carry it. A change of the residual frequency then turns the
+    // deviation of subcarrier k by the change times its skew less that mean.
+    function int frequency_drift(real change, int sc, real pivot);
+      return int'(change * (real'(env.active_skew[sc]) - pivot) / 4096.0);
     endfunction
 
     // Phase that the model sends to mh_slice for one subcarrier against that subcarrier's own
@@ -1597,9 +1757,8 @@ package mh_tb_pkg;
       $display("%s: %0d weight checks, %0d drops, restores or handovers, %0d measured, %0d held, largest common phase step %0d LSB",
                test_name, invariants.weight_checks, invariants.events, invariants.phase_checks, invariants.held_events,
                invariants.largest_step);
-      if (invariants.step_in_place)
-        $display("%s: %0d events without a subcarrier in place or a continuity rule, %0d with the frequency loop unlocked, %0d with the NCO frequency moving",
-                 test_name, invariants.unmeasured, invariants.unlocked_events, invariants.moving_events);
+      $display("%s: %0d chains without a baseline, %0d without a rule to measure against, %0d closed at %0d words",
+               test_name, invariants.unbased, invariants.unmeasured, invariants.closed_chains, CHAIN_WORDS);
       if (errors_dropped != 0)
         $display("%s: %0d errors of other checks not counted under +ONLY_STEP_ERRORS", test_name, errors_dropped);
       if (symbols.active)

@@ -314,6 +314,8 @@ package mh_tb_tests_pkg;
   class t_random extends mh_test;
     bit [7:0] enable;
     int enabled_total;
+    longint first_half;
+    int first_chains;
 
     // lock detector noise sigma_M by included subcarriers, and the factor k by LOCK_COUNT
     localparam int SIGMA_M[8] = '{1543, 1435, 1350, 1277, 1215, 1158, 1111, 1063};
@@ -373,7 +375,8 @@ package mh_tb_tests_pkg;
     task body();
       mh_chan_set("linewidth_hz", 150e3);
       mh_chan_set("freq_offset_hz", (env.rng.uniform() - 0.5) * 160e6);
-      mh_chan_set("drift_hz_per_symbol", (env.rng.uniform() - 0.5) * 100.0);
+      env.invariants.channel_drift_hz = (env.rng.uniform() - 0.5) * 100.0;
+      mh_chan_set("drift_hz_per_symbol", env.invariants.channel_drift_hz);
       mh_chan_set("pol_theta", env.rng.uniform() * 3.14159);
       mh_chan_set("pol_phi", env.rng.uniform() * 3.14159);
       mh_chan_set("tilt_db", env.rng.uniform() * 6.0);
@@ -386,10 +389,21 @@ package mh_tb_tests_pkg;
       random_config();
       release_datapath();
       run_words(words / 2);
+      first_half = env.invariants.phase_checks;
+      first_chains = env.invariants.chains;
       random_config();
       commit(8'h0);
       env.note($sformatf("second configuration committed on word %0d", env.last_commit_word));
       run_words(words / 2);
+
+      // Each half must measure some chain. The first chain of the run starts from no common phase
+      // and has no baseline, so a first half that ends only that one is let pass.
+      env.note($sformatf("%0d of %0d and %0d of %0d chains measured in the two halves", first_half, first_chains,
+                         env.invariants.phase_checks - first_half, env.invariants.chains - first_chains));
+      if (first_chains > 1 && first_half == 0)
+        env.error("no common phase step measured in the first half", 1);
+      if (env.invariants.phase_checks == first_half)
+        env.error("no common phase step measured in the second half", 1);
 
       // the valid gaps take up to a fifth of the symbols of each enabled subcarrier
       min_compared = longint'(words / 2) * NUM_LANES * NUM_POL * enabled_total * 4 / 10;

@@ -126,7 +126,8 @@ test-results: $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TEST_ORDER))) \
 
 # make random-seeds runs t_random over RANDOM_SEEDS at each size of RANDOM_SIZES, outside make test
 # and make ci. Each size is built once in a folder of its own, the runs share JOBS slots, and the
-# table gives every seed's largest common-phase step, its events and its verdict.
+# table gives every seed's largest common-phase step, its events, what of them was measured and
+# its verdict.
 RANDOM_SEEDS ?= $(shell seq 1 20)
 RANDOM_SIZES ?= 8 2
 RANDOM_DIR := $(BUILD)/random
@@ -140,16 +141,17 @@ random-seeds:
 	@for size in $(RANDOM_SIZES); do for seed in $(RANDOM_SEEDS); do echo $$size $$seed; done; done | \
 	  xargs -P $(JOBS) -n 2 sh -c '$(RANDOM_DIR)/n$$0/tb/Vtb_top +TEST=t_random +SEED=$$1 $(TB_RUN_FLAGS) \
 	    > $(RANDOM_DIR)/n$$0/seed$$1.log 2>&1; true'
-	@status=0; printf "%-6s %-5s %-7s %-10s %-8s %-10s %s\n" NUM_SC seed verdict "step LSB" events "unmeasured" "locked words"; \
+	@status=0; printf "%-6s %-5s %-7s %-10s %-8s %-10s %-12s %s\n" NUM_SC seed verdict "step LSB" events measured "unmeasured" "locked words"; \
 	for size in $(RANDOM_SIZES); do for seed in $(RANDOM_SEEDS); do \
 	  log=$(RANDOM_DIR)/n$$size/seed$$seed.log; \
 	  verdict=$$(grep -q "^t_random PASSED" $$log && echo passed || echo failed); \
 	  [ $$verdict = passed ] || status=1; \
 	  step=$$(sed -n 's/.*largest common phase step \([0-9]*\) LSB/\1/p' $$log); \
 	  events=$$(sed -n 's/.*weight checks, \([0-9]*\) drops.*/\1/p' $$log); \
-	  unmeasured=$$(sed -n 's/.*: \([0-9]*\) events without.*, \([0-9]*\) with the frequency loop unlocked, \([0-9]*\) with.*/\1\/\2\/\3/p' $$log); \
+	  measured=$$(sed -n 's/.*drops, restores or handovers, \([0-9]*\) measured, \([0-9]*\) held.*/\1\/\2/p' $$log); \
+	  unmeasured=$$(sed -n 's/.*: \([0-9]*\) chains without a baseline, \([0-9]*\) without a rule.*, \([0-9]*\) closed at.*/\1\/\2\/\3/p' $$log); \
 	  lock=$$(sed -n 's/.*locked on \([0-9]*\) of words.*/\1/p' $$log | paste -sd/ -); \
-	  printf "%-6s %-5s %-7s %-10s %-8s %-10s %s\n" $$size $$seed $$verdict "$${step:--}" "$${events:--}" "$${unmeasured:--}" "$${lock:--}"; \
+	  printf "%-6s %-5s %-7s %-10s %-8s %-10s %-12s %s\n" $$size $$seed $$verdict "$${step:--}" "$${events:--}" "$${measured:--}" "$${unmeasured:--}" "$${lock:--}"; \
 	done; done; \
 	echo "every log is in $(RANDOM_DIR)/n<NUM_SC>/seed<seed>.log"; exit $$status
 
