@@ -480,16 +480,18 @@ Handover without the handover rule          at a boundary that changes the refer
                                             reference instead of keeping its value
 ==========================================  ==================================================================
 
-The first fault moves the common phase only where a re-initialized offset
-carries it, which is the held case above, because a subcarrier re-initialized
-beside others is refined from its own interval before it has weight. Seed 5
-at NUM_SC = 8 measures the held case after its commit (word 8,770, 7 LSB),
-so it must fail there by about 96 LSB. The second moves the common phase by
-the difference of the two offsets as the new reference's weight ramps in,
-which the check sees in any measured event that holds a handover between
-subcarriers with different offsets. Neither fault has been planted yet, so
-neither run has been made, and the seed that shows the second was not
-picked.
+Both faults were planted by changing mh_wavg_sc and mh_wavg in copies of
+an RTL tree that differs from this release only outside the common phase
+path, and the testbench of this release was built at NUM_SC = 2 on each copy
+without the RTL's own checkers, which stop at the first wrong offset. With
+seed 1 both copies fail under ``+STOP_ON_ERROR``, but at aligned word 252
+(412 and 404 LSB), before lock, where the unchanged design fails as well
+(424 LSB). Run to the end, the first fault moves the hold-rule results of
+that seed by at most 10 LSB (9 to 19 LSB at word 2,902) and the second by
+up to 187 LSB (75 to 262 LSB at word 3,003), against the unchanged design's
+own failures before lock. Neither run therefore shows that the check fails
+on the fault alone, and no seed that passes on the unchanged design and
+holds such an event was found.
 
 Skew and slip results
 ---------------------
@@ -504,7 +506,7 @@ Test               NUM_SC = 8
 =================  =========================================
 t_commit_skew      passes, largest step 34 LSB
 t_skew_reference   passes, largest step 13 LSB
-t_random           fails, largest step 107 LSB in
+t_random           fails, largest step 477 LSB in
                    ``make random-seeds`` (see below)
 t_apb              passes, largest step 22 LSB
 t_slip_one         passes
@@ -539,68 +541,90 @@ The measurement was therefore changed as described in `Common phase step in
 t_random`_, and the test now draws every field from its legal range.
 ``make random-seeds`` runs it over seeds 1 to 20 at NUM_SC = 8 and 2, each
 size built once, the seeds JOBS at a time, outside ``make ci``. Its table is
-below. Step is the largest measured step in LSB, Events the drops, restores,
-handovers and commits seen, Unmeasured the events without a rule, before
-lock and with the NCO frequency moving, and Locked words the words with
-frequency lock in each half.
+below. Step is the largest measured step in LSB, Events the weight changes,
+handovers and commits seen, Measured the chains measured and how many of
+them by the hold rule, Unmeasured the chains without a baseline, without a
+rule and closed at 512 words, and Locked words the words with frequency
+lock in each half.
 
-======  ====  =======  ========  ======  ==========  ===========
-NUM_SC  Seed  Verdict  Step      Events  Unmeasured  Locked words
-======  ====  =======  ========  ======  ==========  ===========
-8       1     failed   107       7       1/3/1       3095/5700
-8       2     passed   21        5       0/0/0       7539/8192
-8       3     passed   27        16      0/4/0       5426/8192
-8       4     passed   29        2       0/1/0       7148/8192
-8       5     passed   17        21      0/0/0       7978/8192
-8       6     passed   36        5       0/2/0       6394/8192
-8       7     passed   10        1       0/0/0       6527/8192
-8       8     passed   15        1       0/0/0       7491/8192
-8       9     passed   8         3       1/0/0       7253/4649
-8       10    passed   14        3       0/0/0       6698/8192
-8       11    passed   1         1       0/0/0       6570/8192
-8       12    passed   0         0       0/0/0       6375/8192
-8       13    failed   72        5       0/0/0       6687/8192
-8       14    passed   36        22      1/1/0       7375/4576
-8       15    passed   1         1       0/0/0       6451/8192
-8       16    passed   6         1       0/0/0       5909/8192
-8       17    failed   0         0       0/0/0       3434/8181
-8       18    passed   40        20      0/0/0       6709/8192
-8       19    failed   65        20      0/2/0       7653/8192
-8       20    passed   18        1       0/0/0       7223/8192
-2       1     passed   0         0       0/0/0       5580/8192
-2       2     failed   0         0       0/0/0       3116/8181
-2       3     passed   44        1       0/0/0       7460/8192
-2       4     passed   33        16      0/0/0       7282/8192
-2       5     passed   8         4       1/0/0       7436/8192
-2       6     passed   21        18      0/3/0       6678/8192
-2       7     passed   25        7       4/0/0       6544/7887
-2       8     failed   84        15      0/2/0       7236/8192
-2       9     passed   2         2       0/0/0       6364/8192
-2       10    passed   36        18      0/1/0       7684/8192
-2       11    passed   0         1       1/0/0       7071/4450
-2       12    passed   0         0       0/0/0       6245/4179
-2       13    passed   9         1       0/0/0       7025/8192
-2       14    passed   8         1       0/0/0       7596/8192
-2       15    passed   0         0       0/0/0       3365/7852
-2       16    passed   34        1       0/0/0       5745/8192
-2       17    passed   3         2       1/0/0       6921/3171
-2       18    passed   17        3       0/0/0       7235/8192
-2       19    passed   0         0       0/0/0       6843/8192
-2       20    passed   56        13      0/1/1       7356/8192
-======  ====  =======  ========  ======  ==========  ===========
+======  ====  =======  ====  ======  ========  ==========  ===========
+NUM_SC  Seed  Verdict  Step  Events  Measured  Unmeasured  Locked words
+======  ====  =======  ====  ======  ========  ==========  ===========
+8       1     failed   477   124     13/1      0/2/7       3095/5700
+8       2     passed   30    265     20/1      1/1/17      7539/8192
+8       3     failed   276   52      17/0      0/0/0       5426/8192
+8       4     failed   285   12      2/1       1/0/0       7148/8192
+8       5     passed   17    48      20/0      1/1/0       7978/8192
+8       6     failed   294   537     30/1      0/7/30      6394/8192
+8       7     passed   10    8       1/0       1/0/0       6527/8192
+8       8     failed   213   10      2/0       0/0/0       7491/8192
+8       9     passed   55    11      4/1       0/1/0       7253/4649
+8       10    failed   412   41      5/0       0/0/1       6698/8192
+8       11    failed   402   324     17/2      0/4/18      6570/8192
+8       12    failed   71    450     12/1      0/8/18      6375/8192
+8       13    failed   277   302     21/2      0/1/17      6687/8192
+8       14    failed   498   74      23/0      0/1/1       7375/4576
+8       15    failed   99    16      4/3       0/0/0       6451/8192
+8       16    passed   15    7       1/0       1/0/0       5909/8192
+8       17    failed   1     11      1/0       1/0/0       3434/8181
+8       18    passed   10    114     20/0      1/0/1       6709/8192
+8       19    failed   238   134     23/1      0/1/3       7653/8192
+8       20    passed   16    10      2/0       0/0/0       7223/8192
+2       1     failed   488   8       12/11     0/0/0       5580/8192
+2       2     failed   27    15      4/4       1/1/0       3116/8181
+2       3     passed   38    7       1/0       1/0/0       7460/8192
+2       4     passed   31    54      19/1      1/0/1       7282/8192
+2       5     failed   119   204     18/3      0/2/13      7436/8192
+2       6     failed   332   143     23/0      0/0/4       6678/8192
+2       7     passed   61    37      19/19     1/10/1      6544/7887
+2       8     passed   64    129     20/0      1/1/6       7236/8192
+2       9     passed   2     6       2/0       1/0/0       6364/8192
+2       10    failed   296   80      20/0      0/0/0       7684/8192
+2       11    failed   144   19      1/0       0/2/1       7071/4450
+2       12    failed   501   10      4/3       1/0/0       6245/4179
+2       13    passed   9     7       1/0       1/0/0       7025/8192
+2       14    passed   1     5       1/0       1/0/0       7596/8192
+2       15    failed   473   29      1/1       0/2/1       3365/7852
+2       16    passed   34    3       1/0       1/0/0       5745/8192
+2       17    failed   12    6       1/0       1/1/0       6921/3171
+2       18    failed   485   14      4/2       0/0/0       7235/8192
+2       19    failed   30    4       1/2       1/0/0       6843/8192
+2       20    failed   146   45      15/0      0/0/0       7356/8192
+======  ====  =======  ====  ======  ========  ==========  ===========
 
-Seed 1 at NUM_SC = 8 measures 107 and 100 LSB at words 6,002 and 6,440, in
-the 1,500 words after lock (word 5,100), against subcarrier 7 alone (skew 9),
-while the reference is subcarrier 4 (skew 62). The NCO frequency was still
-moving by 4.3 MHz over 250 words, an event at word 5,441 was not measured
-for that reason, and the reference's weight dropped to zero for one vector
-at word 5,856, which moves the common phase onto subcarrier 7 with its
-tracked offset. Whether that move is a design step or the oscillator walk
-over 53 symbols (up to 69 LSB rms between two 64-word means) was not
-settled in two further attempts (a chain of references through the
-handovers, and circular means). Seeds 13 and 19 at NUM_SC = 8 (72 and
-65 LSB) and seed 8 at NUM_SC = 2 (84 LSB) fail in the same way with a
-single subcarrier in place or the reference alone.
+Seed 1 at NUM_SC = 8 measures 455, 477, 357 and 86 LSB at words 534 to
+2,878, before lock (word 5,100), and 467 LSB at word 5,441, while the NCO
+frequency moves by 4.3 MHz, each against subcarrier 7 alone (skew 9), which
+carries nearly all of the weight. After lock it measures 4 and 50 LSB at
+words 6,002 and 6,440, where the earlier term gave 107 and 100 LSB, and
+the second half at most 25 LSB. The term holds only while the offsets stay
+where they are. Offset tracking moves each offset other than the
+reference's by 2^-TRACK_SHIFT of its error in every interval, so over an
+event in which the residual frequency moves by megahertz the pivot drifts
+from the weighted mean skew towards the reference's skew, and this is not
+modelled. Seed 17 at NUM_SC = 2 and seed 19 at NUM_SC = 2 fail because
+their second half measures no chain, and seed 19 also because the window
+after one release holds too few valid words.
+
+The hold rule fails t_all_fail as well, by 183 LSB at NUM_SC = 8 and 255 LSB
+at NUM_SC = 2 after the loss of valid on every subcarrier, where the
+frequency loop pulls in again (at NUM_SC = 2 the frequency word moves from
+-54,186 at word 4,810 to -11,017 at word 5,020), and by 30 and 39 LSB
+after the noise. The subcarriers there share skew 0, so the deviation moves
+with the residual frequency also without a skew difference. Both tests are
+listed as known failures of ``make test``.
+
+The other tests that the change touches pass at both sizes:
+
+=================  ======================================  ======================================
+Test               NUM_SC = 8                              NUM_SC = 2
+=================  ======================================  ======================================
+t_fresh_reference  5 chains measured, largest 13 LSB       4 chains measured, largest 24 LSB
+t_regs             1 chain measured, 2 LSB                 1 measured by the hold rule, 2 LSB  
+t_handover         2 chains measured, largest 3 LSB        2 chains measured, largest 8 LSB
+t_restore          5 chains measured, largest 6 LSB        5 chains measured, largest 11 LSB
+t_mass_skew        1 chain measured, 2 LSB                 1 chain measured, 1 LSB
+=================  ======================================  ======================================
 
 Seed 17 at NUM_SC = 8 and seed 2 at NUM_SC = 2 fail the bit-exact
 comparison. Every enabled subcarrier was failed at the commit, the commit

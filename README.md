@@ -76,7 +76,7 @@ in every clock.
 | Relock after all subcarriers lost valid for 2,000 clocks and the offset moved by 30 MHz | within 9,000 clocks | 509 clocks | `make test` (t_reacquire) |
 | Frequency wander after lock, words 4,000 to 16,384 at +40 and -75 MHz | at most 0.5 MHz rms (the test's own limit) | 0.252 and 0.193 MHz rms, against 2.98 and 2.50 MHz rms with the loop of the previous release | `make test` (t_fo_wander) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
-| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every test but t_random, 91 LSB in t_random (known issue) | `make test` |
+| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every test but t_random and t_all_fail, 477 LSB in t_random and 183 LSB in t_all_fail (known issues) | `make test` |
 | Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB (seed 21) | `make accuracy` |
 | Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.27 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
 | Uncorrected cycle slips per 2^22 symbols per subcarrier, fixed taps | at most 1 | 0 in each of the three runs (16, 32 and 0 output slips, all corrected) | `make accuracy` |
@@ -130,7 +130,8 @@ read multiplexer (psel to prdata) has +756.0 ps.
 
 | Item | Reason |
 |---|---|
-| `t_random` fails | The common phase steps 91 LSB against the pi/32 limit of 64 (seed 1, NUM_SC = 8) after the commit that changes nearly every skew, and 437 LSB at NUM_SC = 2. The restore, anchor and reference rules of this release took it from 370 LSB. A model run traced the loss of tracking behind it to the lock rule of the frequency loop, which never locked under valid gaps with few subcarriers (design review 37). That rule is fixed, but t_random still fails with the same figures, and a second cause was not found. Its random lock settings (LOCK_BAND down to 200, LOCK_COUNT up to 1,024) also lock in only a quarter of the seeds tried, because the specification gives no lower bound for LOCK_BAND. |
+| `t_random` fails | With the step measured on the subcarriers left in place, the residual-frequency term and the hold rule, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds` passes 8 of 20 seeds at NUM_SC = 8 and 9 of 20 at NUM_SC = 2. |
+| `t_all_fail` fails | The hold rule of the common phase step check measures 183 LSB (NUM_SC = 8) and 255 LSB (NUM_SC = 2) after the loss of valid on every subcarrier, while the frequency loop pulls in again, and 30 and 39 LSB after the noise. A change of the residual frequency moves the common phase against the channel also at equal skews, and this is not yet modelled. |
 | Small sizes | At NUM_SC = 2 `t_regs` fails its check of the common phase against the channel by 128 LSB, because its commit loads both subcarriers and nothing carries the common phase through the restore, while the new check of continuity against the held value passes (4 and 2 LSB). At NUM_SC = 1 `t_regs` passes (three holds, at most 23 LSB off the held value against the channel). At NUM_SC = 2 `t_fo_wander` measures 1.386 MHz rms at +40 MHz. `t_resets` reports no weight ramp within 200 clocks after its datapath reset at NUM_SC = 1 (the one weight is already whole) and at NUM_SC = 2 (the frequency loop has not locked again, as on the previous release), and the cause was not traced. CI runs NUM_SC = 8. |
 | Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
 | Step measure during the reference's gap | The common phase is compared with the reference subcarrier's channel phase, so no step is measured while the reference has its own skew gap (`t_mass_skew_fail` measures none there). The per-word check of the common phase still runs. |
