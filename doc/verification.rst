@@ -490,8 +490,13 @@ seed 1 both copies fail under ``+STOP_ON_ERROR``, but at aligned word 252
 that seed by at most 10 LSB (9 to 19 LSB at word 2,902) and the second by
 up to 187 LSB (75 to 262 LSB at word 3,003), against the unchanged design's
 own failures before lock. Neither run therefore shows that the check fails
-on the fault alone, and no seed that passes on the unchanged design and
-holds such an event was found.
+on the fault alone. At NUM_SC = 8 the copy with the second fault was run on
+the seeds that pass on this release. Seed 20 fails at aligned word 249 by
+141 LSB against subcarrier 7 (16 LSB at most on this release), and seeds 2,
+5, 7, 16 and 18 pass with the figures of this release. The copies also
+differ from this release in the frequency loop and mh_wavg_sc, and the tree
+without the fault was not run, so the failure of seed 20 is not yet tied to
+the fault.
 
 Skew and slip results
 ---------------------
@@ -620,7 +625,7 @@ The other tests that the change touches pass at both sizes:
 Test               NUM_SC = 8                              NUM_SC = 2
 =================  ======================================  ======================================
 t_fresh_reference  5 chains measured, largest 13 LSB       4 chains measured, largest 24 LSB
-t_regs             1 chain measured, 2 LSB                 1 measured by the hold rule, 2 LSB  
+t_regs             1 chain measured, 2 LSB                 1 measured by the hold rule, 2 LSB
 t_handover         2 chains measured, largest 3 LSB        2 chains measured, largest 8 LSB
 t_restore          5 chains measured, largest 6 LSB        5 chains measured, largest 11 LSB
 t_mass_skew        1 chain measured, 2 LSB                 1 chain measured, 1 LSB
