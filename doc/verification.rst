@@ -490,13 +490,21 @@ seed 1 both copies fail under ``+STOP_ON_ERROR``, but at aligned word 252
 that seed by at most 10 LSB (9 to 19 LSB at word 2,902) and the second by
 up to 187 LSB (75 to 262 LSB at word 3,003), against the unchanged design's
 own failures before lock. Neither run therefore shows that the check fails
-on the fault alone. At NUM_SC = 8 the copy with the second fault was run on
-the seeds that pass on this release. Seed 20 fails at aligned word 249 by
-141 LSB against subcarrier 7 (16 LSB at most on this release), and seeds 2,
-5, 7, 16 and 18 pass with the figures of this release. The copies also
-differ from this release in the frequency loop and mh_wavg_sc, and the tree
-without the fault was not run, so the failure of seed 20 is not yet tied to
-the fault.
+on the fault alone. At NUM_SC = 8 the copies were run on seeds that pass on
+this release:
+
+=========================  ===========================================  ==============================
+Copy                       Fails                                        Passes
+=========================  ===========================================  ==============================
+Re-initialized offset      seed 2, aligned word 8,588, 110 LSB by the   seeds 5, 18 and 20
+off by 96 LSB              hold rule on subcarrier 4
+Handover without its rule  seed 20, aligned word 249, 141 LSB against   seeds 2, 5, 7, 16 and 18
+                           subcarrier 7
+=========================  ===========================================  ==============================
+
+The copies share an RTL base that differs from this release outside the
+faults, and each passes the seed on which the other fails, so each failure
+comes from its own fault.
 
 Skew and slip results
 ---------------------
