@@ -330,10 +330,12 @@ Common phase step              after a weight leaves or returns to zero, a failu
                                over 64 words, taken once the zero-weight grace has passed, differs by at
                                most 64 LSB (pi/32) from its mean over the 64 words before the change,
                                and within a window that a test names, the same mean stays within 64 LSB
-                               of its value at the start of the window in every word. A change in
-                               which every weight in use reaches zero is counted as held and not
-                               measured, because no weighted subcarrier carries the common phase
-                               through it
+                               of its value at the start of the window in every word. Where the
+                               model holds the common phase (anchor Psi and no subcarrier
+                               contributing) in a change, the change is counted as held and
+                               measured by the hold rule instead: after the release, the same mean
+                               must lie within 64 LSB of the mean over the 16 words that
+                               re-initialized the offset of the subcarrier that takes it up
 Quadrant                       from 400 words after frequency lock and no earlier than word 3,000, no
                                polarization's decisions sit in another quadrant than the transmitted
                                symbols for more than 17 words, one pilot interval
@@ -347,6 +349,40 @@ with subcarrier 1 instead, because they change the skew of subcarrier 0, and
 the oscillator phase carried by a subcarrier jumps with its own skew while the
 common phase should not. t_random measures the step in another way,
 described below.
+
+Changes that come closer together than the 145 words from a change to the
+end of its measurement window form one chain, which is measured once after
+its last change against the window before its first. A chain is closed when
+its measurement would end more than 512 words after its baseline. It is then
+measured on the window that ends just before the change that would extend
+it, and that change opens the next chain with the same window as its
+baseline. Without the limit a test whose weights change every few pilot
+intervals never ends a chain and measures nothing. A chain whose baseline
+window is not valid takes a new baseline at its next change. Every change
+is counted, and a chain that ends without a valid baseline is reported
+apart.
+
+The model tells which words held the common phase, because the rule for a
+hold is its own (anchor Psi and no subcarrier contributing), and a change
+that empties the weights while some subcarrier can still anchor does not
+hold it. t_fresh_reference is the case: its two reference loads empty the
+weights for about 21 words while the fresh subcarriers carry the common
+phase, so both are measured against the window before the change. Holds are
+followed from the first word with a weight in use, because the common phase
+held from ``rst_n`` was never carried, and across chains, because a release
+can come hundreds of words after the drop. A chain that ends while the
+common phase holds, or before the hold rule below has been applied, is not
+measured. When the subcarrier that takes the common phase up (the model's
+anchor in the first word R after the hold) had its offset changed after the
+hold began, the hold rule of the specification's table of cases (section
+Restore requests) applies. That offset was re-initialized against the held
+value over the window of its boundary, words R - 28 to R - 13, so the mean
+of the common phase against the same channel over words R to R + 63 must lie
+within 64 LSB of its mean over that window. The next chain to end is counted
+as held and not measured again, because its baseline lies before the hold.
+A hold that ends without such an offset change, as in a few words without a
+contributor, resumes on offsets aligned before it and is measured like any
+other chain.
 
 Common phase step in t_random
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -378,20 +414,39 @@ lowest Es/N0), from the window before the event to
 the window that ends one interval after the last ramp (as in the common phase
 step check).
 
-The common phase follows the reference, whose offset is frozen, and the other
-offsets track it. A change df of the NCO frequency word (2^-24 turn per
-symbol) between the two windows therefore turns subcarrier k against the
-common phase by df (d_k - d_r) / 4096 LSB, where d_r is the skew of the
-reference at the measurement. This term is subtracted before the step is
-taken. In the traces it matched the turn between two subcarriers 40 symbols
-apart within 15% (235 LSB seen against 273 predicted, seed 20 at
-NUM_SC = 2). An event over which this term reaches 128 LSB for a subcarrier
-that is measured is not measured, because a turn of that size cannot be
-told apart from the quarter-turn ambiguity of the windows. Such events come
-in the first thousand words after lock, while the frequency moves by several
-MHz (4.3 MHz over 250 words in seed 1 at NUM_SC = 8). A commit that changes a skew, an enable, a load or a mode starts
+Within one chain the offsets stay nearly where they were, so the common
+phase follows the weighted mean of the subcarriers that carry it rather than
+the reference. Let r be the residual frequency, the channel frequency less
+the NCO frequency word, in 2^-24 turn per symbol. Each subcarrier's phase
+less its offset then moves by -r d_k per symbol of skew, the common phase by
+-r d_mean, where d_mean is the skew weighted by the weights in use, and the
+deviation of subcarrier k by r (d_k - d_mean). A change dr between the two
+windows therefore turns subcarrier k against the common phase by
+
+    dr (d_k - d_mean) / 4096 LSB
+
+with d_mean taken over the weights in use in the measurement window. This
+term is subtracted before the step is taken. The channel part of dr is the
+configured drift times the symbols between the two windows, at 1.8 GBd
+(below 1 LSB in t_random). The NCO part is the change of the mean frequency
+word between the windows. An earlier version subtracted the NCO change with
+the opposite sign and pivoted on the reference. Over 102 subcarrier-events
+(seeds 1, 3 and 19 at NUM_SC = 8) the measured change ran against that term
+with a slope of -0.80. Offset tracking pulls the pivot slowly towards the
+reference, so the term overstates the turn by about a fifth.
+
+No event is left out for the state of the frequency loop or for the size of
+the term. The specification gives no lock condition for the step, and a
+constant residual does not move the deviation, only a change does, which the
+term covers. The earlier skip of terms beyond 128 LSB rested on the
+quarter-turn ambiguity of the windows, which lies at 512 LSB, and could not
+be derived, so it was dropped. A commit that changes a skew, an enable, a
+load or a mode starts
 an event as well, so the window before it holds no word of the new
-configuration.
+configuration. t_random fails when its second half (from the second commit)
+measures no chain, or when its first half ends a chain besides the first one
+and measures none. The first chain of the run starts from no common phase
+and has no baseline.
 
 Where no subcarrier stays in place, the rows of the specification's table of
 cases (section Restore requests) give the continuity:
@@ -401,19 +456,12 @@ Case                                   Measured against
 =====================================  ================================================================
 Mass skew change, or a reference       the reference of the start of the event, through its own skew
 whose weight alone drops               change, when it stays enabled and not failed with its equalizer
-Common phase held while every          the restored reference at the measurement, once it is weighted
-carrier restored                       and not failed, against the mean of its deviation over the window
-                                       that re-initialized its offset (16 words ending 5 words before its
-                                       offset changed), because the held value over that window is what
-                                       the offset took up
+Common phase held (the model's         the subcarrier that takes the common phase up, against its own
+anchor is Psi and nothing              channel, by the hold rule above
+contributes)
 =====================================  ================================================================
 
 An event that fits none of these is counted and reported as not measured.
-The limit of 64 LSB is a tracking figure, so an event whose windows hold a
-word on which the frequency loop was unlocked is counted and reported apart
-and not measured. Before lock the residual frequency turns every subcarrier
-against the others by the residual times the skew difference (13 LSB per
-symbol of skew difference at 5 MHz).
 
 Two deliberate test bugs show that the check can fail. Each is planted in a
 copy of the RTL and run with ``+TEST=t_random +ONLY_STEP_ERRORS
@@ -432,41 +480,31 @@ Handover without the handover rule          at a boundary that changes the refer
                                             reference instead of keeping its value
 ==========================================  ==================================================================
 
-Both faults were planted in copies of the RTL, never in the design, and
-each copy was built at NUM_SC = 8 without the bound checkers, because the
-checker of mh_wavg stops the first fault at its first offset move. Seeds 1
-to 20 were run on each copy. The table gives the runs in which the check
-failed at an event that passes on the design, and the suggested seed 5,
-with the step of the same event on the design beside each.
+Both faults were planted by changing mh_wavg_sc and mh_wavg in copies of
+an RTL tree that differs from this release only outside the common phase
+path, and the testbench of this release was built at NUM_SC = 2 on each copy
+without the RTL's own checkers, which stop at the first wrong offset. With
+seed 1 both copies fail under ``+STOP_ON_ERROR``, but at aligned word 252
+(412 and 404 LSB), before lock, where the unchanged design fails as well
+(424 LSB). Run to the end, the first fault moves the hold-rule results of
+that seed by at most 10 LSB (9 to 19 LSB at word 2,902) and the second by
+up to 187 LSB (75 to 262 LSB at word 3,003), against the unchanged design's
+own failures before lock. Neither run therefore shows that the check fails
+on the fault alone. At NUM_SC = 8 the copies were run on seeds that pass on
+this release:
 
-==========================================  ====  ======  ======  =====================  ============
-Planted fault                               Seed  NUM_SC  Check   Step, fault            Step, design
-==========================================  ====  ======  ======  =====================  ============
-Re-initialized offset off by 96 LSB         2     8       failed  104 LSB (word 10,085)  8 LSB
-Re-initialized offset off by 96 LSB         4     8       failed  125 LSB (word 8,723)   29 LSB
-Re-initialized offset off by 96 LSB         11    8       failed  95 LSB (word 8,842)    1 LSB
-Re-initialized offset off by 96 LSB         13    8       failed  119 LSB (word 11,590)  23 LSB
-Re-initialized offset off by 96 LSB         5     8       passed  10 LSB (word 8,770)    7 LSB
-Handover without the handover rule          11    8       failed  79 LSB (word 8,842)    1 LSB
-Handover without the handover rule          5     8       passed  19 LSB (largest)       17 LSB
-==========================================  ====  ======  ======  =====================  ============
+=========================  ===========================================  ==============================
+Copy                       Fails                                        Passes
+=========================  ===========================================  ==============================
+Re-initialized offset      seed 2, aligned word 8,588, 110 LSB by the   seeds 5, 18 and 20
+off by 96 LSB              hold rule on subcarrier 4
+Handover without its rule  seed 20, aligned word 249, 141 LSB against   seeds 2, 5, 7, 16 and 18
+                           subcarrier 7
+=========================  ===========================================  ==============================
 
-Both faults also failed seeds 1 and 19, but only at events that fail on
-the design as well (words 6,002 and 8,732), and the second failed seed 13
-only at the event that fails on the design (word 14,459). Every other seed
-passed with both faults, although the model comparison failed in each of
-them, so both faults were active there.
-
-Seed 5, the suggested seed, catches neither fault. Its held case at word
-8,770 follows a mass skew change in which subcarrier 4 keeps its offset and
-carries the common phase alone until the restored subcarriers take weight
-at word 8,592. The new reference, subcarrier 0, then holds about a third of
-the weight. With the first fault the step there grew by 3 LSB only, and why
-it did not grow by more was not traced. The second fault moves the common
-phase by the offset difference times the new reference's weight in use. In
-seed 5 the offsets on the two sides of each handover differ by 6 to 40 LSB,
-so the move stays below the limit of 64 LSB. Seed 11 fails at its held
-case at word 8,842, whose reference is the restored subcarrier 3.
+The copies share an RTL base that differs from this release outside the
+faults, and each passes the seed on which the other fails, so each failure
+comes from its own fault.
 
 Skew and slip results
 ---------------------
@@ -481,7 +519,7 @@ Test               NUM_SC = 8
 =================  =========================================
 t_commit_skew      passes, largest step 34 LSB
 t_skew_reference   passes, largest step 13 LSB
-t_random           fails, largest step 107 LSB in
+t_random           fails, largest step 477 LSB in
                    ``make random-seeds`` (see below)
 t_apb              passes, largest step 22 LSB
 t_slip_one         passes
@@ -516,68 +554,90 @@ The measurement was therefore changed as described in `Common phase step in
 t_random`_, and the test now draws every field from its legal range.
 ``make random-seeds`` runs it over seeds 1 to 20 at NUM_SC = 8 and 2, each
 size built once, the seeds JOBS at a time, outside ``make ci``. Its table is
-below. Step is the largest measured step in LSB, Events the drops, restores,
-handovers and commits seen, Unmeasured the events without a rule, before
-lock and with the NCO frequency moving, and Locked words the words with
-frequency lock in each half.
+below. Step is the largest measured step in LSB, Events the weight changes,
+handovers and commits seen, Measured the chains measured and how many of
+them by the hold rule, Unmeasured the chains without a baseline, without a
+rule and closed at 512 words, and Locked words the words with frequency
+lock in each half.
 
-======  ====  =======  ========  ======  ==========  ===========
-NUM_SC  Seed  Verdict  Step      Events  Unmeasured  Locked words
-======  ====  =======  ========  ======  ==========  ===========
-8       1     failed   107       7       1/3/1       3095/5700
-8       2     passed   21        5       0/0/0       7539/8192
-8       3     passed   27        16      0/4/0       5426/8192
-8       4     passed   29        2       0/1/0       7148/8192
-8       5     passed   17        21      0/0/0       7978/8192
-8       6     passed   36        5       0/2/0       6394/8192
-8       7     passed   10        1       0/0/0       6527/8192
-8       8     passed   15        1       0/0/0       7491/8192
-8       9     passed   8         3       1/0/0       7253/4649
-8       10    passed   14        3       0/0/0       6698/8192
-8       11    passed   1         1       0/0/0       6570/8192
-8       12    passed   0         0       0/0/0       6375/8192
-8       13    failed   72        5       0/0/0       6687/8192
-8       14    passed   36        22      1/1/0       7375/4576
-8       15    passed   1         1       0/0/0       6451/8192
-8       16    passed   6         1       0/0/0       5909/8192
-8       17    passed   0         0       0/0/0       3434/8181
-8       18    passed   40        20      0/0/0       6709/8192
-8       19    failed   65        20      0/2/0       7653/8192
-8       20    passed   18        1       0/0/0       7223/8192
-2       1     passed   0         0       0/0/0       5580/8192
-2       2     passed   0         0       0/0/0       3116/8181
-2       3     passed   44        1       0/0/0       7460/8192
-2       4     passed   33        16      0/0/0       7282/8192
-2       5     passed   8         4       1/0/0       7436/8192
-2       6     passed   21        18      0/3/0       6678/8192
-2       7     passed   25        7       4/0/0       6544/7887
-2       8     failed   84        15      0/2/0       7236/8192
-2       9     passed   2         2       0/0/0       6364/8192
-2       10    passed   36        18      0/1/0       7684/8192
-2       11    passed   0         1       1/0/0       7071/4450
-2       12    passed   0         0       0/0/0       6245/4179
-2       13    passed   9         1       0/0/0       7025/8192
-2       14    passed   8         1       0/0/0       7596/8192
-2       15    passed   0         0       0/0/0       3365/7852
-2       16    passed   34        1       0/0/0       5745/8192
-2       17    passed   3         2       1/0/0       6921/3171
-2       18    passed   17        3       0/0/0       7235/8192
-2       19    passed   0         0       0/0/0       6843/8192
-2       20    passed   56        13      0/1/1       7356/8192
-======  ====  =======  ========  ======  ==========  ===========
+======  ====  =======  ====  ======  ========  ==========  ===========
+NUM_SC  Seed  Verdict  Step  Events  Measured  Unmeasured  Locked words
+======  ====  =======  ====  ======  ========  ==========  ===========
+8       1     failed   477   124     13/1      0/2/7       3095/5700
+8       2     passed   30    265     20/1      1/1/17      7539/8192
+8       3     failed   276   52      17/0      0/0/0       5426/8192
+8       4     failed   285   12      2/1       1/0/0       7148/8192
+8       5     passed   17    48      20/0      1/1/0       7978/8192
+8       6     failed   294   537     30/1      0/7/30      6394/8192
+8       7     passed   10    8       1/0       1/0/0       6527/8192
+8       8     failed   213   10      2/0       0/0/0       7491/8192
+8       9     passed   55    11      4/1       0/1/0       7253/4649
+8       10    failed   412   41      5/0       0/0/1       6698/8192
+8       11    failed   402   324     17/2      0/4/18      6570/8192
+8       12    failed   71    450     12/1      0/8/18      6375/8192
+8       13    failed   277   302     21/2      0/1/17      6687/8192
+8       14    failed   498   74      23/0      0/1/1       7375/4576
+8       15    failed   99    16      4/3       0/0/0       6451/8192
+8       16    passed   15    7       1/0       1/0/0       5909/8192
+8       17    failed   1     11      1/0       1/0/0       3434/8181
+8       18    passed   10    114     20/0      1/0/1       6709/8192
+8       19    failed   238   134     23/1      0/1/3       7653/8192
+8       20    passed   16    10      2/0       0/0/0       7223/8192
+2       1     failed   488   8       12/11     0/0/0       5580/8192
+2       2     failed   27    15      4/4       1/1/0       3116/8181
+2       3     passed   38    7       1/0       1/0/0       7460/8192
+2       4     passed   31    54      19/1      1/0/1       7282/8192
+2       5     failed   119   204     18/3      0/2/13      7436/8192
+2       6     failed   332   143     23/0      0/0/4       6678/8192
+2       7     passed   61    37      19/19     1/10/1      6544/7887
+2       8     passed   64    129     20/0      1/1/6       7236/8192
+2       9     passed   2     6       2/0       1/0/0       6364/8192
+2       10    failed   296   80      20/0      0/0/0       7684/8192
+2       11    failed   144   19      1/0       0/2/1       7071/4450
+2       12    failed   501   10      4/3       1/0/0       6245/4179
+2       13    passed   9     7       1/0       1/0/0       7025/8192
+2       14    passed   1     5       1/0       1/0/0       7596/8192
+2       15    failed   473   29      1/1       0/2/1       3365/7852
+2       16    passed   34    3       1/0       1/0/0       5745/8192
+2       17    failed   12    6       1/0       1/1/0       6921/3171
+2       18    failed   485   14      4/2       0/0/0       7235/8192
+2       19    failed   30    4       1/2       1/0/0       6843/8192
+2       20    failed   146   45      15/0      0/0/0       7356/8192
+======  ====  =======  ====  ======  ========  ==========  ===========
 
-Seed 1 at NUM_SC = 8 measures 107 and 100 LSB at words 6,002 and 6,440, in
-the 1,500 words after lock (word 5,100), against subcarrier 7 alone (skew 9),
-while the reference is subcarrier 4 (skew 62). The NCO frequency was still
-moving by 4.3 MHz over 250 words, an event at word 5,441 was not measured
-for that reason, and the reference's weight dropped to zero for one vector
-at word 5,856, which moves the common phase onto subcarrier 7 with its
-tracked offset. Whether that move is a design step or the oscillator walk
-over 53 symbols (up to 69 LSB rms between two 64-word means) was not
-settled in two further attempts (a chain of references through the
-handovers, and circular means). Seeds 13 and 19 at NUM_SC = 8 (72 and
-65 LSB) and seed 8 at NUM_SC = 2 (84 LSB) fail in the same way with a
-single subcarrier in place or the reference alone.
+Seed 1 at NUM_SC = 8 measures 455, 477, 357 and 86 LSB at words 534 to
+2,878, before lock (word 5,100), and 467 LSB at word 5,441, while the NCO
+frequency moves by 4.3 MHz, each against subcarrier 7 alone (skew 9), which
+carries nearly all of the weight. After lock it measures 4 and 50 LSB at
+words 6,002 and 6,440, where the earlier term gave 107 and 100 LSB, and
+the second half at most 25 LSB. The term holds only while the offsets stay
+where they are. Offset tracking moves each offset other than the
+reference's by 2^-TRACK_SHIFT of its error in every interval, so over an
+event in which the residual frequency moves by megahertz the pivot drifts
+from the weighted mean skew towards the reference's skew, and this is not
+modelled. Seed 17 at NUM_SC = 2 and seed 19 at NUM_SC = 2 fail because
+their second half measures no chain, and seed 19 also because the window
+after one release holds too few valid words.
+
+The hold rule fails t_all_fail as well, by 183 LSB at NUM_SC = 8 and 255 LSB
+at NUM_SC = 2 after the loss of valid on every subcarrier, where the
+frequency loop pulls in again (at NUM_SC = 2 the frequency word moves from
+-54,186 at word 4,810 to -11,017 at word 5,020), and by 30 and 39 LSB
+after the noise. The subcarriers there share skew 0, so the deviation moves
+with the residual frequency also without a skew difference. Both tests are
+listed as known failures of ``make test``.
+
+The other tests that the change touches pass at both sizes:
+
+=================  ======================================  ======================================
+Test               NUM_SC = 8                              NUM_SC = 2
+=================  ======================================  ======================================
+t_fresh_reference  5 chains measured, largest 13 LSB       4 chains measured, largest 24 LSB
+t_regs             1 chain measured, 2 LSB                 1 measured by the hold rule, 2 LSB
+t_handover         2 chains measured, largest 3 LSB        2 chains measured, largest 8 LSB
+t_restore          5 chains measured, largest 6 LSB        5 chains measured, largest 11 LSB
+t_mass_skew        1 chain measured, 2 LSB                 1 chain measured, 1 LSB
+=================  ======================================  ======================================
 
 Seed 17 at NUM_SC = 8 and seed 2 at NUM_SC = 2 failed the bit-exact
 comparison in the offsets of mh_wavg after their commit (seed 2: subcarriers
@@ -718,12 +778,11 @@ When every subcarrier that carries the common phase restores at once, as
 at NUM_SC = 1 at every load or failure and at NUM_SC = 2 when a commit loads
 both, the common phase holds and then goes on from the held value. Against
 the channel it falls behind by the walk of the lasers over the hold, 233 to
-286 LSB rms by the specification, so the step check against the channel
-cannot apply. Every change in which the weights in use all reach zero is
-therefore counted as held and not measured. t_regs checks the hold rule
-itself at NUM_SC = 1 and 2: after each release the common phase against the
-channel must match the held value against the channel over the window that
-re-initialized the offset, within 64 LSB.
+286 LSB rms by the specification, so the window before the change cannot
+serve as the baseline. The common phase step check applies the hold rule
+instead, as described under Checks in every test, and t_regs checks the same
+rule at NUM_SC = 1 and 2 on the lane phase it sees frozen for 48 words or
+more.
 
 Results
 ~~~~~~~
@@ -772,11 +831,11 @@ t_pilot_gap,
 t_reseed_wait
 =====================  ===========================================  ===========================================
 
-The held count and the new stimulus of t_resets were also run at
-NUM_SC = 8 on t_resets, t_all_fail, t_sc_dies, t_restore, t_apb,
-t_coef_load, t_reference_dies, t_regs and t_resets_adapt. All pass with the
-steps measured before, and only t_all_fail counts one change as held, the
-one in which every subcarrier loses valid.
+The new stimulus of t_resets was also run at NUM_SC = 8 on t_resets,
+t_all_fail, t_sc_dies, t_restore, t_apb, t_coef_load, t_reference_dies,
+t_regs and t_resets_adapt. The hold rule of the common phase step check
+replaced the held count later, and its results are given under Common phase
+step in t_random.
 
 t_resets_adapt at NUM_SC = 2 is not explained. Each step comes when
 subcarrier 1 enters the average or leaves it while subcarrier 0, the
