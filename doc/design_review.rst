@@ -576,3 +576,77 @@ found rows 40 to 42.
        to DD-LMS, and the case is listed in the known issues of the README.
      - No test, because the channel model has no event that moves the
        differential phase.
+
+Review of the common phase step measures
+----------------------------------------
+
+The measure of the common phase step in t_random, the hold rule of the
+step check and the checks of the small sizes were changed to measure what
+the specification protects. A reviewer who wrote none of them read them
+against the requirements and the specification and ran the testbench on the
+cases below. These rows are faults of the testbench, not of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 43
+     - The correction for a change of the NCO frequency had the wrong sign
+       and took the reference's skew as its pivot, while over one event the
+       common phase follows the weighted mean of the subcarriers. In seed 1
+       at NUM_SC 8 the corrections alone made the 107 and 100 LSB steps
+       (raw changes of -33 and 0 LSB), and a real step of 150 LSB beside a
+       correction of 100 LSB would have passed.
+     - High
+     - The correction is the change of the residual frequency (the
+       channel's offset and drift less the NCO frequency) times the skew
+       less the weighted mean skew, with the sign of the model's
+       derotation. The skip of events with the loop unlocked and of changes
+       beyond 128 LSB was removed, because neither has a basis in the
+       specification.
+     - ``t_random`` (seed 1 now measures 4 and 50 LSB at the events after
+       lock, and fails before lock, see the known issues of the README) and
+       ``make random-seeds``.
+   * - 44
+     - A change in which every weight in use reaches zero was counted as
+       held and not measured, although the reference or the lowest
+       subcarrier that can anchor carries the common phase then. Both
+       reference loads of ``t_fresh_reference`` lost their measurement.
+     - High
+     - A word counts as held only when the model's anchor is Psi and
+       nothing contributes. A held event is checked by the hold rule of the
+       specification's table of cases instead of being skipped.
+     - ``t_fresh_reference`` (13 LSB at NUM_SC 8, 24 LSB at NUM_SC 2),
+       ``t_regs``, and ``t_all_fail``, which now fails on the hold rule
+       (known issue).
+   * - 45
+     - ``t_random`` could pass without measuring any event. Seed 12 at
+       NUM_SC 8 changed weights every 15 to 30 words, each change pushed
+       the measurement on by 145 words and the first baseline was invalid,
+       so the run reported no measured event and passed.
+     - High
+     - An event chain is closed 512 words after its baseline, every change
+       is counted, a chain without a baseline takes one at its next change,
+       and t_random fails when its second half measures no chain.
+     - ``t_random`` and ``make random-seeds``.
+   * - 46
+     - At NUM_SC 1 ``t_quadrant_start`` left decisions two or three
+       quarter turns off from word 2,201 with the loop 6 MHz off, which the
+       specification's Small sizes table does not allow (slips corrected
+       within 64 symbols at every size). Marking the test as needing two
+       subcarriers hid this.
+     - Medium
+     - None yet. Listed in the known issues of the README.
+     - ``t_quadrant_start`` at NUM_SC 1, outside CI.
+   * - 47
+     - t_random draws ADAPT_MODE and the adaptation fields at their reset
+       values with frozen taps, narrower than every field from its legal
+       range, so the load and mode path of the in-place rule never runs.
+     - Low
+     - None yet. Listed in the known issues of the README.
+     - No test.

@@ -152,38 +152,54 @@ only input is ``rst_n`` and so lies behind the reset exception.
 Results
 ~~~~~~~
 
-The run of the table took 66 minutes of wall time with three runs at a time on a
-shared machine of 8 cores, and no synthesis run needed more than 0.8 GB. The
-figures are before placement, at the slow corner and 2,222 ps. Cells and area
-include the 80 register-file macros of mh_align.
+The run of the table was made on the final RTL. The modules that changed
+since the previous release (the adaptation's control, coefficient update and
+tap, the loop filter of mh_fo, mh_wavg_sc, the two modules sized by NUM_SC)
+and the top were synthesized afresh, and the netlists of the other modules
+came from the module runs of the gate-level netlist, which use the same
+sources. The modules took 22 minutes and the rerun of mh_wavg_sc, the loop
+filter and the top 15 minutes, three runs at a time on a shared machine. The
+figures are before placement, at the slow corner and 2,222 ps. Cells and
+area include the 80 register-file macros of mh_align.
 
 =============  ==========  ==========  ===================================
 Unit           Cells       Area (um2)  Worst setup slack (ps)
 =============  ==========  ==========  ===================================
-mh_eq          3,066,205   380,850     +621.8 (in mh_eq_sum, products
+mh_eq          3,066,197   380,850     +621.8 (in mh_eq_sum, products
                                        into the adder tree)
-mh_eq_adapt    2,462,337   303,229     +109.4 (in mh_eq_adapt_coef, error
-                                       into the gradient products)
-mh_bps         1,544,855   192,117     +230.9 (in mh_bps_sc, input word
+mh_eq_adapt    2,674,227   325,109     +103.9 (in mh_eq_adapt_stats,
+                                       dispersion to the settled flag)
+mh_bps         1,546,607   192,007     +202.6 (in mh_bps_sc, input word
                                        into a test-phase rotation)
-mh_fo          690,154     81,587      +122.4 (in mh_fo_detector), +204.3
-                                       for the detector sum at the top
-mh_slice       442,064     55,015      +600.2
-mh_wavg        112,680     14,720      +246.1 (failed flag of mh_wavg_sc
-                                       to the detector sum)
-mh_align       95,202      18,311      +811.8
-mh_csr         50,187      6,391       +730.6 (psel to prdata)
-Total          8,463,684   1,052,219   +109.4, no failing path
+mh_fo          695,767     82,399      +110.2 (lock flag of the loop
+                                       filter into the detector sum)
+mh_slice       448,000     55,623      +685.6
+mh_wavg        118,495     15,378      +123.9 (held thresholds to the
+                                       anchor choice)
+mh_align       95,218      18,315      +193.5 (quality into the anchor
+                                       choice of mh_wavg)
+mh_csr         50,188      6,388       +141.2 (configuration into the
+                                       anchor choice of mh_wavg)
+Total          8,695,135   1,076,182   +103.9, no failing path
 =============  ==========  ==========  ===================================
+
+The first pass of this run found the top at -23.0 ps, from the commit marker
+at the mh_wavg input to the anchor choice. The marker chose between the
+committed and the held outlier and variance thresholds, and the chosen value
+fanned out to the quality comparators of every lane of every subcarrier.
+mh_wavg_sc now compares the block quality with both thresholds and the
+marker selects the result, which leaves the comparators off the marker's
+path. One endpoint is unconstrained, the first-clock flag of mh_csr, which
+only the reset drives.
 
 The slack of a unit is the worst of its own modules timed alone and of its
 paths at the top. The cells of the adaptation unit are mostly the gradient
 products and coefficient update. The summary of ``make synth`` gives every
 module and path.
 
-The coefficient update was split into mh_eq_adapt_tap after the run of the
-table. Its figures below come from ``make synth`` with ``SYNTH_MODULES``
-limited to the modules of mh_eq_adapt_sc. The cells of mh_eq_adapt_coef
+The coefficient update is split into mh_eq_adapt_tap. The figures below come
+from ``make synth`` with ``SYNTH_MODULES`` limited to the modules of
+mh_eq_adapt_sc. The cells of mh_eq_adapt_coef
 count the tap as synthesized alone, 28 times, so they include the re-seed and
 rotation logic that rows XX and XY tie off.
 

@@ -23,7 +23,7 @@ demapper with a fixed latency of 40 clocks at 450 MHz.
 | Unit | Function |
 |---|---|
 | mh_eq | eight 2x2 butterflies, 7 T/2-spaced taps, 12-bit coefficients, three real multiplies per complex product, every product registered |
-| mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0 with one rounded gradient per component, DD-LMS steps only while the frequency loop is locked, sign-and-magnitude leakage, frozen, CMA, DD-LMS and automatic modes, row alignment from word-by-word fourth-power cross sums over two intervals, degenerate-solution check with re-seed in CMA, DD-LMS and automatic mode, a wait of at least two intervals and then two locked boundaries before the alignment, no second alignment in the two intervals after a derotation, an alignment cancelled by a change to frozen, per-subcarrier loads, adaptation loop delay of 24 clocks |
+| mh_eq_adapt | CMA and decision-directed LMS per subcarrier on lane 0 with one rounded gradient per component, DD-LMS steps only while the frequency loop is locked, sign-and-magnitude leakage, frozen, CMA, DD-LMS and automatic modes, row alignment from word-by-word fourth-power cross sums over two intervals, degenerate-solution check with re-seed in CMA, DD-LMS and automatic mode, one update module per coefficient, a wait of at least two intervals and then two locked boundaries before the alignment, no second alignment in the two intervals after a derotation, an alignment cancelled by a change to frozen, per-subcarrier loads, adaptation loop delay of 24 clocks |
 | mh_fo | fourth-power differential detector over every included subcarrier, one symbol apart while acquiring and four symbols apart in lock, second-order loop with acquisition and tracking gains and a gear shift of the proportional gain after lock, integral cleared when lock sets, lock detector that keeps its in-band count over words without any detector term, one NCO with four lane phasors |
 | mh_bps | 16 test phases over a quarter turn, joint over both polarizations, centered 32-symbol window, arg-min and quality, +t and -t rotations from shared products |
 | mh_align | unwrap, symbol-granular skew of 0 to 63 symbols with restart on a skew change, per-lane phases, valids and pilot flags, offset removal, data delay in register-file macros |
@@ -53,7 +53,11 @@ coverage, the coverage report, the formal proofs and the mutants:
 Single targets are `make lint`, `make test`, `make elab`, `make coverage`,
 `make mutants` and `make formal`. `make mutants ROWS=3,7,12` or
 `make mutants UNITS=mh_wavg,mh_slice` runs part of the mutant table.
-`make accuracy`, `make synth` and `make pnr` run outside CI. The tools are
+`make accuracy`, `make random-seeds` (t_random over seeds 1 to 20 at
+NUM_SC = 8 and 2), `make synth`, `make pnr` and `make gls` (the synthesized
+netlist at NUM_SC = 1 under t_smoke and t_ports, and its reset check from X)
+run outside CI. `make gls-rtl` runs the same port-only testbench on the RTL.
+The tools are
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache for the
 testbench and mutant builds, and the OpenROAD flow scripts with ASAP7 for
 synthesis and layout.
@@ -75,6 +79,8 @@ in every clock.
 | Frequency lock with two subcarriers enabled and a valid gap probability of 0.2 on each, +40 and -60 MHz | within 9,000 clocks | 650 and 2,930 clocks | `make test` (t_fo_lock_gaps) |
 | Relock after all subcarriers lost valid for 2,000 clocks and the offset moved by 30 MHz | within 9,000 clocks | 509 clocks | `make test` (t_reacquire) |
 | Frequency wander after lock, words 4,000 to 16,384 at +40 and -75 MHz | at most 0.5 MHz rms (the test's own limit) | 0.252 and 0.193 MHz rms, against 2.98 and 2.50 MHz rms with the loop of the previous release | `make test` (t_fo_wander) |
+| Lock with LOCK_BAND at half its lower bound (797) at 12.78 dB, +60 MHz, then the reset band committed | no lock while the band is below the bound, then within 9,000 clocks | no lock in 12,000 words, lock 247 words after the commit | `make test` (t_lock_band_low) |
+| Row alignment after a re-seed in configured CMA at +100 MHz | aligned rows at DD-LMS, BER of the subcarrier like the others' | alignment from the first two locked boundaries (lock at word 831), rows within 1.0 degree, BER 3.1e-4 to 4.4e-4 on every subcarrier | `make test` (t_reseed_unlocked) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
 | Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every test but t_random and t_all_fail, 477 LSB in t_random and 183 LSB in t_all_fail (known issues) | `make test` |
 | Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB (seed 21) | `make accuracy` |
@@ -106,41 +112,46 @@ as black boxes and times it against their models. The figures are before
 placement, with ideal clocks and data pins only. A module timed alone
 gets a budget of 555 ps at each port.
 
-| Unit | Cells, first release | Cells, this release | Worst setup slack of its modules timed alone |
-|---|---|---|---|
-| mh_eq | 3,858,252 | 3,066,205 | +621.8 ps (mh_eq_sum) |
-| mh_eq_adapt | 103,720 (8 x 12,965) | 2,469,320 | -88.4 ps (mh_eq_adapt_coef against its input budget, see known issues), +103.9 ps otherwise |
-| mh_bps | about 1.98 million | 1,544,855 | +230.9 ps (mh_bps_sc) |
-| mh_fo | 713,446 | 695,421 | +140.0 ps (mh_fo_detector) |
-| mh_slice | 466,472 (8 x 58,309) | 454,448 | +500.8 ps (mh_slice_sc) |
-| mh_wavg | not given | 112,786 | +293.9 ps (mh_wavg_sc) |
-| mh_align | 392,168 (8 x 49,021) | 95,202 | +1,217.4 ps (mh_align_sc, data delay in 80 register-file macros) |
-| mh_csr | 48,843 | 50,188 | timed in the top |
-| mh_cpr, NUM_SC = 8 | 7,576,279 | 8,492,236 cells, 1,053,509 um2 | +83.6 ps at the top (alignment phase to the anchor choice in mh_wavg_sc) |
+| Unit | Cells | Worst setup slack of its modules timed alone |
+|---|---|---|
+| mh_eq | 3,066,197 | +621.8 ps (mh_eq_sum) |
+| mh_eq_adapt | 2,674,227 | +103.9 ps (mh_eq_adapt_stats), +112.4 ps (mh_eq_adapt_coef), +295.3 ps (mh_eq_adapt_tap) |
+| mh_bps | 1,546,607 | +202.6 ps (mh_bps_sc) |
+| mh_fo | 695,767 | +140.0 ps (mh_fo_detector) |
+| mh_slice | 448,000 | +685.6 ps (mh_slice_sc) |
+| mh_wavg | 118,495 | +216.0 ps (mh_wavg_sc) |
+| mh_align | 95,218 | +1,217.4 ps (mh_align_sc, data delay in 80 register-file macros) |
+| mh_csr | 50,188 | timed in the top |
+| mh_cpr, NUM_SC = 8 | 8,695,135 cells, 1,076,182 um2 | +110.2 ps at the top (lock flag of mh_fo_loop to the detector sum of mh_fo) |
 
-The full run took 66 minutes on a loaded machine with three flows at a
-time, and the rerun of the modules that changed afterwards took 31 minutes
-with the timing models of the others reused. The rerun was made on a merge
-of the final RTL with an earlier pilot rule of mh_slice, so the mh_slice row
-gives the rerun of the final mh_slice with the earlier anchor rules of
-mh_wavg, where the top had +2.4 ps on the same anchor path. The register
-read multiplexer (psel to prdata) has +756.0 ps.
+The run on the final RTL synthesized the modules that changed in this
+release and the top afresh and took the netlists of the unchanged modules
+from the synthesis that `make gls` ran on the same sources. Its first pass
+found the top at -23.0 ps on the path from the commit marker at the mh_wavg
+input to the anchor choice, through the marker's choice of the outlier and
+variance thresholds. mh_wavg_sc now compares the block quality with both
+thresholds and the marker selects the result, and the top meets with
++110.2 ps. The register read multiplexer (psel to prdata) has +756.0 ps.
+One endpoint is unconstrained, the first-clock flag of mh_csr, which only
+the reset drives and resets are not timed before placement.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `t_random` fails | With the step measured on the subcarriers left in place, the residual-frequency term and the hold rule, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds` passes 8 of 20 seeds at NUM_SC = 8 and 9 of 20 at NUM_SC = 2. |
+| `t_random` fails | With the step measured on the subcarriers left in place, the residual-frequency term and the hold rule, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds`, run on the design before the gear fix of the frequency loop below, passed 8 of 20 seeds at NUM_SC = 8 and 9 of 20 at NUM_SC = 2. Seeds 17 (NUM_SC = 8) and 2 (NUM_SC = 2) failed there on a bit-exact mismatch, which the frequency loop now follows the specification on and which both pass since. The rest of the sweep was not run again. The old figure of 91 LSB split into 14 LSB that the compared subcarrier's own channel phase made at its skew change, and -38 and 12 LSB of the design's derotation through the mass skew change and the handover, each inside the limit, with the loop unlocked because the drawn LOCK_BAND lay below the bound that the specification now gives. |
 | `t_all_fail` fails | The hold rule of the common phase step check measures 183 LSB (NUM_SC = 8) and 255 LSB (NUM_SC = 2) after the loss of valid on every subcarrier, while the frequency loop pulls in again, and 30 and 39 LSB after the noise. A change of the residual frequency moves the common phase against the channel also at equal skews, and this is not yet modelled. |
-| Small sizes | At NUM_SC = 2 `t_regs` fails its check of the common phase against the channel by 128 LSB, because its commit loads both subcarriers and nothing carries the common phase through the restore, while the new check of continuity against the held value passes (4 and 2 LSB). At NUM_SC = 1 `t_regs` passes (three holds, at most 23 LSB off the held value against the channel). At NUM_SC = 2 `t_fo_wander` measures 1.386 MHz rms at +40 MHz. `t_resets` reports no weight ramp within 200 clocks after its datapath reset at NUM_SC = 1 (the one weight is already whole) and at NUM_SC = 2 (the frequency loop has not locked again, as on the previous release), and the cause was not traced. CI runs NUM_SC = 8. |
+| Planted faults of the t_random check | The re-initialized offset off by 96 LSB fails seed 2 at NUM_SC = 8 (110 LSB by the hold rule) and the handover without its rule fails seed 20 (141 LSB). Each passes on other seeds (5, 18 and 20, and 2, 5, 7, 16 and 18), so the check catches them only where an event exercises them. |
+| t_random narrower than the legal ranges | ADAPT_MODE and the adaptation fields stay at their reset values with frozen taps, so t_random does not draw them from their legal ranges, and the load and mode path of its in-place rule does not run. |
+| Small sizes | At NUM_SC = 2 `t_resets_adapt` fails with steps of 84, 300 and 313 LSB when subcarrier 1 enters or leaves the average. The offset of subcarrier 1 swings by up to 250 LSB even with frozen taps, and the cause was not found. At NUM_SC = 1 `t_quadrant_start` leaves decisions two or three quarter turns off with the loop 6 MHz off, which the specification's table of small sizes does not allow, while the test is marked to need two subcarriers. `t_fo_wander` measures 1.386 MHz rms at NUM_SC = 2 and 3.292 MHz at NUM_SC = 1, inside the specification's figures for those sizes (1.6 and 3.3 MHz for 90 % of runs). With the reset LOCK_BAND and LOCK_COUNT, lock within 9,000 clocks is not guaranteed at NUM_SC = 1 and 2, and a lock 112.5 MHz off is not excluded there. CI runs NUM_SC = 8. |
+| Re-seed in configured CMA | A commit of DD-LMS after configured CMA starts no alignment, so where the channel's differential phase between the polarizations moves during CMA the rows stay up to 33 degrees apart (design review 42). Automatic mode aligns at its change to DD-LMS. With CMA_INTERVALS below its legal range two orders of re-seeds, loads and changes leave rows unaligned (design review 40 and 41). A subcarrier in configured CMA that really carries one polarization is re-seeded every 96 clocks. |
 | Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
 | Step measure during the reference's gap | The common phase is compared with the reference subcarrier's channel phase, so no step is measured while the reference has its own skew gap (`t_mass_skew_fail` measures none there). The per-word check of the common phase still runs. |
 | Weight-sum proof bounded | `wavg_weights.sum` is bounded at 52 clocks. Unbounded and deeper runs gave no result within 15 minutes. |
 | Mutant proofs without eqy | The rows settled by equivalence are proved with the Yosys equivalence passes (equiv_make, equiv_simple, equiv_induct) at the row's scope, the engine that eqy's sat strategy drives, rather than through eqy. Through eqy at the top scope one proof outlasted the CI time. |
-| mh_eq_adapt_coef misses its input budget | Timed alone with the budget of 555 ps at its ports, the gradient register behind the `window` input misses by 88.4 ps, while the same path inside mh_eq_adapt_sc meets (+132.0 ps), because `window` comes from a register of mh_eq_adapt_delay there. The layout that would settle it cannot be made on these machines (below). `make synth` reports it and does not fail on it. |
-| Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, and the mode control of the adaptation, each with no DRC violation, positive setup and hold slack at both corners and a passing gate-level check. mh_wavg is laid out at NUM_SC = 2, the smallest size with a reference handover, the slicer and the skew delay as one subcarrier each, the fourth-power detector as mh_fo_detector alone (one subcarrier's share), and the adaptation as its parts, because one subcarrier of it is about 304,000 cells and its coefficient update alone 160,515, more than these machines can lay out. On the shared machine mh_fo_derotator (35,491 cells) and mh_align_sc (15,023 cells and 10 register-file macros placed with their halos) reached detailed routing with +212.9 and +970.6 ps of setup slack after global route, and mh_slice_sc (56,265 cells) reached clock tree synthesis. mh_wavg, mh_fo_detector and the delay, error, stats and align parts of the adaptation were synthesized only. No top-level test was run on a netlist. The figures are in the implementation document, section Layout. |
-| Synthesis not rerun | `make synth` of the full-size design was not rerun on this release's RTL. The figures above are from the previous release. The new anchor rule adds one 2:1 select to the top's worst path (alignment phase to the anchor choice, +83.6 ps before), which was not timed. |
-| Cell count far above plan | 8.49 million cells at full size against about 2 million planned. |
-| Lint, test and elab over their budget | `.ci/run` on a clean clone with an empty HOME, pinned to two cores while other work ran on the rest of the machine, took 1,659 s in all, inside the 30 minutes. Of that, lint, elab and the tests in the coverage build took 984 s against the 10 minutes of the requirements, the formal proofs 201 s and the mutants 472 s. |
-| Repeated code | The three macro models in `rtl/macros` differ only in their sizes. |
-| Release 1.0 not cut | `t_random` still breaks the pi/32 invariant, and the layout of the large units is not complete, so the block is not tagged as a release. |
+| mh_align_sc control outputs unknown after reset | In the gate-level check of the unit, started from x with random inputs, `out_valid` and `out_pilot` of mh_align_sc are x for 13 clocks after reset in the RTL and the netlist alike, because a block marker within the read lag of reset lets through lanes whose register-file words were never written. At the top the marker comes from reset logic and no top-level test sees it. |
+| Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, the mode control of the adaptation and one coefficient update (mh_eq_adapt_tap, 7,078 cells, +173.9 and +19.9 ps setup and hold at WC, +975.8 and +31.0 ps at BC), each with no DRC violation and a passing gate-level check. A second run gave the same figures up to global routing for mh_fo_derotator (35,491 cells, +212.9 ps setup, +45.0 ps hold) and mh_align_sc (15,023 cells and 10 register-file macros, +970.6 and +15.9 ps), both without overflow. mh_fo_derotator was stopped in the first pass of the detailed router for memory, and mh_align_sc had 522 violations left after its second pass when the run ended. mh_slice_sc (56,265 cells), mh_eq_adapt_stats (51,235), mh_eq_adapt_delay (50,424) and mh_fo_detector (48,837) are above 40,000 cells and have no size parameter, so they need their RTL split before layout. mh_wavg at NUM_SC = 2 and the align and error parts of the adaptation were synthesized only. The figures are in the implementation document, section Layout. |
+| Gate-level test not run | `make gls` synthesized mh_cpr at NUM_SC = 1 (1,107,377 cells, 72 minutes) and passed the joining, port and cell checks. Its Verilator build (8.8 GB in the first pass, then up to 3 GB for each block, each of which reads the whole netlist) was killed for memory twice, and the Icarus reset check was killed at 7.1 GB, on a 24 GB machine shared with other runs. t_smoke and t_ports have not run on the netlist. The port-only testbench passes on the RTL and fails with one output bit inverted (`make gls-rtl`). |
+| Cell count far above plan | 8.70 million cells at full size against about 2 million planned. |
+| Lint, test and elab over their budget | CI_TIMES_PLACEHOLDER |
+| Release 1.0 not cut | `t_random` and `t_all_fail` still fail the pi/32 check, no top-level test has run on a netlist, and the layout of the large units is not complete, so the block is not tagged as a release. |
