@@ -664,7 +664,29 @@ through a noisy reference, a rotated load and a reset inside a ramp, carry
 pilots across valid gaps and measure the frequency loop after lock. Every run
 was bit exact with the model.
 
-=====================  ==============================================  ===========================================
+=================  ==============================================  ==================================================
+Test               Check                                           Result
+=================  ==============================================  ==================================================
+t_reference_dies   common phase held while the reference carries   passes, at most 12 LSB over 2,901 words, largest
+                   noise, no slip on the others                    step at an event 5 LSB
+t_restore          offset after a load that turns the taps by 20   passes, the offset moves by 208 LSB 63 words
+                   degrees, within 64 LSB                          after the load word, 20 LSB off
+t_resets           weight sum after a datapath reset inside a      passes, reset at word 1,506
+                   ramp
+t_pilot_gap        no slip across gaps of 10, 17, 40 and 400       passes, largest step at an event 6 LSB
+                   words, paused and run-on sources
+t_fo_wander        rms error of FO_FREQ against the offset from    passes, 0.252 MHz (mean +0.161, spread 0.194) at
+                   word 4,000, at most 0.5 MHz                     +40 MHz, 0.193 MHz (mean +0.177, spread 0.075)
+                                                                   at -75 MHz
+t_fo_lock          lock within 9,000 words                         passes, 822, 594, 258, 754 and 646 words
+unit_align_wavg    phase to mh_slice held during the reference's   passes, at most 18.8 LSB
+                   gap under a 4 MHz ramp
+unit_slice_gap     one slip pulse per slip, also for a slip at     passes, 9 pulses for 9 slips
+                   the first pilot after a gap
+t_random           common phase step at most 64 LSB                fails, 477 LSB before lock (see `Common phase
+                                                                   step in t_random`_)
+=================  ==============================================  ==================================================
+
 Each of these checks was also run against the RTL of the previous release
 with the model of that release, to see that it can fail. t_reference_dies
 moved the common phase by 456 LSB and counted slips on every other
@@ -817,7 +839,8 @@ t_dd_offset
 t_quadrant_disagree,   passes                                       fails at once (minimum 2)
 t_sc_dies,
 t_reference_dies,
-t_handover, t_restore,
+t_handover,
+t_restore,
 t_restore_pi4,
 t_fresh_reference,
 t_load_max_skew,

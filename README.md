@@ -82,7 +82,7 @@ in every clock.
 | Lock with LOCK_BAND at half its lower bound (797) at 12.78 dB, +60 MHz, then the reset band committed | no lock while the band is below the bound, then within 9,000 clocks | no lock in 12,000 words, lock 247 words after the commit | `make test` (t_lock_band_low) |
 | Row alignment after a re-seed in configured CMA at +100 MHz | aligned rows at DD-LMS, BER of the subcarrier like the others' | alignment from the first two locked boundaries (lock at word 831), rows within 1.0 degree, BER 3.1e-4 to 4.4e-4 on every subcarrier | `make test` (t_reseed_unlocked) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
-| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every test but t_random and t_all_fail, 477 LSB in t_random and 183 LSB in t_all_fail (known issues) | `make test` |
+| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every passing test, 477 LSB in t_random before lock, 183, 259, 166 and 70 LSB in t_all_fail, t_fo_lock_gaps, t_reacquire and t_valid_gaps (known issues) | `make test` |
 | Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB (seed 21) | `make accuracy` |
 | Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.27 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
 | Uncorrected cycle slips per 2^22 symbols per subcarrier, fixed taps | at most 1 | 0 in each of the three runs (16, 32 and 0 output slips, all corrected) | `make accuracy` |
@@ -93,7 +93,7 @@ in every clock.
 | Longest slip correction with adaptation | within 64 symbols | 62, 63 and 59 symbols | `make accuracy` |
 | Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 472 s of `make ci` | `make mutants` |
 | Formal properties | proved | 14 properties: csr.idle, csr.wait, csr.marker, wavg.interval, slice_pilot.residual, .slip, .hold and .sequence and latency.lanes, .allowed and .start unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing | `make formal` |
-| Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.8 % (2,108 of 2,156), branches 96.8 % (913 of 943), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
+| Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.7 % (2,082 of 2,130), branches 96.9 % (894 of 923), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
 
 `make accuracy` runs the C model alone, the fixed-tap and the adaptation
 parts after each other, for about 15 minutes on one core, and is not part of
@@ -140,7 +140,7 @@ the reset drives and resets are not timed before placement.
 | Item | Reason |
 |---|---|
 | `t_random` fails | With the step measured on the subcarriers left in place, the residual-frequency term and the hold rule, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds`, run on the design before the gear fix of the frequency loop below, passed 8 of 20 seeds at NUM_SC = 8 and 9 of 20 at NUM_SC = 2. Seeds 17 (NUM_SC = 8) and 2 (NUM_SC = 2) failed there on a bit-exact mismatch, which the frequency loop now follows the specification on and which both pass since. The rest of the sweep was not run again. The old figure of 91 LSB split into 14 LSB that the compared subcarrier's own channel phase made at its skew change, and -38 and 12 LSB of the design's derotation through the mass skew change and the handover, each inside the limit, with the loop unlocked because the drawn LOCK_BAND lay below the bound that the specification now gives. |
-| `t_all_fail` fails | The hold rule of the common phase step check measures 183 LSB (NUM_SC = 8) and 255 LSB (NUM_SC = 2) after the loss of valid on every subcarrier, while the frequency loop pulls in again, and 30 and 39 LSB after the noise. A change of the residual frequency moves the common phase against the channel also at equal skews, and this is not yet modelled. |
+| `t_all_fail`, `t_fo_lock_gaps`, `t_reacquire` and `t_valid_gaps` fail the step check | The common phase step check now applies the hold rule of the specification to every hold and closes long chains of changes, after a review found that holds were skipped and that a chain could go unmeasured. The hold rule fails where the frequency loop pulls in again after a loss of every input, 183 LSB in `t_all_fail`, 259 LSB in `t_fo_lock_gaps` and 166 LSB in `t_reacquire`, and the closed chains of `t_valid_gaps` measure 68 to 70 LSB, against the limit of 64. While the loop pulls in, the channel phase less the NCO phase turns by tens of LSB per word, so a hold window one word off the window that re-initialized the offset moves the figure by that much. Whether the design or the check's windows cause these figures was not settled. These four tests passed with the measure of the previous release. |
 | Planted faults of the t_random check | The re-initialized offset off by 96 LSB fails seed 2 at NUM_SC = 8 (110 LSB by the hold rule) and the handover without its rule fails seed 20 (141 LSB). Each passes on other seeds (5, 18 and 20, and 2, 5, 7, 16 and 18), so the check catches them only where an event exercises them. |
 | t_random narrower than the legal ranges | ADAPT_MODE and the adaptation fields stay at their reset values with frozen taps, so t_random does not draw them from their legal ranges, and the load and mode path of its in-place rule does not run. |
 | Small sizes | At NUM_SC = 2 `t_resets_adapt` fails with steps of 84, 300 and 313 LSB when subcarrier 1 enters or leaves the average. The offset of subcarrier 1 swings by up to 250 LSB even with frozen taps, and the cause was not found. At NUM_SC = 1 `t_quadrant_start` leaves decisions two or three quarter turns off with the loop 6 MHz off, which the specification's table of small sizes does not allow, while the test is marked to need two subcarriers. `t_fo_wander` measures 1.386 MHz rms at NUM_SC = 2 and 3.292 MHz at NUM_SC = 1, inside the specification's figures for those sizes (1.6 and 3.3 MHz for 90 % of runs). With the reset LOCK_BAND and LOCK_COUNT, lock within 9,000 clocks is not guaranteed at NUM_SC = 1 and 2, and a lock 112.5 MHz off is not excluded there. CI runs NUM_SC = 8. |
@@ -154,4 +154,4 @@ the reset drives and resets are not timed before placement.
 | Gate-level test not run | `make gls` synthesized mh_cpr at NUM_SC = 1 (1,107,377 cells, 72 minutes) and passed the joining, port and cell checks. Its Verilator build (8.8 GB in the first pass, then up to 3 GB for each block, each of which reads the whole netlist) was killed for memory twice, and the Icarus reset check was killed at 7.1 GB, on a 24 GB machine shared with other runs. t_smoke and t_ports have not run on the netlist. The port-only testbench passes on the RTL and fails with one output bit inverted (`make gls-rtl`). |
 | Cell count far above plan | 8.70 million cells at full size against about 2 million planned. |
 | Lint, test and elab over their budget | CI_TIMES_PLACEHOLDER |
-| Release 1.0 not cut | `t_random` and `t_all_fail` still fail the pi/32 check, no top-level test has run on a netlist, and the layout of the large units is not complete, so the block is not tagged as a release. |
+| Release 1.0 not cut | `t_random` and four other tests still fail the pi/32 check, no top-level test has run on a netlist, and the layout of the large units is not complete, so the block is not tagged as a release. |
