@@ -817,26 +817,26 @@ subcarriers. t_reseed_unlocked was added after these runs. It passes at
 NUM_SC = 2, where the loop locks at boundary 2,927, and fails at once at
 NUM_SC = 1 for its minimum of 2.
 
-=====================  ===========================================  ===========================================
-Test                   NUM_SC = 2                                   NUM_SC = 1
-=====================  ===========================================  ===========================================
-t_fo_wander            passes, 1.386 and 0.472 MHz rms against      passes, 2.372 and 3.292 MHz rms against
-                       1.6 MHz                                      3.3 MHz
-t_resets               passes, reset inside a ramp at word 1,506    passes, weight whole again 122 clocks
-                                                                    after the reset
-t_regs                 passes, two holds checked, largest move      passes, three holds checked, largest move
-                       4 LSB, the load that empties the average     23 LSB, its load counted as held
-                       counted as held
-t_commit_skew          passes, no slip                              passes, 3 slips noted and not judged
-t_reference_late       passes                                       passes, the reference held across the load
-t_apb, t_coef_load,    passes, largest steps 1, 6 and 1 LSB         passes, each load counted as held
+========================  ===========================================  ===========================================
+Test                      NUM_SC = 2                                   NUM_SC = 1
+========================  ===========================================  ===========================================
+t_fo_wander               passes, 1.386 and 0.472 MHz rms against      passes, 2.372 and 3.292 MHz rms against
+                          1.6 MHz                                      3.3 MHz
+t_resets                  passes, reset inside a ramp at word 1,506    passes, weight whole again 122 clocks
+                                                                       after the reset
+t_regs                    passes, two holds checked, largest move      passes, three holds checked, largest move
+                          4 LSB, the load that empties the average     23 LSB, its load counted as held
+                          counted as held
+t_commit_skew             passes, no slip                              passes, 3 slips noted and not judged
+t_reference_late          passes                                       passes, the reference held across the load
+t_apb, t_coef_load,       passes, largest steps 1, 6 and 1 LSB         passes, each load counted as held
 t_coef_load_adapt
-t_resets_adapt         fails, steps of 84, 300 and 313 LSB          passes
-t_random               fails, step of 437 LSB (known issue)         passes
-t_quadrant_start,      passes                                       fails at once (minimum 2)
+t_resets_adapt            fails, steps of 84, 300 and 313 LSB          passes
+t_random                  fails, step of 437 LSB (known issue)         passes
+t_quadrant_start,         passes                                       fails at once (minimum 2)
 t_auto_switch,
 t_dd_offset
-t_quadrant_disagree,   passes                                       fails at once (minimum 2)
+t_quadrant_disagree,      passes                                       fails at once (minimum 2)
 t_sc_dies,
 t_reference_dies,
 t_handover,
@@ -848,11 +848,11 @@ t_mass_skew,
 t_mass_skew_fail,
 t_pilot_pause_acquire,
 t_restore_burst
-t_fresh_drop,          fails at once (minimum 3)                    fails at once (minimum 3)
+t_fresh_drop,             fails at once (minimum 3)                    fails at once (minimum 3)
 t_mass_skew_ramp,
 t_pilot_gap,
 t_reseed_wait
-=====================  ===========================================  ===========================================
+========================  ===========================================  ===========================================
 
 The new stimulus of t_resets was also run at NUM_SC = 8 on t_resets,
 t_all_fail, t_sc_dies, t_restore, t_apb, t_coef_load, t_reference_dies,
@@ -1185,30 +1185,30 @@ restart-clear mutant survived because the restart also clears the fill
 count, so no hypothesis can match before the counts are cleared again, and
 the redundant clear was then removed. Each row was replaced by a new draw.
 
-=====  ===========  ======================  =========================================
-Row    Unit         Test                    Result
-=====  ===========  ======================  =========================================
-2, 3   mh_eq        (mh_eq_sum)             equivalent, same netlist
-4      mh_eq        t_channel, NUM_SC = 1   killed
-5      mh_fo        (mh_fo_detector)        equivalent, proved in 3 s
-6, 7   mh_fo        t_fo_lock, NUM_SC = 1   killed
-8, 9   mh_fo        (mh_fo_angle)           equivalent
-10     mh_bps       (mh_bps_sc)             equivalent, same netlist
-11     mh_bps       (mh_bps_lane)           equivalent
-12, 13 mh_bps       t_channel, NUM_SC = 1   killed
-14-16  mh_csr       unit_csr                killed
-18, 19 mh_align     unit_align_wavg         killed
-21, 22 mh_wavg      unit_align_wavg         killed
-23     mh_wavg      t_channel, NUM_SC = 5   killed
-24     mh_wavg      unit_align_wavg         killed
-27, 28 mh_slice     unit_slice              killed
-29     mh_align     unit_align_wavg         killed
-30     mh_slice     unit_slice              killed
-31     mh_eq_adapt  unit_eq_adapt           killed
-32     mh_eq_adapt  (mh_eq_adapt_align)     equivalent
-33, 34 mh_eq_adapt  unit_eq_adapt           killed
-35     mh_slice     unit_slice              killed
-=====  ===========  ======================  =========================================
+======  ===========  ======================  =========================================
+Row     Unit         Test                    Result
+======  ===========  ======================  =========================================
+2, 3    mh_eq        (mh_eq_sum)             equivalent, same netlist
+4       mh_eq        t_channel, NUM_SC = 1   killed
+5       mh_fo        (mh_fo_detector)        equivalent, proved in 3 s
+6, 7    mh_fo        t_fo_lock, NUM_SC = 1   killed
+8, 9    mh_fo        (mh_fo_angle)           equivalent
+10      mh_bps       (mh_bps_sc)             equivalent, same netlist
+11      mh_bps       (mh_bps_lane)           equivalent
+12, 13  mh_bps       t_channel, NUM_SC = 1   killed
+14-16   mh_csr       unit_csr                killed
+18, 19  mh_align     unit_align_wavg         killed
+21, 22  mh_wavg      unit_align_wavg         killed
+23      mh_wavg      t_channel, NUM_SC = 5   killed
+24      mh_wavg      unit_align_wavg         killed
+27, 28  mh_slice     unit_slice              killed
+29      mh_align     unit_align_wavg         killed
+30      mh_slice     unit_slice              killed
+31      mh_eq_adapt  unit_eq_adapt           killed
+32      mh_eq_adapt  (mh_eq_adapt_align)     equivalent
+33, 34  mh_eq_adapt  unit_eq_adapt           killed
+35      mh_slice     unit_slice              killed
+======  ===========  ======================  =========================================
 
 Rows 9 and 11 were waived until the proofs merged the identical cells.
 Row 9 holds only because x is never negative after the quarter-turn fold,
