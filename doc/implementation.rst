@@ -406,7 +406,7 @@ mh_fo_derotator        global route           212.9     45.0     1 h 16 min
 mh_align_sc            global route           970.6     15.9     40 min
 mh_slice_sc            detailed placement     485.7
 mh_wavg_layout         synthesis
-mh_eq_adapt_align      synthesis
+mh_eq_adapt_align      global route           428.5     29.1     about 40 min
 mh_eq_adapt_error      synthesis
 mh_eq_adapt_delay      synthesis
 mh_eq_adapt_stats      synthesis
@@ -414,7 +414,8 @@ mh_fo_detector         synthesis
 =====================  =====================  ========  =======  ==========
 
 Run time is wall time from synthesis to the end of global routing. Global
-routing left no overflow in either unit, with 11.5 % of the routing
+routing left no overflow in any of the three units. mh_eq_adapt_align ran on two
+cores and was stopped in detailed routing when the session ended. Global routing left no overflow in the other two units, with 11.5 % of the routing
 resources of mh_fo_derotator in use and 19.1 % of those of mh_align_sc.
 In the second run of mh_fo_derotator the first pass of the detailed router
 stood at 854 violations after 30 % of the design, and the run was stopped
