@@ -415,7 +415,7 @@ mh_fo_detector         synthesis
 
 Run time is wall time from synthesis to the end of global routing. Global
 routing left no overflow in any of the three units. mh_eq_adapt_align ran on two
-cores and was stopped in detailed routing when the session ended. Global routing left no overflow in the other two units, with 11.5 % of the routing
+cores and was stopped in detailed routing. Global routing left no overflow in the other two units, with 11.5 % of the routing
 resources of mh_fo_derotator in use and 19.1 % of those of mh_align_sc.
 In the second run of mh_fo_derotator the first pass of the detailed router
 stood at 854 violations after 30 % of the design, and the run was stopped

@@ -150,7 +150,7 @@ the reset drives and resets are not timed before placement.
 | Weight-sum proof bounded | `wavg_weights.sum` is bounded at 52 clocks. Unbounded and deeper runs gave no result within 15 minutes. |
 | Mutant proofs without eqy | The rows settled by equivalence are proved with the Yosys equivalence passes (equiv_make, equiv_simple, equiv_induct) at the row's scope, the engine that eqy's sat strategy drives, rather than through eqy. Through eqy at the top scope one proof outlasted the CI time. |
 | mh_align_sc control outputs unknown after reset | In the gate-level check of the unit, started from x with random inputs, `out_valid` and `out_pilot` of mh_align_sc are x for 13 clocks after reset in the RTL and the netlist alike, because a block marker within the read lag of reset lets through lanes whose register-file words were never written. At the top the marker comes from reset logic and no top-level test sees it. |
-| Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, the mode control of the adaptation and one coefficient update (mh_eq_adapt_tap, 7,078 cells, +173.9 and +19.9 ps setup and hold at WC, +975.8 and +31.0 ps at BC), each with no DRC violation and a passing gate-level check. A second run gave the same figures up to global routing for mh_fo_derotator (35,491 cells, +212.9 ps setup, +45.0 ps hold) and mh_align_sc (15,023 cells and 10 register-file macros, +970.6 and +15.9 ps), both without overflow. mh_fo_derotator was stopped in the first pass of the detailed router for memory, and mh_align_sc had 522 violations left after its second pass when the run ended. mh_slice_sc (56,265 cells), mh_eq_adapt_stats (51,235), mh_eq_adapt_delay (50,424) and mh_fo_detector (48,837) are above 40,000 cells and have no size parameter, so they need their RTL split before layout. The align part of the adaptation (mh_eq_adapt_align, 17,707 cells) reached detailed routing after a global route without overflow, with +428.5 ps setup and +29.1 ps hold at WC, and was stopped there when the session's time ran out. mh_wavg at NUM_SC = 2 and the error part of the adaptation were synthesized only. The figures are in the implementation document, section Layout. |
+| Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, the mode control of the adaptation and one coefficient update (mh_eq_adapt_tap, 7,078 cells, +173.9 and +19.9 ps setup and hold at WC, +975.8 and +31.0 ps at BC), each with no DRC violation and a passing gate-level check. A second run gave the same figures up to global routing for mh_fo_derotator (35,491 cells, +212.9 ps setup, +45.0 ps hold) and mh_align_sc (15,023 cells and 10 register-file macros, +970.6 and +15.9 ps), both without overflow. mh_fo_derotator was stopped in the first pass of the detailed router for memory, and mh_align_sc had 522 violations left after its second pass when the run ended. mh_slice_sc (56,265 cells), mh_eq_adapt_stats (51,235), mh_eq_adapt_delay (50,424) and mh_fo_detector (48,837) are above 40,000 cells and have no size parameter, so they need their RTL split before layout. The align part of the adaptation (mh_eq_adapt_align, 17,707 cells) reached detailed routing after a global route without overflow, with +428.5 ps setup and +29.1 ps hold at WC, and was stopped there. mh_wavg at NUM_SC = 2 and the error part of the adaptation were synthesized only. The figures are in the implementation document, section Layout. |
 | Gate-level test not run | `make gls` synthesized mh_cpr at NUM_SC = 1 (1,107,377 cells, 72 minutes) and passed the joining, port and cell checks. Its Verilator build (8.8 GB in the first pass, then up to 3 GB for each block, each of which reads the whole netlist) was killed for memory twice, and the Icarus reset check was killed at 7.1 GB, on a 24 GB machine shared with other runs. t_smoke and t_ports have not run on the netlist. The port-only testbench passes on the RTL and fails with one output bit inverted (`make gls-rtl`). |
 | Cell count far above plan | 8.70 million cells at full size against about 2 million planned. |
 | Lint, test and elab over their budget | CI_TIMES_PLACEHOLDER |
