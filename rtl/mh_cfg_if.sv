@@ -6,10 +6,7 @@ interface mh_cfg_if
 
   sc_cfg_t [NUM_SC-1:0] sc;
   fo_cfg_t fo;
-  // read by the averaging, which is not built in this release
-  /* verilator lint_off UNUSEDSIGNAL */
   cpr_cfg_t cpr;
-  /* verilator lint_on UNUSEDSIGNAL */
   adapt_cfg_t adapt;
   coef_set_t [NUM_SC-1:0] coef;
   logic [NUM_SC-1:0] load;
