@@ -129,7 +129,9 @@ mh_cpr               every other module in the list of ``syn/Makefile``
 Up to three flow runs go at a time (``SYNTH_JOBS``). The top's synthesis
 needs no model, so it starts first, with the longest module runs. Each run
 starts afresh when a source, the flow configuration or the constraints
-change.
+change. The runs of the top and of the modules sized by ``NUM_SC``
+(mh_eq_adapt_degen, mh_wavg_weights) also start afresh when ``NUM_SC``
+differs from that of the last run in the same build folder.
 
 The constraints are the same for every run. Inputs arrive and outputs are
 required 555 ps into the cycle, inputs are driven by a ``BUFx2`` cell and

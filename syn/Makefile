@@ -64,6 +64,18 @@ synth:
 SYNTH_NETLISTS = $(patsubst %,$(SYNTH_DIR)/%.v,$(SYNTH_MODULES) $(DESIGN))
 SYNTH_REPORTS = $(patsubst %,$(REPORT_DIR)/%.rpt,$(SYNTH_MODULES) $(DESIGN))
 
+# The size reaches the flow only as a parameter, which make does not track. The top and the
+# sized modules therefore depend on a stamp named by the size, and making the stamp removes that
+# of any other size, which also rebuilds them on a return to an earlier size.
+SYNTH_SIZE_STAMP = $(SYNTH_DIR)/num_sc_$(NUM_SC)
+
+$(SYNTH_SIZE_STAMP):
+	@mkdir -p $(SYNTH_DIR)
+	rm -f $(SYNTH_DIR)/num_sc_*
+	touch $@
+
+$(patsubst %,$(SYNTH_DIR)/%.v,$(DESIGN) $(SYNTH_SIZED)): $(SYNTH_SIZE_STAMP)
+
 $(SYNTH_NETLISTS): $(SYNTH_DIR)/%.v: $(SYNTH_SOURCES)
 	rm -rf $(SYNTH_DIR)/$*
 	nice $(FLOW) WORK_HOME=$(SYNTH_DIR)/$* DESIGN=$* FILE_LIST=$(FILE_LIST) \
