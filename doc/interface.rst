@@ -3,7 +3,9 @@ Moorhen-CPR interface
 
 The block has one clock, two synchronous active-low resets, a sample input
 and a symbol output per subcarrier, and an APB4 register port. The stream has
-no backpressure. Every port is registered inside the block.
+no backpressure. The stream outputs are registered inside the block.
+``pready``, ``pslverr`` and ``prdata`` are combinational in the clock of the
+access.
 
 Ports
 -----
@@ -168,10 +170,12 @@ Resets
 
 ``rst_n`` resets the datapath, the active configuration and the status,
 counters included. While it is low the input is ignored, ``out_valid`` is low
-and APB accesses complete: status registers read their reset values, and a
-commit request stays pending. ``presetn`` resets the register port, the
-shadow registers and any pending commit request. While it is low no APB
-transfer completes, and traffic continues on the active configuration.
+from the second clock of the reset and APB accesses complete: status registers
+read their reset values, and a commit request stays pending. COMMIT.REQ and
+STATUS.COMMIT_PENDING still show a pending request, and the adapted taps read
+the identity. ``presetn`` resets the register port, the shadow registers and
+any pending commit request. While it is low no APB transfer completes, and
+traffic continues on the active configuration.
 
 When both are low the whole block is in reset. When ``rst_n`` rises, the
 first clock after it is word 0 and a commit clock with every load bit set:

@@ -428,7 +428,8 @@ all in exact integer arithmetic. A degenerate subcarrier is re-seeded at the
 boundary of the same interval if its configured mode in that clock is CMA,
 DD-LMS or automatic, no alignment is waiting or running in that clock, and the
 subcarrier has had no load from the checked clock to the boundary. The
-re-seed writes rows YX and YY from the state of rows XY and XX in that clock,
+boundary at which a wait ends counts as waiting. The re-seed writes rows YX
+and YY from the state of rows XY and XX in that clock,
 ``h_YX[i] = sat_20(-conj(h_XY[6 - i]))`` and
 ``h_YY[i] = sat_20(conj(h_XX[6 - i]))``, while rows XX and XY take their
 ordinary update. A re-seed raises the subcarrier's re-seed pulse for one
@@ -799,11 +800,11 @@ symbol whether the lane is valid or not, except that a lane whose symbol this
 rule does not allow (a gap lane of a larger skew, or a symbol before word 0)
 carries no strobe, so no strobe is delivered twice. The strobes of dropped
 symbols are lost. The restart flag is raised on output word
-M + floor(d_old / 4), the word that holds position 4M + d_old, and only when
-the skew of a running subcarrier changes. The commit at the end of a datapath
-reset raises no restart. The subcarrier's pilot sync restarts and it
-re-enters the average as a restored subcarrier, except for the reference in a
-mass skew change (see `Restore requests`_).
+M + floor(d_old / 4), the word that holds position 4M + d_old, whenever a
+commit changes the skew, whether or not the subcarrier is enabled. The commit
+at the end of a datapath reset raises no restart. The subcarrier's pilot sync
+restarts and it re-enters the average as a restored subcarrier, except for
+the reference in a mass skew change (see `Restore requests`_).
 
 Offset. The phase sent to mh_wavg is ``v = (u - c_k) mod 4096`` per lane,
 where c_k is the subcarrier's offset as mh_wavg holds it in the clock in which
