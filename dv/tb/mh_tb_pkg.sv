@@ -1346,6 +1346,7 @@ package mh_tb_pkg;
 
     // results
     int errors;
+    int step_errors;
     int errors_shown;
     int errors_dropped;
     bit stop_on_error;
@@ -1393,6 +1394,7 @@ package mh_tb_pkg;
         return;
       end
       errors++;
+      if (step) step_errors++;
       if (errors <= errors_shown) $display("ERROR clock %0d word %0d: %s", cycle, word, message);
       else if (errors == errors_shown + 1) $display("further errors not shown");
       if (stop_on_error) report();
@@ -1767,7 +1769,7 @@ package mh_tb_pkg;
                    test_name, sc, symbols.error_rate(sc), symbols.wrong[sc], symbols.judged[sc], symbols.runs[sc]);
       if (invariants.weight_checks == 0 && !ports_only) error("the invariant checks never ran");
       if (errors == 0) $display("%s PASSED", test_name);
-      else $display("%s FAILED with %0d errors", test_name, errors);
+      else $display("%s FAILED with %0d errors, %0d of them step errors", test_name, errors, step_errors);
       $finish;
     endfunction
   endclass

@@ -75,12 +75,19 @@ $(TB_BIN): $(RTL_SRCS) $(TB_SRCS) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 	  -Mdir $(TB_DIR)/obj -o $(abspath $(TB_BIN))
 
 # Each test writes its verdict to a file and the recipe itself succeeds, so that one
-# failing test does not stop the others under make -k or -j.
+# failing test does not stop the others under make -k or -j. A failed test that ended normally
+# adds its error count and how many of those were step errors. A crash leaves no counts.
 $(TB_DIR)/%.result: $(TB_BIN) tb-always
 	@rm -f $(@:.result=.dat)
 	@$(TB_BIN) +TEST=$* $(TB_RUN_FLAGS) $(TB_COV_RUN) > $(TB_DIR)/$*.log 2>&1; status=$$?; \
+	counts=$$(sed -n 's/^$* FAILED with \([0-9][0-9]*\) errors, \([0-9][0-9]*\) of them step errors$$/\1 \2/p' $(TB_DIR)/$*.log); \
 	if [ $$status -eq 0 ] && grep -q "^$* PASSED" $(TB_DIR)/$*.log; then \
-	  echo "$* passed" > $@; else echo "$* failed" > $@; fi; \
+	  echo "$* passed" > $@; \
+	elif [ $$status -eq 0 ] && [ $$(echo "$$counts" | wc -w) -eq 2 ]; then \
+	  echo "$* failed $$counts" > $@; \
+	else \
+	  echo "$* failed" > $@; \
+	fi; \
 	grep -E "^$* (PASSED|FAILED)" $(TB_DIR)/$*.log || echo "$* FAILED without a result line"
 
 $(TB_DIR)/model_selftest.result: $(BUILD)/model/mh_model_test tb-always
@@ -98,9 +105,10 @@ include dv/unit/unit.mk
 test:
 	@$(MAKE) --no-print-directory -j $(JOBS) test-results
 
-# Each test in KNOWN_FAILING fails and stands in the known issues of the README. It runs and
-# reports like any other, but its failure does not fail the target. A listed test that passes
-# is reported, so the list can be shortened.
+# Each test in KNOWN_FAILING fails the common phase step check and stands in the known issues of
+# the README. Its failure is waived only when every one of its errors is a step error, so any
+# other error, a crash or a result line without counts fails the target. A listed test that
+# passes is reported, so the list can be shortened.
 KNOWN_FAILING := t_random t_all_fail t_valid_gaps t_fo_lock_gaps t_reacquire
 
 # The top-level testbench build comes first and the longest tests start first, so that none of
@@ -112,14 +120,21 @@ test-results: $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TEST_ORDER))) \
               $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS))) $(TB_DIR)/model_selftest.result
 	@passed=0; failed=0; known=0; \
 	for result in $^; do \
-	  read name verdict < $$result; \
+	  name=; verdict=; errors=; step_errors=; extra=; \
+	  read name verdict errors step_errors extra < $$result; \
 	  listed=$$(echo " $(KNOWN_FAILING) " | grep -c " $$name "); \
-	  if [ "$$verdict" = passed ]; then \
+	  if [ "$$verdict" = passed ] && [ -z "$$errors" ]; then \
 	    passed=$$((passed + 1)); [ $$listed -eq 0 ] || echo "$$name passes but is listed as a known issue"; \
-	  elif [ $$listed -ne 0 ]; then \
-	    known=$$((known + 1)); \
+	  elif [ $$listed -ne 0 ] && [ "$$verdict" = failed ] && [ -z "$$extra" ] && \
+	       echo "$$errors $$step_errors" | grep -qE '^[1-9][0-9]* [0-9]+$$' && [ "$$errors" -eq "$$step_errors" ]; then \
+	    known=$$((known + 1)); echo "$$name failed as a known issue, $$errors errors, all of them step errors"; \
 	  else \
 	    failed=$$((failed + 1)); \
+	    if [ $$listed -ne 0 ] && [ -n "$$step_errors" ]; then \
+	      echo "$$name is a known issue for step errors only but had $$errors errors, $$step_errors of them step errors"; \
+	    elif [ $$listed -ne 0 ]; then \
+	      echo "$$name is a known issue for step errors only but left no error counts"; \
+	    fi; \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$known failed as known issues, $$failed failed"; test $$failed -eq 0
