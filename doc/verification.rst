@@ -159,6 +159,16 @@ watchdog fails a test that stops producing output. The testbench computes the
 commit clocks from the rules of the interface document and mirrors every
 completed register write into the model.
 
+A test ends with one result line, ``PASSED`` or ``FAILED with N errors, S of
+them step errors``, where S counts the errors of the common phase step
+check. ``make test`` fails on every failed test, except that a test in the
+known-failing list of the testbench makefile (KNOWN_FAILING) is waived when
+it has at least one error and all of them are step errors. Any other error
+of a listed test, a crash, a nonzero exit or a result line without the
+counts fails the target. A listed test that passes is reported, so that the
+list can be shortened. Each listed test stands in the README's known issues
+with its figure.
+
 The skew registers exist to cancel the walk-off of the transmit laser's phase
 noise, so a skew that does not match the channel is a misconfigured link and
 makes the subcarriers' phases disagree. In t_commit_skew, t_skew_reference and
@@ -330,12 +340,13 @@ Common phase step              after a weight leaves or returns to zero, a failu
                                over 64 words, taken once the zero-weight grace has passed, differs by at
                                most 64 LSB (pi/32) from its mean over the 64 words before the change,
                                and within a window that a test names, the same mean stays within 64 LSB
-                               of its value at the start of the window in every word. Where the
-                               model holds the common phase (anchor Psi and no subcarrier
-                               contributing) in a change, the change is counted as held and
-                               measured by the hold rule instead: after the release, the same mean
-                               must lie within 64 LSB of the mean over the 16 words that
-                               re-initialized the offset of the subcarrier that takes it up
+                               of its value at the start of the window in every word. A change in
+                               which the model holds the common phase (anchor Psi and no subcarrier
+                               contributing) is measured the same way. Only where no enabled
+                               subcarrier carries signal in any word of the hold is it measured by
+                               the hold rule instead: after the release, the same mean must lie
+                               within 64 LSB of the mean over the 16 words that re-initialized the
+                               offset of the subcarrier that takes it up
 Quadrant                       from 400 words after frequency lock and no earlier than word 3,000, no
                                polarization's decisions sit in another quadrant than the transmitted
                                symbols for more than 17 words, one pilot interval
@@ -372,17 +383,39 @@ followed from the first word with a weight in use, because the common phase
 held from ``rst_n`` was never carried, and across chains, because a release
 can come hundreds of words after the drop. A chain that ends while the
 common phase holds, or before the hold rule below has been applied, is not
-measured. When the subcarrier that takes the common phase up (the model's
-anchor in the first word R after the hold) had its offset changed after the
-hold began, the hold rule of the specification's table of cases (section
-Restore requests) applies. That offset was re-initialized against the held
-value over the window of its boundary, words R - 28 to R - 13, so the mean
-of the common phase against the same channel over words R to R + 63 must lie
-within 64 LSB of its mean over that window. The next chain to end is counted
-as held and not measured again, because its baseline lies before the hold.
-A hold that ends without such an offset change, as in a few words without a
-contributor, resumes on offsets aligned before it and is measured like any
-other chain.
+measured.
+
+Whether a hold carried signal is taken from the stimulus that the testbench
+drives, not from the design. An enabled subcarrier carries signal in an
+aligned word when an input word behind one of its lanes, at the committed
+skew, is valid and holds channel symbols rather than noise alone. Lost valid
+and the channel's noise-only state carry none.
+
+A hold in which some enabled subcarrier carried signal in any word is
+measured against the channel with the limit of 64 LSB, like any other
+change. Its baseline is the window before the change that led to the hold,
+which is kept through the hold, and it is measured on the chain that the
+release opens or extends, once its last change has settled. The channel
+phase could be followed there, so a common phase that stays where it was
+while the channel moves is a step of the derotation. A commit that loads
+every subcarrier is such a case, because it holds the common phase with
+signal on every input.
+
+The hold rule of the specification's table of cases (section Restore
+requests) stands in for the limit only in a hold in which no enabled
+subcarrier carried signal in any word, because the channel phase cannot be
+observed there. It applies when the subcarrier that takes the common phase
+up (the model's anchor in the first word R after the hold) had its offset
+changed after the hold began. That offset was re-initialized against the
+held value over the window of its boundary, words R - 28 to R - 13, so the
+mean of the common phase against the same channel over words R to R + 63
+must lie within 64 LSB of its mean over that window. The next chain to end
+is counted as held and not measured again, because its baseline lies before
+the hold. A hold without signal that ends without such an offset change, as
+in a few words without a contributor, resumes on offsets aligned before it
+and is measured like any other chain.
+
+Every test reports how many holds it measured each way.
 
 Common phase step in t_random
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,8 +481,7 @@ measures no chain, or when its first half ends a chain besides the first one
 and measures none. The first chain of the run starts from no common phase
 and has no baseline.
 
-Where no subcarrier stays in place, the rows of the specification's table of
-cases (section Restore requests) give the continuity:
+Where no subcarrier stays in place, the step is measured as follows:
 
 =====================================  ================================================================
 Case                                   Measured against
@@ -458,7 +490,11 @@ Mass skew change, or a reference       the reference of the start of the event, 
 whose weight alone drops               change, when it stays enabled and not failed with its equalizer
 Common phase held (the model's         the subcarrier that takes the common phase up, against its own
 anchor is Psi and nothing              channel, by the hold rule above
-contributes)
+contributes), no enabled subcarrier
+carrying signal over the hold
+Common phase held, some enabled        every enabled subcarrier that kept its skew and enable through
+subcarrier carrying signal in a word   the chain, whatever its weight or equalizer, against its own
+of the hold                            channel, as the mean of their changes with equal weights
 =====================================  ================================================================
 
 An event that fits none of these is counted and reported as not measured.
@@ -800,11 +836,11 @@ When every subcarrier that carries the common phase restores at once, as
 at NUM_SC = 1 at every load or failure and at NUM_SC = 2 when a commit loads
 both, the common phase holds and then goes on from the held value. Against
 the channel it falls behind by the walk of the lasers over the hold, 233 to
-286 LSB rms by the specification, so the window before the change cannot
-serve as the baseline. The common phase step check applies the hold rule
-instead, as described under Checks in every test, and t_regs checks the same
-rule at NUM_SC = 1 and 2 on the lane phase it sees frozen for 48 words or
-more.
+286 LSB rms by the specification. The subcarriers carry signal over such a
+hold, so the common phase step check measures it against the channel with
+the limit of pi/32, as described under Checks in every test. t_regs checks
+the hold rule at NUM_SC = 1 and 2 on the lane phase it sees frozen for 48
+words or more.
 
 Results
 ~~~~~~~

@@ -414,6 +414,11 @@ void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q)
   *valid = c->word_valid[word % (TX_RING / 4)];
 }
 
+int mh_chan_noise_only(int sc)
+{
+  return sc >= 0 && sc < MH_NUM_SC && chan[sc].noise_only;
+}
+
 void mh_chan_taps(int sc, int *coef_re, int *coef_im)
 {
   int latest = global.words_made > 0 ? global.words_made - 1 : 0;

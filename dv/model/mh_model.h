@@ -19,6 +19,8 @@ void mh_chan_init(int num_sc, int seed);
 void mh_chan_set(const char *name, double value);
 void mh_chan_set_sc(int sc, const char *name, double value);
 void mh_chan_word(int sc, int *valid, int *pilot, int *in_i, int *in_q);
+/* whether the last word of mh_chan_word carried noise alone */
+int mh_chan_noise_only(int sc);
 void mh_chan_taps(int sc, int *coef_re, int *coef_im);
 double mh_chan_true_phase(int sc, int pol);
 

@@ -8,6 +8,7 @@ package mh_tb_pkg;
   import "DPI-C" function void mh_chan_set_sc(input int sc, input string name, input real value);
   import "DPI-C" function void mh_chan_word(input int sc, output int valid, output int pilot,
                                             output int in_i[16], output int in_q[16]);
+  import "DPI-C" function int mh_chan_noise_only(input int sc);
   import "DPI-C" function void mh_chan_taps(input int sc, output int coef_re[28], output int coef_im[28]);
   import "DPI-C" function real mh_chan_true_phase(input int sc, input int pol);
   import "DPI-C" function void mh_chan_schedule(input int sc, input string name, input int at, input real value);
@@ -303,6 +304,7 @@ package mh_tb_pkg;
     int pilot[8];
     int in_i[128];
     int in_q[128];
+    bit [7:0] signal;
   endclass
 
   class mh_outputs;
@@ -365,6 +367,7 @@ package mh_tb_pkg;
       // again from word 0, so the channel word of word 0 is kept for the phase lookups.
       if (running && !was_running) chan_base = chan_words;
       was_running = running;
+      word.signal = '0;
       for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
         if (sc >= num_sc) begin
           word.valid[sc] = 0;
@@ -381,6 +384,7 @@ package mh_tb_pkg;
           mh_chan_word(sc, valid, pilot, chan_i, chan_q);
           chan_words[sc]++;
           word.valid[sc] = probe[sc] ? 1 : valid;
+          word.signal[sc] = word.valid[sc] != 0 && mh_chan_noise_only(sc) == 0;
           word.pilot[sc] = pilot;
           for (int s = 0; s < 16; s++) begin
             word.in_i[sc*16+s] = chan_i[s];
@@ -446,6 +450,7 @@ package mh_tb_pkg;
     int num_sc;
     bit [3:0] input_pilot[8][RING];
     bit input_valid[8][RING];
+    bit input_signal[8][RING];
     int skew_word[8][$];
     int skew_value[8][$];
     int enable_word[$];
@@ -484,6 +489,7 @@ package mh_tb_pkg;
     function void record(int word, mh_word in_word);
       for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
         input_valid[sc][word%RING] = in_word.valid[sc] != 0;
+        input_signal[sc][word%RING] = in_word.signal[sc];
         input_pilot[sc][word%RING] = in_word.valid[sc] != 0 ? 4'(in_word.pilot[sc]) : 4'h0;
       end
     endfunction
@@ -499,6 +505,19 @@ package mh_tb_pkg;
       symbol = position - skew_value[sc][regime];
       if (symbol < 0 || (regime > 0 && symbol < 4 * skew_word[sc][regime])) return -1;
       return symbol;
+    endfunction
+
+    // symbols of the channel, not lost and not noise, on an enabled subcarrier in an aligned word
+    function bit carries_signal(int out_word);
+      int symbol;
+      for (int sc = 0; sc < num_sc; sc++) begin
+        if (!enabled(out_word, sc)) continue;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          symbol = source_symbol(out_word, sc, lane);
+          if (symbol >= 0 && input_signal[sc][(symbol/4)%RING]) return 1;
+        end
+      end
+      return 0;
     endfunction
 
     function bit enabled(int out_word, int sc);
@@ -687,6 +706,23 @@ package mh_tb_pkg;
     int change_word[8][4];
     int raw_deviation[RING];
     bit raw_valid[RING];
+    int hold_words;
+    int hold_signal_words;
+    int signal_holds;
+    bit signal_chain;
+    bit [7:0] chain_moved;
+    bit saved_based;
+    int saved_baseline;
+    bit saved_baseline_valid;
+    bit [7:0] saved_in_place;
+    int saved_place_baseline[8];
+    bit [7:0] saved_place_baseline_valid;
+    int saved_start_weight[8];
+    int saved_carrier;
+    bit saved_carrier_kept;
+    int saved_place_last;
+    longint saved_baseline_frequency;
+    bit [7:0] saved_moved;
     int trace_first = -1;
     int trace_last = -1;
 
@@ -718,6 +754,10 @@ package mh_tb_pkg;
       hold_pending = 0;
       hold_checked = 0;
       hold_check_word = -1;
+      hold_words = 0;
+      hold_signal_words = 0;
+      signal_chain = 0;
+      saved_based = 0;
       carried = 0;
       hold_first_word = -1;
       release_sc = -1;
@@ -852,6 +892,7 @@ package mh_tb_pkg;
           measure_word = weight_word + PHASE_SETTLE_WORDS + PHASE_MEAN_WORDS;
         end
         if (step_in_place && measure_word >= 0) follow_place(weight_word);
+        if (step_in_place && holding && saved_based) follow_saved(weight_word);
       end
 
       // The model tells whether the common phase held, and which subcarrier took it up after.
@@ -861,18 +902,27 @@ package mh_tb_pkg;
           if (!holding) begin
             holding = 1;
             hold_first_word = model_word;
+            hold_words = 0;
+            hold_signal_words = 0;
+            save_chain(model_word);
             if (trace_events) env.note($sformatf("aligned word %0d: the common phase holds", model_word));
             for (int sc = 0; sc < env.num_sc; sc++)
               for (int k = 3; k >= 0; k--)
                 if (change_word[sc][k] >= hold_first_word && (reinit_word[sc] < hold_first_word || change_word[sc][k] < reinit_word[sc]))
                   reinit_word[sc] = change_word[sc][k];
           end
+          hold_words++;
+          if (env.predictor.carries_signal(model_word)) hold_signal_words++;
         end else if (holding) begin
           holding = 0;
           hold_pending = 1;
           release_sc = carrier_of(model_word);
           if (trace_events) env.note($sformatf("aligned word %0d: sc %0d takes the common phase up", model_word, release_sc));
-          if (reinitialized()) begin
+          if (hold_signal_words != 0) begin
+            hold_pending = 0;
+            signal_holds++;
+            restore_chain(model_word);
+          end else if (reinitialized()) begin
             hold_pending = 0;
             hold_check_word = model_word + PHASE_MEAN_WORDS - 1;
             reinit_truth_valid[release_sc] = raw_window_mean(model_word - HOLD_WINDOW_LAG, PILOT_PERIOD_WORDS,
@@ -969,6 +1019,7 @@ package mh_tb_pkg;
 
     function void take_baseline(int weight_word, int phase_index, bit [WEIGHT_W+3:0] weight[8], int reference);
       chain_first = weight_word;
+      signal_chain = 0;
       baseline_valid = window_mean(phase_index, baseline);
       if (step_in_place) begin
         start_place(weight_word, phase_index, weight, reference);
@@ -1057,6 +1108,55 @@ package mh_tb_pkg;
       return release_sc >= 0 && reinit_word[release_sc] >= hold_first_word;
     endfunction
 
+    // The hold rule stands in for the limit only where no enabled subcarrier carried signal over
+    // the hold. After any other hold the chain is measured against the channel from the window
+    // before the change that led to the hold, so the chain state of that moment is kept.
+    function void save_chain(int first);
+      saved_based = measure_word >= 0 && chain_based;
+      saved_baseline = baseline;
+      saved_baseline_valid = baseline_valid;
+      if (!saved_based && !step_in_place) begin
+        saved_baseline_valid = window_mean(first - 1, saved_baseline);
+        saved_based = saved_baseline_valid;
+      end
+      saved_in_place = in_place;
+      saved_place_baseline = place_baseline;
+      saved_place_baseline_valid = place_baseline_valid;
+      saved_start_weight = start_weight;
+      saved_carrier = carrier;
+      saved_carrier_kept = carrier_kept;
+      saved_place_last = place_last;
+      saved_baseline_frequency = baseline_frequency;
+      saved_moved = chain_moved;
+    endfunction
+
+    function void restore_chain(int release_word);
+      env.note($sformatf("aligned word %0d: sc %0d takes the common phase up after a hold from word %0d with signal in %0d of its %0d words, measured against the channel",
+                         release_word, release_sc, hold_first_word, hold_signal_words, hold_words));
+      if (!saved_based) begin
+        env.note($sformatf("aligned word %0d: no baseline before the hold", release_word));
+        return;
+      end
+      if (measure_word < 0) begin
+        chain_first = release_word;
+        measure_word = release_word + PHASE_SETTLE_WORDS + PHASE_MEAN_WORDS;
+      end
+      chain_based = 1;
+      signal_chain = 1;
+      baseline = saved_baseline;
+      baseline_valid = saved_baseline_valid;
+      if (!step_in_place) return;
+      in_place = saved_in_place;
+      place_baseline = saved_place_baseline;
+      place_baseline_valid = saved_place_baseline_valid;
+      start_weight = saved_start_weight;
+      carrier = saved_carrier;
+      carrier_kept = saved_carrier_kept;
+      place_last = saved_place_last;
+      baseline_frequency = saved_baseline_frequency;
+      chain_moved = saved_moved;
+    endfunction
+
     // circular mean of the common phase against the channel over a window, held words included
     function bit raw_window_mean(int last, int count, output int mean);
       real sum_cos = 0.0;
@@ -1115,6 +1215,7 @@ package mh_tb_pkg;
       end
       carrier = reference;
       carrier_kept = reference >= 0 && in_place[reference];
+      chain_moved = '0;
       place_last = phase_index;
       baseline_frequency = window_frequency(phase_index);
     endfunction
@@ -1126,14 +1227,30 @@ package mh_tb_pkg;
     endfunction
 
     function void follow_place(int weight_word);
+      in_place &= kept_place(weight_word);
+      carrier_kept &= keeps_carrier(weight_word, carrier);
+      chain_moved |= commit_moved.exists(weight_word) ? commit_moved[weight_word] : '0;
+    endfunction
+
+    function void follow_saved(int weight_word);
+      saved_in_place &= kept_place(weight_word);
+      saved_carrier_kept &= keeps_carrier(weight_word, saved_carrier);
+      saved_moved |= commit_moved.exists(weight_word) ? commit_moved[weight_word] : '0;
+    endfunction
+
+    function bit [7:0] kept_place(int weight_word);
       bit [7:0] moved = commit_moved.exists(weight_word) ? commit_moved[weight_word] : '0;
       bit [7:0] reloaded = commit_reloaded.exists(weight_word) ? commit_reloaded[weight_word] : '0;
-      for (int sc = 0; sc < env.num_sc; sc++) begin
-        if (env.vif.weight[sc] == 0 || !env.predictor.enabled(weight_word, sc) || moved[sc] || reloaded[sc])
-          in_place[sc] = 0;
-        if (sc == carrier && (env.vif.failed[sc] || !env.predictor.enabled(weight_word, sc) || reloaded[sc]))
-          carrier_kept = 0;
-      end
+      bit [7:0] kept = '0;
+      for (int sc = 0; sc < env.num_sc; sc++)
+        kept[sc] = env.vif.weight[sc] != 0 && env.predictor.enabled(weight_word, sc) && !moved[sc] && !reloaded[sc];
+      return kept;
+    endfunction
+
+    function bit keeps_carrier(int weight_word, int sc);
+      bit [7:0] reloaded = commit_reloaded.exists(weight_word) ? commit_reloaded[weight_word] : '0;
+      if (sc < 0 || sc >= env.num_sc) return 1;
+      return !env.vif.failed[sc] && env.predictor.enabled(weight_word, sc) && !reloaded[sc];
     endfunction
 
     // The step is the weighted mean of the change of every subcarrier in place. Without one, the
@@ -1173,10 +1290,30 @@ package mh_tb_pkg;
       else if (carrier_kept && place_baseline_valid[carrier] && sc_window_mean(carrier, phase_index, PHASE_MEAN_WORDS, mean))
         step_result(phase_index, quarter_distance(mean - place_baseline[carrier] - frequency_drift(change, carrier, pivot)),
                     $sformatf("reference %0d, which keeps its offset", carrier));
+      else if (signal_chain && unmoved_change(phase_index, change, pivot, mean))
+        step_result(phase_index, mean, "the subcarriers that kept their skew through a hold with signal");
       else begin
         unmeasured++;
         env.note($sformatf("aligned word %0d: no subcarrier in place and no continuity rule to measure against", phase_index));
       end
+    endfunction
+
+    // Equal-weight mean of the change of every enabled subcarrier whose skew and enable stayed
+    // through the chain, whatever its weight or equalizer, because the channel phase of such a
+    // subcarrier runs on across a hold while the common phase stays.
+    function bit unmoved_change(int phase_index, real change, real pivot, output int step);
+      int mean;
+      int sum = 0;
+      int count = 0;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        if (chain_moved[sc] || !place_baseline_valid[sc] || !env.predictor.enabled(phase_index, sc) ||
+            !sc_window_mean(sc, phase_index, PHASE_MEAN_WORDS, mean)) continue;
+        sum += quarter_distance(mean - place_baseline[sc] - frequency_drift(change, sc, pivot));
+        count++;
+      end
+      if (count == 0) return 0;
+      step = sum / count;
+      return 1;
     endfunction
 
     // Change of the channel frequency less the NCO frequency word between the window before the
@@ -1761,6 +1898,8 @@ package mh_tb_pkg;
                invariants.largest_step);
       $display("%s: %0d chains without a baseline, %0d without a rule to measure against, %0d closed at %0d words",
                test_name, invariants.unbased, invariants.unmeasured, invariants.closed_chains, CHAIN_WORDS);
+      $display("%s: %0d holds without signal measured by the hold rule, %0d holds with signal measured against the channel",
+               test_name, invariants.held_events, invariants.signal_holds);
       if (errors_dropped != 0)
         $display("%s: %0d errors of other checks not counted under +ONLY_STEP_ERRORS", test_name, errors_dropped);
       if (symbols.active)
