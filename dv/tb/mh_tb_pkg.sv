@@ -1055,7 +1055,7 @@ package mh_tb_pkg;
       if (step < 0) step = -step;
       phase_checks++;
       if (step > largest_step) largest_step = step;
-      if (trace_events || step_in_place)
+      if (trace_events || step_in_place || signal_chain)
         env.note($sformatf("aligned word %0d: common phase step %0d LSB against %s", phase_index, step, basis));
       if (step > PHASE_STEP_LIMIT)
         env.error($sformatf("aligned word %0d: common phase moved %0d LSB against %s", phase_index, step, basis), 1);
