@@ -655,13 +655,19 @@ modelled. Seed 17 at NUM_SC = 2 and seed 19 at NUM_SC = 2 fail because
 their second half measures no chain, and seed 19 also because the window
 after one release holds too few valid words.
 
-The hold rule fails t_all_fail as well, by 183 LSB at NUM_SC = 8 and 255 LSB
-at NUM_SC = 2 after the loss of valid on every subcarrier, where the
-frequency loop pulls in again (at NUM_SC = 2 the frequency word moves from
--54,186 at word 4,810 to -11,017 at word 5,020), and by 30 and 39 LSB
-after the noise. The subcarriers there share skew 0, so the deviation moves
-with the residual frequency also without a skew difference. Both tests are
-listed as known failures of ``make test``.
+t_all_fail and t_reacquire fail the step check as well. The common phase
+holds from the loss of valid on every subcarrier until a subcarrier
+restores, which comes only after the input has returned, so every such hold
+carries signal in its last words and is measured against the channel from
+the window before the loss. At NUM_SC = 8 t_all_fail holds from aligned word
+3,500 to 4,994 with signal in the last 494 words and moves by 472 LSB, and
+holds from the noise on every subcarrier (word 6,172) to word 7,458 with
+signal in the last 379 words and moves by 503 LSB. At NUM_SC = 2 the same
+holds measure 487 and 284 LSB. t_reacquire at NUM_SC = 8 holds from word
+1,508 to 4,074 with signal in the last 566 words and measures 65 LSB. At
+150 kHz per laser the walk over 1,000 words without input is about 1,300 LSB
+rms, more than the quarter turn modulo which the deviation is taken. Both
+tests are listed as known failures of ``make test``.
 
 The other tests that the change touches pass at both sizes:
 

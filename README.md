@@ -82,7 +82,7 @@ in every clock.
 | Lock with LOCK_BAND at half its lower bound (797) at 12.78 dB, +60 MHz, then the reset band committed | no lock while the band is below the bound, then within 9,000 clocks | no lock in 12,000 words, lock 247 words after the commit | `make test` (t_lock_band_low) |
 | Row alignment after a re-seed in configured CMA at +100 MHz | aligned rows at DD-LMS, BER of the subcarrier like the others' | alignment from the first two locked boundaries (lock at word 831), rows within 1.0 degree, BER 3.1e-4 to 4.4e-4 on every subcarrier | `make test` (t_reseed_unlocked) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
-| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every passing test, 477 LSB in t_random before lock, 183, 259, 166 and 70 LSB in t_all_fail, t_fo_lock_gaps, t_reacquire and t_valid_gaps (known issues) | `make test` |
+| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every passing test, with every hold in which an enabled subcarrier carries signal measured against the channel and the hold rule applied only to holds without signal, 477 LSB in t_random before lock, 503 and 65 LSB in t_all_fail and t_reacquire across holds that outlast the loss of every input, 259 LSB by the hold rule in t_fo_lock_gaps and 70 LSB in t_valid_gaps (known issues) | `make test` |
 | Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB (seed 21) | `make accuracy` |
 | Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.27 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
 | Uncorrected cycle slips per 2^22 symbols per subcarrier, fixed taps | at most 1 | 0 in each of the three runs (16, 32 and 0 output slips, all corrected) | `make accuracy` |
@@ -139,13 +139,14 @@ the reset drives and resets are not timed before placement.
 
 | Item | Reason |
 |---|---|
-| `t_random` fails | With the step measured on the subcarriers left in place, the residual-frequency term and the hold rule, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds`, run on the design before the gear fix of the frequency loop below, passed 8 of 20 seeds at NUM_SC = 8 and 9 of 20 at NUM_SC = 2. Seeds 17 (NUM_SC = 8) and 2 (NUM_SC = 2) failed there on a bit-exact mismatch, which the frequency loop now follows the specification on and which both pass since. The rest of the sweep was not run again. The old figure of 91 LSB split into 14 LSB that the compared subcarrier's own channel phase made at its skew change, and -38 and 12 LSB of the design's derotation through the mass skew change and the handover, each inside the limit, with the loop unlocked because the drawn LOCK_BAND lay below the bound that the specification now gives. |
-| `t_all_fail`, `t_fo_lock_gaps`, `t_reacquire` and `t_valid_gaps` fail the step check | The common phase step check now applies the hold rule of the specification to every hold and closes long chains of changes, after a review found that holds were skipped and that a chain could go unmeasured. The hold rule fails where the frequency loop pulls in again after a loss of every input, 183 LSB in `t_all_fail`, 259 LSB in `t_fo_lock_gaps` and 166 LSB in `t_reacquire`, and the closed chains of `t_valid_gaps` measure 68 to 70 LSB, against the limit of 64. While the loop pulls in, the channel phase less the NCO phase turns by tens of LSB per word, so a hold window one word off the window that re-initialized the offset moves the figure by that much. Whether the design or the check's windows cause these figures was not settled. These four tests passed with the measure of the previous release. |
-| Planted faults of the t_random check | The re-initialized offset off by 96 LSB fails seed 2 at NUM_SC = 8 (110 LSB by the hold rule) and the handover without its rule fails seed 20 (141 LSB). Each passes on other seeds (5, 18 and 20, and 2, 5, 7, 16 and 18), so the check catches them only where an event exercises them. |
+| `t_random` fails | With the step measured on the subcarriers left in place and the residual-frequency term, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The hold of 71 words after the second commit (word 8,448) carries signal and is counted as not measured, because that commit changes the enables and the skew of the one subcarrier that stays enabled, so no enabled subcarrier keeps its channel phase through it. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds`, run on the design before the gear fix of the frequency loop below, passed 8 of 20 seeds at NUM_SC = 8 and 9 of 20 at NUM_SC = 2. Seeds 17 (NUM_SC = 8) and 2 (NUM_SC = 2) failed there on a bit-exact mismatch, which the frequency loop now follows the specification on and which both pass since. The rest of the sweep was not run again. The old figure of 91 LSB split into 14 LSB that the compared subcarrier's own channel phase made at its skew change, and -38 and 12 LSB of the design's derotation through the mass skew change and the handover, each inside the limit, with the loop unlocked because the drawn LOCK_BAND lay below the bound that the specification now gives. |
+| `t_all_fail`, `t_fo_lock_gaps`, `t_reacquire` and `t_valid_gaps` fail the step check | In `t_all_fail` the common phase holds from the loss of valid on every subcarrier (aligned word 3,500) to word 4,994 and from the noise on every subcarrier (word 6,172) to word 7,458. No subcarrier restores before the input returns, so both holds carry signal in their last 494 and 379 words, and against the channel from the window before the loss they move by 472 and 503 LSB. In `t_reacquire` the hold from word 1,508 to 4,074 carries signal in its last 566 words and measures 65 LSB. Over 1,000 words without input the lasers walk by about 1,300 LSB rms, more than the quarter turn modulo which the step is taken. In `t_fo_lock_gaps` a hold in which neither enabled subcarrier carries signal fails the hold rule by 259 LSB, where the frequency loop pulls in again, and the closed chains of `t_valid_gaps` measure 68 to 70 LSB, against the limit of 64. Whether the design or the check's windows cause these two figures was not settled. |
+| Planted faults of the t_random check | The re-initialized offset off by 96 LSB fails seed 2 at NUM_SC = 8 (110 LSB by the hold rule) and the handover without its rule fails seed 20 (141 LSB). Each passes on other seeds (5, 18 and 20, and 2, 5, 7, 16 and 18), so the check catches them only where an event exercises them. These runs applied the hold rule to every hold and were not repeated with holds with signal measured against the channel. |
 | t_random narrower than the legal ranges | ADAPT_MODE and the adaptation fields stay at their reset values with frozen taps, so t_random does not draw them from their legal ranges, and the load and mode path of its in-place rule does not run. |
 | Small sizes | At NUM_SC = 2 `t_resets_adapt` fails with steps of 84, 300 and 313 LSB when subcarrier 1 enters or leaves the average. The offset of subcarrier 1 swings by up to 250 LSB even with frozen taps, and the cause was not found. At NUM_SC = 1 `t_quadrant_start` leaves decisions two or three quarter turns off with the loop 6 MHz off, which the specification's table of small sizes does not allow, while the test is marked to need two subcarriers. `t_fo_wander` measures 1.386 MHz rms at NUM_SC = 2 and 3.292 MHz at NUM_SC = 1, inside the specification's figures for those sizes (1.6 and 3.3 MHz for 90 % of runs). With the reset LOCK_BAND and LOCK_COUNT, lock within 9,000 clocks is not guaranteed at NUM_SC = 1 and 2, and a lock 112.5 MHz off is not excluded there. CI runs NUM_SC = 8. |
 | Re-seed in configured CMA | A commit of DD-LMS after configured CMA starts no alignment, so where the channel's differential phase between the polarizations moves during CMA the rows stay up to 33 degrees apart (design review 42). Automatic mode aligns at its change to DD-LMS. With CMA_INTERVALS below its legal range two orders of re-seeds, loads and changes leave rows unaligned (design review 40 and 41). A subcarrier in configured CMA that really carries one polarization is re-seeded every 96 clocks. |
 | Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
+| Load of every subcarrier | A probe that added a commit loading every subcarrier to `t_coef_load` at NUM_SC = 8 with 150 kHz per laser held the common phase for 61 words with signal on every input, and the step check measured 185 LSB against the channel. The probe is not part of the suite, and no test of `make test` holds the common phase that way at NUM_SC = 8. |
 | Step measure during the reference's gap | The common phase is compared with the reference subcarrier's channel phase, so no step is measured while the reference has its own skew gap (`t_mass_skew_fail` measures none there). The per-word check of the common phase still runs. |
 | Weight-sum proof bounded | `wavg_weights.sum` is bounded at 52 clocks. Unbounded and deeper runs gave no result within 15 minutes. |
 | Mutant proofs without eqy | The rows settled by equivalence are proved with the Yosys equivalence passes (equiv_make, equiv_simple, equiv_induct) at the row's scope, the engine that eqy's sat strategy drives, rather than through eqy. Through eqy at the top scope one proof outlasted the CI time. |
