@@ -669,13 +669,13 @@ holds measure 487 and 284 LSB. t_reacquire at NUM_SC = 8 holds from word
 rms, more than the quarter turn modulo which the deviation is taken. Both
 tests are listed as known failures of ``make test``.
 
-The other tests that the change touches pass at both sizes:
+The other tests that hold or hand over the common phase give:
 
 =================  ======================================  ======================================
 Test               NUM_SC = 8                              NUM_SC = 2
 =================  ======================================  ======================================
 t_fresh_reference  5 chains measured, largest 13 LSB       4 chains measured, largest 24 LSB
-t_regs             1 chain measured, 2 LSB                 1 measured by the hold rule, 2 LSB
+t_regs             1 chain measured, 2 LSB                 fails, 97 LSB after a hold with signal
 t_handover         2 chains measured, largest 3 LSB        2 chains measured, largest 8 LSB
 t_restore          5 chains measured, largest 6 LSB        5 chains measured, largest 11 LSB
 t_mass_skew        1 chain measured, 2 LSB                 1 chain measured, 1 LSB
@@ -852,29 +852,48 @@ Results
 ~~~~~~~
 
 The table gives seed 1 of ``make test`` at each size on this release. Every
-other test and unit testbench passes at both sizes. At NUM_SC = 2, 48 results
-pass, t_random fails as its known issue and 5 fail, four of them at once for
-their minimum of 3. At NUM_SC = 1, 35 pass and the 19 that fail all need more
-subcarriers. t_reseed_unlocked was added after these runs. It passes at
-NUM_SC = 2, where the loop locks at boundary 2,927, and fails at once at
-NUM_SC = 1 for its minimum of 2.
+other test and unit testbench passes at both sizes. At NUM_SC = 2, 46
+results pass, 4 fail as known issues on step errors alone and 6 fail, four
+of them at once for their minimum of 3. At NUM_SC = 1, 25 pass, 3 fail as
+known issues and 28 fail, 20 of them at once because they need more
+subcarriers. At NUM_SC = 1 every load or failure holds the common phase
+with signal on the one input, so the step check measures it against the
+channel, as described under `Holds of the common phase`_.
 
 ========================  ===========================================  ===========================================
 Test                      NUM_SC = 2                                   NUM_SC = 1
 ========================  ===========================================  ===========================================
 t_fo_wander               passes, 1.386 and 0.472 MHz rms against      passes, 2.372 and 3.292 MHz rms against
                           1.6 MHz                                      3.3 MHz
-t_resets                  passes, reset inside a ramp at word 1,506    passes, weight whole again 122 clocks
-                                                                       after the reset
-t_regs                    passes, two holds checked, largest move      passes, three holds checked, largest move
-                          4 LSB, the load that empties the average     23 LSB, its load counted as held
-                          counted as held
+t_resets                  passes, reset inside a ramp at word 1,506    passes, weight whole again 122 clocks after
+                                                                       the reset
+t_regs                    fails, two holds checked, largest move 4     fails, three holds checked, largest move 23
+                          LSB, the load that empties the average held  LSB, its load held 61 words with signal and
+                          61 words with signal and 97 LSB against the  139 LSB against the channel
+                          channel
 t_commit_skew             passes, no slip                              passes, 3 slips noted and not judged
-t_reference_late          passes                                       passes, the reference held across the load
-t_apb, t_coef_load,       passes, largest steps 1, 6 and 1 LSB         passes, each load counted as held
-t_coef_load_adapt
-t_resets_adapt            fails, steps of 84, 300 and 313 LSB          passes
-t_random                  fails, step of 437 LSB (known issue)         passes
+t_reference_late          passes                                       fails, the reference held across the load
+                                                                       for 686 words with signal, 511 LSB against
+                                                                       the channel
+t_apb, t_coef_load,       passes, largest steps 1, 6 and 1 LSB         fail, each load held 61 words with signal,
+t_coef_load_adapt                                                      151, 261 and 247 LSB against the channel
+t_degenerate              passes                                       fails, 245 LSB after a hold of 894 words
+                                                                       with signal
+t_resets_adapt            fails, steps of 84, 300 and 313 LSB          fails, 291 LSB after a hold of 1,326 words
+                                                                       with signal
+t_resets_degenerate       passes                                       fails, rows YX and YY changed during the
+                                                                       alignment and one restore where two were
+                                                                       expected, and 68 LSB after a hold of 2,527
+                                                                       words with signal
+t_random                  fails, steps up to 488 LSB (known issue)     fails, 77 LSB against reference 0 and no
+                                                                       chain measured in the second half (known
+                                                                       issue)
+t_all_fail, t_reacquire   fail, 487 and 199 LSB after holds with       fail, 341 and 108 LSB after holds with
+                          signal (known issues)                        signal (known issues)
+t_fo_lock_gaps            fails, 271 LSB by the hold rule (known       passes, listed as a known issue
+                          issue)
+t_valid_gaps              passes, listed as a known issue              passes, listed as a known issue
+t_reseed_unlocked         passes, the loop locks at boundary 2,927     fails at once (minimum 2)
 t_quadrant_start,         passes                                       fails at once (minimum 2)
 t_auto_switch,
 t_dd_offset
