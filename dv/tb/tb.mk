@@ -134,6 +134,8 @@ test-results: $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TEST_ORDER))) \
 	      echo "$$name is a known issue for step errors only but had $$errors errors, $$step_errors of them step errors"; \
 	    elif [ $$listed -ne 0 ]; then \
 	      echo "$$name is a known issue for step errors only but left no error counts"; \
+	    elif [ "$$verdict" != failed ]; then \
+	      echo "$$result holds no verdict"; \
 	    fi; \
 	  fi; \
 	done; \
