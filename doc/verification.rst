@@ -599,44 +599,44 @@ lock in each half.
 ======  ====  =======  ====  ======  ========  ==========  ===========
 NUM_SC  Seed  Verdict  Step  Events  Measured  Unmeasured  Locked words
 ======  ====  =======  ====  ======  ========  ==========  ===========
-8       1     failed   477   124     13/1      0/2/7       3095/5700
-8       2     passed   30    265     20/1      1/1/17      7539/8192
+8       1     failed   477   124     12/0      0/3/7       3095/5700
+8       2     passed   30    265     19/0      1/2/17      7539/8192
 8       3     failed   276   52      17/0      0/0/0       5426/8192
-8       4     failed   285   12      2/1       1/0/0       7148/8192
+8       4     failed   285   12      1/0       1/1/0       7148/8192
 8       5     passed   17    48      20/0      1/1/0       7978/8192
-8       6     failed   294   537     30/1      0/7/30      6394/8192
+8       6     failed   294   537     30/0      0/7/30      6394/8192
 8       7     passed   10    8       1/0       1/0/0       6527/8192
 8       8     failed   213   10      2/0       0/0/0       7491/8192
-8       9     passed   55    11      4/1       0/1/0       7253/4649
+8       9     failed   55    11      3/0       0/1/0       7253/4649
 8       10    failed   412   41      5/0       0/0/1       6698/8192
-8       11    failed   402   324     17/2      0/4/18      6570/8192
-8       12    failed   71    450     12/1      0/8/18      6375/8192
-8       13    failed   277   302     21/2      0/1/17      6687/8192
+8       11    failed   402   324     14/0      0/7/18      6570/8192
+8       12    failed   299   450     16/0      0/4/18      6375/8192
+8       13    failed   277   302     21/0      0/1/17      6687/8192
 8       14    failed   498   74      23/0      0/1/1       7375/4576
-8       15    failed   99    16      4/3       0/0/0       6451/8192
+8       15    failed   99    16      3/2       0/0/0       6451/8192
 8       16    passed   15    7       1/0       1/0/0       5909/8192
-8       17    failed   1     11      1/0       1/0/0       3434/8181
+8       17    passed   4     11      1/0       1/0/0       3434/8181
 8       18    passed   10    114     20/0      1/0/1       6709/8192
-8       19    failed   238   134     23/1      0/1/3       7653/8192
+8       19    failed   238   134     22/0      1/1/3       7653/8192
 8       20    passed   16    10      2/0       0/0/0       7223/8192
 2       1     failed   488   8       12/11     0/0/0       5580/8192
-2       2     failed   27    15      4/4       1/1/0       3116/8181
+2       2     failed   30    15      3/3       1/2/0       3116/8181
 2       3     passed   38    7       1/0       1/0/0       7460/8192
-2       4     passed   31    54      19/1      1/0/1       7282/8192
-2       5     failed   119   204     18/3      0/2/13      7436/8192
+2       4     passed   31    54      18/0      1/1/1       7282/8192
+2       5     failed   101   204     17/0      0/3/13      7436/8192
 2       6     failed   332   143     23/0      0/0/4       6678/8192
-2       7     passed   61    37      19/19     1/10/1      6544/7887
+2       7     failed   466   37      8/0       1/13/3      6544/7887
 2       8     passed   64    129     20/0      1/1/6       7236/8192
 2       9     passed   2     6       2/0       1/0/0       6364/8192
 2       10    failed   296   80      20/0      0/0/0       7684/8192
 2       11    failed   144   19      1/0       0/2/1       7071/4450
-2       12    failed   501   10      4/3       1/0/0       6245/4179
+2       12    failed   501   10      3/2       1/1/0       6245/4179
 2       13    passed   9     7       1/0       1/0/0       7025/8192
 2       14    passed   1     5       1/0       1/0/0       7596/8192
-2       15    failed   473   29      1/1       0/2/1       3365/7852
+2       15    failed   473   29      1/0       0/3/1       3365/7852
 2       16    passed   34    3       1/0       1/0/0       5745/8192
 2       17    failed   12    6       1/0       1/1/0       6921/3171
-2       18    failed   485   14      4/2       0/0/0       7235/8192
+2       18    failed   485   14      3/1       0/1/0       7235/8192
 2       19    failed   30    4       1/2       1/0/0       6843/8192
 2       20    failed   146   45      15/0      0/0/0       7356/8192
 ======  ====  =======  ====  ======  ========  ==========  ===========
@@ -654,6 +654,14 @@ from the weighted mean skew towards the reference's skew, and this is not
 modelled. Seed 17 at NUM_SC = 2 and seed 19 at NUM_SC = 2 fail because
 their second half measures no chain, and seed 19 also because the window
 after one release holds too few valid words.
+
+The second commit of seeds 1, 4, 9 and 11 at NUM_SC = 8 holds the common
+phase with signal while it changes the skew or the enable of every enabled
+subcarrier, so nothing is left to measure that hold against and it is
+counted as not measured. Seeds 4, 9 and 11 then measure no chain in their
+second half and fail for it. Holds with signal measured on the subcarriers
+that kept their skew reach 160 to 338 LSB in seeds 6, 11 and 12 at
+NUM_SC = 8 and 286 to 442 LSB in seed 7 at NUM_SC = 2.
 
 t_all_fail and t_reacquire fail the step check as well. The common phase
 holds from the loss of valid on every subcarrier until a subcarrier

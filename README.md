@@ -139,7 +139,7 @@ the reset drives and resets are not timed before placement.
 
 | Item | Reason |
 |---|---|
-| `t_random` fails | With the step measured on the subcarriers left in place and the residual-frequency term, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The hold of 71 words after the second commit (word 8,448) carries signal and is counted as not measured, because that commit changes the enables and the skew of the one subcarrier that stays enabled, so no enabled subcarrier keeps its channel phase through it. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds`, run on the design before the gear fix of the frequency loop below, passed 8 of 20 seeds at NUM_SC = 8 and 9 of 20 at NUM_SC = 2. Seeds 17 (NUM_SC = 8) and 2 (NUM_SC = 2) failed there on a bit-exact mismatch, which the frequency loop now follows the specification on and which both pass since. The rest of the sweep was not run again. The old figure of 91 LSB split into 14 LSB that the compared subcarrier's own channel phase made at its skew change, and -38 and 12 LSB of the design's derotation through the mass skew change and the handover, each inside the limit, with the loop unlocked because the drawn LOCK_BAND lay below the bound that the specification now gives. |
+| `t_random` fails | With the step measured on the subcarriers left in place and the residual-frequency term, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The hold of 71 words after the second commit (word 8,448) carries signal and is counted as not measured, because that commit changes the enables and the skew of the one subcarrier that stays enabled, so no enabled subcarrier keeps its channel phase through it. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds` passes 7 of 20 seeds at NUM_SC = 8 and 7 of 20 at NUM_SC = 2, and every seed that fails has step errors alone. The second commit of seeds 1, 4, 9 and 11 at NUM_SC = 8 holds the common phase in the same way, and seeds 4, 9 and 11 fail because their second half then measures no chain. The old figure of 91 LSB split into 14 LSB that the compared subcarrier's own channel phase made at its skew change, and -38 and 12 LSB of the design's derotation through the mass skew change and the handover, each inside the limit, with the loop unlocked because the drawn LOCK_BAND lay below the bound that the specification now gives. |
 | `t_all_fail`, `t_fo_lock_gaps`, `t_reacquire` and `t_valid_gaps` fail the step check | In `t_all_fail` the common phase holds from the loss of valid on every subcarrier (aligned word 3,500) to word 4,994 and from the noise on every subcarrier (word 6,172) to word 7,458. No subcarrier restores before the input returns, so both holds carry signal in their last 494 and 379 words, and against the channel from the window before the loss they move by 472 and 503 LSB. In `t_reacquire` the hold from word 1,508 to 4,074 carries signal in its last 566 words and measures 65 LSB. Over 1,000 words without input the lasers walk by about 1,300 LSB rms, more than the quarter turn modulo which the step is taken. In `t_fo_lock_gaps` a hold in which neither enabled subcarrier carries signal fails the hold rule by 259 LSB, where the frequency loop pulls in again, and the closed chains of `t_valid_gaps` measure 68 to 70 LSB, against the limit of 64. Whether the design or the check's windows cause these two figures was not settled. |
 | Planted faults of the t_random check | The re-initialized offset off by 96 LSB fails seed 2 at NUM_SC = 8 (110 LSB by the hold rule) and the handover without its rule fails seed 20 (141 LSB). Each passes on other seeds (5, 18 and 20, and 2, 5, 7, 16 and 18), so the check catches them only where an event exercises them. These runs applied the hold rule to every hold and were not repeated with holds with signal measured against the channel. |
 | t_random narrower than the legal ranges | ADAPT_MODE and the adaptation fields stay at their reset values with frozen taps, so t_random does not draw them from their legal ranges, and the load and mode path of its in-place rule does not run. |
