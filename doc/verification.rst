@@ -159,6 +159,16 @@ watchdog fails a test that stops producing output. The testbench computes the
 commit clocks from the rules of the interface document and mirrors every
 completed register write into the model.
 
+A test ends with one result line, ``PASSED`` or ``FAILED with N errors, S of
+them step errors``, where S counts the errors of the common phase step
+check. ``make test`` fails on every failed test, except that a test in the
+known-failing list of the testbench makefile (KNOWN_FAILING) is waived when
+it has at least one error and all of them are step errors. Any other error
+of a listed test, a crash, a nonzero exit or a result line without the
+counts fails the target. A listed test that passes is reported, so that the
+list can be shortened. Each listed test stands in the README's known issues
+with its figure.
+
 The skew registers exist to cancel the walk-off of the transmit laser's phase
 noise, so a skew that does not match the channel is a misconfigured link and
 makes the subcarriers' phases disagree. In t_commit_skew, t_skew_reference and
@@ -330,12 +340,13 @@ Common phase step              after a weight leaves or returns to zero, a failu
                                over 64 words, taken once the zero-weight grace has passed, differs by at
                                most 64 LSB (pi/32) from its mean over the 64 words before the change,
                                and within a window that a test names, the same mean stays within 64 LSB
-                               of its value at the start of the window in every word. Where the
-                               model holds the common phase (anchor Psi and no subcarrier
-                               contributing) in a change, the change is counted as held and
-                               measured by the hold rule instead: after the release, the same mean
-                               must lie within 64 LSB of the mean over the 16 words that
-                               re-initialized the offset of the subcarrier that takes it up
+                               of its value at the start of the window in every word. A change in
+                               which the model holds the common phase (anchor Psi and no subcarrier
+                               contributing) is measured the same way. Only where no enabled
+                               subcarrier carries signal in any word of the hold is it measured by
+                               the hold rule instead: after the release, the same mean must lie
+                               within 64 LSB of the mean over the 16 words that re-initialized the
+                               offset of the subcarrier that takes it up
 Quadrant                       from 400 words after frequency lock and no earlier than word 3,000, no
                                polarization's decisions sit in another quadrant than the transmitted
                                symbols for more than 17 words, one pilot interval
@@ -372,17 +383,39 @@ followed from the first word with a weight in use, because the common phase
 held from ``rst_n`` was never carried, and across chains, because a release
 can come hundreds of words after the drop. A chain that ends while the
 common phase holds, or before the hold rule below has been applied, is not
-measured. When the subcarrier that takes the common phase up (the model's
-anchor in the first word R after the hold) had its offset changed after the
-hold began, the hold rule of the specification's table of cases (section
-Restore requests) applies. That offset was re-initialized against the held
-value over the window of its boundary, words R - 28 to R - 13, so the mean
-of the common phase against the same channel over words R to R + 63 must lie
-within 64 LSB of its mean over that window. The next chain to end is counted
-as held and not measured again, because its baseline lies before the hold.
-A hold that ends without such an offset change, as in a few words without a
-contributor, resumes on offsets aligned before it and is measured like any
-other chain.
+measured.
+
+Whether a hold carried signal is taken from the stimulus that the testbench
+drives, not from the design. An enabled subcarrier carries signal in an
+aligned word when an input word behind one of its lanes, at the committed
+skew, is valid and holds channel symbols rather than noise alone. Lost valid
+and the channel's noise-only state carry none.
+
+A hold in which some enabled subcarrier carried signal in any word is
+measured against the channel with the limit of 64 LSB, like any other
+change. Its baseline is the window before the change that led to the hold,
+which is kept through the hold, and it is measured on the chain that the
+release opens or extends, once its last change has settled. The channel
+phase could be followed there, so a common phase that stays where it was
+while the channel moves is a step of the derotation. A commit that loads
+every subcarrier is such a case, because it holds the common phase with
+signal on every input.
+
+The hold rule of the specification's table of cases (section Restore
+requests) stands in for the limit only in a hold in which no enabled
+subcarrier carried signal in any word, because the channel phase cannot be
+observed there. It applies when the subcarrier that takes the common phase
+up (the model's anchor in the first word R after the hold) had its offset
+changed after the hold began. That offset was re-initialized against the
+held value over the window of its boundary, words R - 28 to R - 13, so the
+mean of the common phase against the same channel over words R to R + 63
+must lie within 64 LSB of its mean over that window. The next chain to end
+is counted as held and not measured again, because its baseline lies before
+the hold. A hold without signal that ends without such an offset change, as
+in a few words without a contributor, resumes on offsets aligned before it
+and is measured like any other chain.
+
+Every test reports how many holds it measured each way.
 
 Common phase step in t_random
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,8 +481,7 @@ measures no chain, or when its first half ends a chain besides the first one
 and measures none. The first chain of the run starts from no common phase
 and has no baseline.
 
-Where no subcarrier stays in place, the rows of the specification's table of
-cases (section Restore requests) give the continuity:
+Where no subcarrier stays in place, the step is measured as follows:
 
 =====================================  ================================================================
 Case                                   Measured against
@@ -458,7 +490,11 @@ Mass skew change, or a reference       the reference of the start of the event, 
 whose weight alone drops               change, when it stays enabled and not failed with its equalizer
 Common phase held (the model's         the subcarrier that takes the common phase up, against its own
 anchor is Psi and nothing              channel, by the hold rule above
-contributes)
+contributes), no enabled subcarrier
+carrying signal over the hold
+Common phase held, some enabled        every enabled subcarrier that kept its skew and enable through
+subcarrier carrying signal in a word   the chain, whatever its weight or equalizer, against its own
+of the hold                            channel, as the mean of their changes with equal weights
 =====================================  ================================================================
 
 An event that fits none of these is counted and reported as not measured.
@@ -563,44 +599,44 @@ lock in each half.
 ======  ====  =======  ====  ======  ========  ==========  ===========
 NUM_SC  Seed  Verdict  Step  Events  Measured  Unmeasured  Locked words
 ======  ====  =======  ====  ======  ========  ==========  ===========
-8       1     failed   477   124     13/1      0/2/7       3095/5700
-8       2     passed   30    265     20/1      1/1/17      7539/8192
+8       1     failed   477   124     12/0      0/3/7       3095/5700
+8       2     passed   30    265     19/0      1/2/17      7539/8192
 8       3     failed   276   52      17/0      0/0/0       5426/8192
-8       4     failed   285   12      2/1       1/0/0       7148/8192
+8       4     failed   285   12      1/0       1/1/0       7148/8192
 8       5     passed   17    48      20/0      1/1/0       7978/8192
-8       6     failed   294   537     30/1      0/7/30      6394/8192
+8       6     failed   294   537     30/0      0/7/30      6394/8192
 8       7     passed   10    8       1/0       1/0/0       6527/8192
 8       8     failed   213   10      2/0       0/0/0       7491/8192
-8       9     passed   55    11      4/1       0/1/0       7253/4649
+8       9     failed   55    11      3/0       0/1/0       7253/4649
 8       10    failed   412   41      5/0       0/0/1       6698/8192
-8       11    failed   402   324     17/2      0/4/18      6570/8192
-8       12    failed   71    450     12/1      0/8/18      6375/8192
-8       13    failed   277   302     21/2      0/1/17      6687/8192
+8       11    failed   402   324     14/0      0/7/18      6570/8192
+8       12    failed   299   450     16/0      0/4/18      6375/8192
+8       13    failed   277   302     21/0      0/1/17      6687/8192
 8       14    failed   498   74      23/0      0/1/1       7375/4576
-8       15    failed   99    16      4/3       0/0/0       6451/8192
+8       15    failed   99    16      3/2       0/0/0       6451/8192
 8       16    passed   15    7       1/0       1/0/0       5909/8192
-8       17    failed   1     11      1/0       1/0/0       3434/8181
+8       17    passed   4     11      1/0       1/0/0       3434/8181
 8       18    passed   10    114     20/0      1/0/1       6709/8192
-8       19    failed   238   134     23/1      0/1/3       7653/8192
+8       19    failed   238   134     22/0      1/1/3       7653/8192
 8       20    passed   16    10      2/0       0/0/0       7223/8192
 2       1     failed   488   8       12/11     0/0/0       5580/8192
-2       2     failed   27    15      4/4       1/1/0       3116/8181
+2       2     failed   30    15      3/3       1/2/0       3116/8181
 2       3     passed   38    7       1/0       1/0/0       7460/8192
-2       4     passed   31    54      19/1      1/0/1       7282/8192
-2       5     failed   119   204     18/3      0/2/13      7436/8192
+2       4     passed   31    54      18/0      1/1/1       7282/8192
+2       5     failed   101   204     17/0      0/3/13      7436/8192
 2       6     failed   332   143     23/0      0/0/4       6678/8192
-2       7     passed   61    37      19/19     1/10/1      6544/7887
+2       7     failed   466   37      8/0       1/13/3      6544/7887
 2       8     passed   64    129     20/0      1/1/6       7236/8192
 2       9     passed   2     6       2/0       1/0/0       6364/8192
 2       10    failed   296   80      20/0      0/0/0       7684/8192
 2       11    failed   144   19      1/0       0/2/1       7071/4450
-2       12    failed   501   10      4/3       1/0/0       6245/4179
+2       12    failed   501   10      3/2       1/1/0       6245/4179
 2       13    passed   9     7       1/0       1/0/0       7025/8192
 2       14    passed   1     5       1/0       1/0/0       7596/8192
-2       15    failed   473   29      1/1       0/2/1       3365/7852
+2       15    failed   473   29      1/0       0/3/1       3365/7852
 2       16    passed   34    3       1/0       1/0/0       5745/8192
 2       17    failed   12    6       1/0       1/1/0       6921/3171
-2       18    failed   485   14      4/2       0/0/0       7235/8192
+2       18    failed   485   14      3/1       0/1/0       7235/8192
 2       19    failed   30    4       1/2       1/0/0       6843/8192
 2       20    failed   146   45      15/0      0/0/0       7356/8192
 ======  ====  =======  ====  ======  ========  ==========  ===========
@@ -619,21 +655,35 @@ modelled. Seed 17 at NUM_SC = 2 and seed 19 at NUM_SC = 2 fail because
 their second half measures no chain, and seed 19 also because the window
 after one release holds too few valid words.
 
-The hold rule fails t_all_fail as well, by 183 LSB at NUM_SC = 8 and 255 LSB
-at NUM_SC = 2 after the loss of valid on every subcarrier, where the
-frequency loop pulls in again (at NUM_SC = 2 the frequency word moves from
--54,186 at word 4,810 to -11,017 at word 5,020), and by 30 and 39 LSB
-after the noise. The subcarriers there share skew 0, so the deviation moves
-with the residual frequency also without a skew difference. Both tests are
-listed as known failures of ``make test``.
+The second commit of seeds 1, 4, 9 and 11 at NUM_SC = 8 holds the common
+phase with signal while it changes the skew or the enable of every enabled
+subcarrier, so nothing is left to measure that hold against and it is
+counted as not measured. Seeds 4, 9 and 11 then measure no chain in their
+second half and fail for it. Holds with signal measured on the subcarriers
+that kept their skew reach 160 to 338 LSB in seeds 6, 11 and 12 at
+NUM_SC = 8 and 286 to 442 LSB in seed 7 at NUM_SC = 2.
 
-The other tests that the change touches pass at both sizes:
+t_all_fail and t_reacquire fail the step check as well. The common phase
+holds from the loss of valid on every subcarrier until a subcarrier
+restores, which comes only after the input has returned, so every such hold
+carries signal in its last words and is measured against the channel from
+the window before the loss. At NUM_SC = 8 t_all_fail holds from aligned word
+3,500 to 4,994 with signal in the last 494 words and moves by 472 LSB, and
+holds from the noise on every subcarrier (word 6,172) to word 7,458 with
+signal in the last 379 words and moves by 503 LSB. At NUM_SC = 2 the same
+holds measure 487 and 284 LSB. t_reacquire at NUM_SC = 8 holds from word
+1,508 to 4,074 with signal in the last 566 words and measures 65 LSB. At
+150 kHz per laser the walk over 1,000 words without input is about 1,300 LSB
+rms, more than the quarter turn modulo which the deviation is taken. Both
+tests are listed as known failures of ``make test``.
+
+The other tests that hold or hand over the common phase give:
 
 =================  ======================================  ======================================
 Test               NUM_SC = 8                              NUM_SC = 2
 =================  ======================================  ======================================
 t_fresh_reference  5 chains measured, largest 13 LSB       4 chains measured, largest 24 LSB
-t_regs             1 chain measured, 2 LSB                 1 measured by the hold rule, 2 LSB
+t_regs             1 chain measured, 2 LSB                 fails, 97 LSB after a hold with signal
 t_handover         2 chains measured, largest 3 LSB        2 chains measured, largest 8 LSB
 t_restore          5 chains measured, largest 6 LSB        5 chains measured, largest 11 LSB
 t_mass_skew        1 chain measured, 2 LSB                 1 chain measured, 1 LSB
@@ -800,39 +850,58 @@ When every subcarrier that carries the common phase restores at once, as
 at NUM_SC = 1 at every load or failure and at NUM_SC = 2 when a commit loads
 both, the common phase holds and then goes on from the held value. Against
 the channel it falls behind by the walk of the lasers over the hold, 233 to
-286 LSB rms by the specification, so the window before the change cannot
-serve as the baseline. The common phase step check applies the hold rule
-instead, as described under Checks in every test, and t_regs checks the same
-rule at NUM_SC = 1 and 2 on the lane phase it sees frozen for 48 words or
-more.
+286 LSB rms by the specification. The subcarriers carry signal over such a
+hold, so the common phase step check measures it against the channel with
+the limit of pi/32, as described under Checks in every test. t_regs checks
+the hold rule at NUM_SC = 1 and 2 on the lane phase it sees frozen for 48
+words or more.
 
 Results
 ~~~~~~~
 
 The table gives seed 1 of ``make test`` at each size on this release. Every
-other test and unit testbench passes at both sizes. At NUM_SC = 2, 48 results
-pass, t_random fails as its known issue and 5 fail, four of them at once for
-their minimum of 3. At NUM_SC = 1, 35 pass and the 19 that fail all need more
-subcarriers. t_reseed_unlocked was added after these runs. It passes at
-NUM_SC = 2, where the loop locks at boundary 2,927, and fails at once at
-NUM_SC = 1 for its minimum of 2.
+other test and unit testbench passes at both sizes. At NUM_SC = 2, 46
+results pass, 4 fail as known issues on step errors alone and 6 fail, four
+of them at once for their minimum of 3. At NUM_SC = 1, 25 pass, 3 fail as
+known issues and 28 fail, 20 of them at once because they need more
+subcarriers. At NUM_SC = 1 every load or failure holds the common phase
+with signal on the one input, so the step check measures it against the
+channel, as described under `Holds of the common phase`_.
 
 ========================  ===========================================  ===========================================
 Test                      NUM_SC = 2                                   NUM_SC = 1
 ========================  ===========================================  ===========================================
 t_fo_wander               passes, 1.386 and 0.472 MHz rms against      passes, 2.372 and 3.292 MHz rms against
                           1.6 MHz                                      3.3 MHz
-t_resets                  passes, reset inside a ramp at word 1,506    passes, weight whole again 122 clocks
-                                                                       after the reset
-t_regs                    passes, two holds checked, largest move      passes, three holds checked, largest move
-                          4 LSB, the load that empties the average     23 LSB, its load counted as held
-                          counted as held
+t_resets                  passes, reset inside a ramp at word 1,506    passes, weight whole again 122 clocks after
+                                                                       the reset
+t_regs                    fails, two holds checked, largest move 4     fails, three holds checked, largest move 23
+                          LSB, the load that empties the average held  LSB, its load held 61 words with signal and
+                          61 words with signal and 97 LSB against the  139 LSB against the channel
+                          channel
 t_commit_skew             passes, no slip                              passes, 3 slips noted and not judged
-t_reference_late          passes                                       passes, the reference held across the load
-t_apb, t_coef_load,       passes, largest steps 1, 6 and 1 LSB         passes, each load counted as held
-t_coef_load_adapt
-t_resets_adapt            fails, steps of 84, 300 and 313 LSB          passes
-t_random                  fails, step of 437 LSB (known issue)         passes
+t_reference_late          passes                                       fails, the reference held across the load
+                                                                       for 686 words with signal, 511 LSB against
+                                                                       the channel
+t_apb, t_coef_load,       passes, largest steps 1, 6 and 1 LSB         fail, each load held 61 words with signal,
+t_coef_load_adapt                                                      151, 261 and 247 LSB against the channel
+t_degenerate              passes                                       fails, 245 LSB after a hold of 894 words
+                                                                       with signal
+t_resets_adapt            fails, steps of 84, 300 and 313 LSB          fails, 291 LSB after a hold of 1,326 words
+                                                                       with signal
+t_resets_degenerate       passes                                       fails, rows YX and YY changed during the
+                                                                       alignment and one restore where two were
+                                                                       expected, and 68 LSB after a hold of 2,527
+                                                                       words with signal
+t_random                  fails, steps up to 488 LSB (known issue)     fails, 77 LSB against reference 0 and no
+                                                                       chain measured in the second half (known
+                                                                       issue)
+t_all_fail, t_reacquire   fail, 487 and 199 LSB after holds with       fail, 341 and 108 LSB after holds with
+                          signal (known issues)                        signal (known issues)
+t_fo_lock_gaps            fails, 271 LSB by the hold rule (known       passes, listed as a known issue
+                          issue)
+t_valid_gaps              passes, listed as a known issue              passes, listed as a known issue
+t_reseed_unlocked         passes, the loop locks at boundary 2,927     fails at once (minimum 2)
 t_quadrant_start,         passes                                       fails at once (minimum 2)
 t_auto_switch,
 t_dd_offset
