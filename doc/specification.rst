@@ -581,8 +581,8 @@ after its own. A re-seed at boundary B is followed by the restore of its
 alignment in clock C + 33, at the earliest B + 81, and later by 16 clocks
 for every boundary that the lock flag holds back. A load or a configured
 mode of frozen cancels the alignment, and then no restore of it follows.
-mh_wavg treats a restored subcarrier as its own section describes (weight zero, offset re-initialized and refined, neither an
-anchor nor a preferred reference until that is done).
+mh_wavg treats a restored subcarrier as its own section describes (weight zero, offset re-initialized and refined, and
+not a preferred reference until that is done).
 
 After a re-seed at boundary B, ``acquiring`` is also high in clocks B + 1 to
 C + 33, up to and including the clock of the restore pulse that ends the
@@ -848,10 +848,10 @@ to B + 6 after a decision clock B + 3 that re-initializes or refines its
 offset (see `Offsets`_), because the new offset reaches the mh_wavg input
 only in clock B + 7. A decision that holds the offset of a fresh subcarrier
 (see `Health`_) does not exclude it. An
-excluded subcarrier neither anchors nor enters the average, although its
-interval statistics go on. Outside those clocks a fresh subcarrier is not
-excluded, but its offset is not yet final, so it never enters the average
-and anchors only by rules 1, 3 and 4 below.
+excluded subcarrier never enters the average and anchors only by rule 5
+below, although its interval statistics go on. Outside those clocks a fresh
+subcarrier is not excluded, but its offset is not yet final, so it never
+enters the average and anchors only by rules 1, 3, 4 and 5 below.
 
 A noisy block of a subcarrier is a usable lane of word n whose block quality
 is above VAR_THRESHOLD, seen in clock n + 22. The subcarrier is noisy from the
@@ -869,7 +869,11 @@ as from the invalid lanes of a skew change, never sets it.
 
 A subcarrier can anchor lane L of word n when its lane is ok, the block
 quality of that lane is at most VAR_THRESHOLD, it is not noisy, it is live
-and its high flag is clear. The anchor is the first of:
+and its high flag is clear. A subcarrier carries signal in lane L when its
+lane is usable, the block quality of that lane is at most VAR_THRESHOLD and
+it is not noisy, whatever its state, exclusion, settle count and high flag.
+A subcarrier could contribute to lane L when its lane is ok, it is not fresh
+and its weight in use is not zero. The anchor is the first of:
 
 #. v_r, the reference's own phase in that lane, if the reference can anchor
    the lane and its weight in use W_r is not zero,
@@ -879,12 +883,16 @@ and its high flag is clear. The anchor is the first of:
 #. v_r, if the reference can anchor the lane,
 #. v_h, where h is the lowest-numbered subcarrier other than the reference
    that can anchor the lane,
+#. when no subcarrier could contribute to the lane, v_r if the reference
+   carries signal in the lane, otherwise v_e, where e is the lowest-numbered
+   subcarrier that carries signal in the lane,
 #. Psi, the common phase of lane 3 of word n - 6.
 
 The reference number, the noisy, live, high and fresh flags and the weights
 in use are read in clock n + 22, and OUTLIER_QUALITY and VAR_THRESHOLD are the
 fields that word n uses at the input stage (the noisy flag is cleared with
-the VAR_THRESHOLD of the per-interval steps). A subcarrier anchor follows a residual frequency without the lag of Psi. A
+the VAR_THRESHOLD of the per-interval steps). Rule 5 reads the reference
+number whether or not the reference is live. A subcarrier anchor follows a residual frequency without the lag of Psi. A
 reference whose blocks turn to noise stops anchoring with its first block
 above VAR_THRESHOLD and stays out until an interval that is not high, and
 one whose interval was high anchors again only after a good interval. A
@@ -893,14 +901,25 @@ lanes that remain. A reference that has no weight yet yields to the weighted
 subcarriers until its weight is applied. Rule 4 lets a restored subcarrier
 carry the common phase as soon as its re-initialized offset is in use
 whenever neither the reference nor a weighted settled subcarrier can, as when
-the only settled subcarrier dies while the others are fresh, so the common
-phase does not hold on Psi while a healthy subcarrier has usable lanes. The
+the only settled subcarrier dies while the others are fresh.
+
+Rule 5 keeps the common phase with the signal while every subcarrier that
+carries it is restarting, acquiring or failed. A subcarrier keeps its offset
+until it is re-initialized, so the common phase goes on following the
+anchor's phase, and the subcarriers are re-initialized against it (see
+`Restore requests`_). The
+reference comes first because the common phase was last carried by it. Rule
+5 gives way wherever some subcarrier could contribute, because a subcarrier
+that has just restarted can carry a phase that its new taps have turned, and
+as an anchor it would take the weight of every subcarrier that does not
+contribute. Psi therefore anchors a lane only when no subcarrier carries
+signal in it and none could contribute, as when every input is lost. The
 phase outlier test is made against every subcarrier anchor:
 
 .. code-block:: text
 
     delta_k = ((v_k - a_L + 512) mod 1024) - 512                      10 bits
-    keep_k  = ok_k and not fresh_k and |delta_k| <= 4 OUTLIER_PHASE   anchor v_r, v_b or v_h
+    keep_k  = ok_k and not fresh_k and |delta_k| <= 4 OUTLIER_PHASE   anchor v_r, v_b, v_h or v_e
     keep_k  = ok_k and not fresh_k                                    anchor Psi
     d_k     = keep_k ? delta_k : 0
 
@@ -923,12 +942,16 @@ quadrant state:
 
 .. code-block:: text
 
-    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    anchor v_r, v_b or v_h, or some subcarrier contributes
+    Phi_L = (Phi'_3 + (((A - Phi'_3 + 512) mod 1024) - 512)) mod 4096    anchor v_r, v_b, v_h or v_e, or some subcarrier contributes
     Phi_L = Phi'_3                                                       anchor Psi and no subcarrier contributes
 
 While every weight in use is zero, as after ``rst_n``, the common phase
 therefore follows the reference whenever it can anchor, otherwise the
-lowest-numbered subcarrier that can anchor, and holds when none can.
+lowest-numbered subcarrier that can anchor, otherwise by rule 5 the
+reference or the lowest-numbered subcarrier that carries signal, and holds
+when none does. An anchor by rule 5 that follows a hold goes through the
+same unwrap, so the common phase moves to the nearest quarter turn of the
+anchor's phase, as a re-initialized offset does.
 
 The common phase of every lane before word 0 is zero. The phase sent to
 mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096`` with c_k read in
@@ -1151,24 +1174,35 @@ subcarrier keeps its skew and equalizer     phase, one of them anchors while the
                                             the common phase
 Every weighted subcarrier changes skew in   The reference keeps its offset and goes on anchoring, the
 one commit (mass skew change)               common phase follows its phase, and the others are
-                                            re-initialized against it as their decisions come
-Every weighted subcarrier is excluded or    The anchor is Psi and nothing contributes, so the common
-not live for another reason (loads on all,  phase holds until the first of them is TRACKING again and
-acquiring, nothing healthy)                 its re-initialized offset is in use. From then on the
-                                            reference, or by anchor rule 4 the lowest-numbered
-                                            subcarrier that can anchor, carries the common phase
-                                            with that offset
-The only subcarrier that carries the        The common phase holds at its value from the clock in
-common phase restores (NUM_SC = 1, or the   which the request is set until the re-initialized offset
-others disabled or failed)                  is in use (clock B + 7). The offset is taken against the
-                                            held value over the window of B, so it takes up what the
-                                            channel phase did up to that window. Measured against the
-                                            channel, the common phase after the release therefore
-                                            equals the held value over that window, and only the
-                                            walk of the channel phase since then adds to it
+                                            re-initialized against it as their decisions come. A
+                                            lane that the change leaves invalid in the reference is
+                                            anchored by rule 5 when another subcarrier carries signal
+                                            in it, and holds otherwise
+No subcarrier can anchor or could           The reference, or when it carries no signal in a lane the
+contribute, and some carry signal (loads    lowest-numbered subcarrier that does, anchors by rule 5,
+on all, acquiring, nothing healthy,         and the common phase follows its phase. Every subcarrier
+NUM_SC = 1 or the others disabled or        is re-initialized against that common phase, so the
+failed)                                     anchor's own offset moves only by its deviation on the
+                                            words in which it did not set the common phase alone,
+                                            and by nothing when it set all of them. When the first
+                                            re-initialized offset is in use (clock B + 7), rules 1 to
+                                            4 take over. The reference then keeps its phase, and
+                                            another subcarrier brings only the error of its offset,
+                                            which was taken against the same common phase
+No subcarrier carries signal (every input   The anchor is Psi and nothing contributes, so the common
+lost)                                       phase holds. When the signal returns, rule 5 anchors on
+                                            the reference, or on the lowest-numbered subcarrier that
+                                            carries signal, once its noisy flag has cleared, whether
+                                            or not it has been restored, and the common phase moves
+                                            to its phase through the quadrant unwrap
 Subcarriers come back one after another     Each is re-initialized and refined against the common
                                             phase carried by those already back
 ==========================================  ==========================================================
+
+A load whose taps turn the phase of the anchor by rule 5 turns the common
+phase with it. The other subcarriers are re-initialized against the turned
+common phase, so a subcarrier whose taps turn its phase by a different angle
+is off by the difference until its re-initialized offset is in use.
 
 Reference
 ~~~~~~~~~
@@ -1190,8 +1224,10 @@ settles it. The reference is
 live when one was found. When none is found the reference number holds and
 it is not live. The reference number and its live flag are registers, so
 every other step reads them from clock B + 5 on. After ``rst_n`` the
-reference is subcarrier 0 and not live, so the common phase holds at zero
-until the first boundary. A handover
+reference is subcarrier 0 and not live, and no subcarrier is live before the
+first decision, so until then only rule 5 anchors. The common phase follows
+subcarrier 0, or the lowest-numbered subcarrier that carries signal where
+subcarrier 0 does not. A handover
 changes nothing but the reference number, and the new reference keeps its
 current offset, so the common phase does not step.
 
@@ -1505,7 +1541,7 @@ Frequency loop                    14 clocks from the multiply of a word to the f
 Adaptation loop                   24 clocks from the input of the lane-0 center sample to the edge
                                   that loads the coefficients
 Common-phase feedback             the quadrant unwrap of word n uses lane 3 of word n - 1, and Psi,
-                                  the anchor without a reference, is lane 3 of word n - 6
+                                  the anchor without a subcarrier, is lane 3 of word n - 6
 Subcarrier health                 decided in B + 3 for the boundary clock B at the interval stage,
                                   failed flags change at the end of B + 3
 Reference handover                chosen in B + 4, read by the average from clock B + 5
@@ -1753,7 +1789,10 @@ the weakest subcarrier's.
   a healthy interval lies 6.8 standard deviations below it. The upper limit
   is two standard deviations below the interval mean of a subcarrier that
   carries noise only (15,600 - 2 x 1,260), whose intervals are then high
-  with a probability of 0.98 or more.
+  with a probability of 0.98 or more. Such a subcarrier anchors by rule 5
+  only after its noisy flag clears, which needs an interval that is not
+  high and nine clocks without a block above the threshold, and its next
+  block above the threshold stops it again.
 * MIN_VALID from 1 to 16. An interval holds 16 words, so 16 marks any gap,
   and a variance taken from a single valid word still spreads by only 12%.
 * TRACK_SHIFT from 2 to 5. The tracker moves c_k by 2^-TRACK_SHIFT of m_k
@@ -1974,10 +2013,10 @@ Fixed latency                  holds                                   holds
 Weights sum to 2^20 or are     holds                                   holds, the weight in use is 2^20 or
 all zero, disabled weights                                             zero
 zero
-Common phase step of at most   holds while the other subcarrier        does not apply, the hold rule of
-pi/32 at a drop or restore     carries the common phase. When both     `Restore requests`_ applies
-                               restore at once, the hold rule of
-                               `Restore requests`_ applies
+Common phase step of at most   holds while some subcarrier carries     holds at a restore while the
+pi/32 at a drop or restore     signal, also when both restore at       subcarrier carries signal. A drop
+                               once                                    leaves no signal, and the common
+                                                                       phase holds
 Common phase step of at most   holds                                   no handover exists
 pi/32 at a handover
 Lock within 9,000 clocks from  holds with LOCK_BAND at least           holds with LOCK_BAND at least
@@ -2018,20 +2057,19 @@ single lanes of the common phase by up to ``W_k 4 OUTLIER_PHASE`` LSB (128 LSB
 at NUM_SC 2 and the reset OUTLIER_PHASE, 32 LSB at NUM_SC 8), with a mean of
 zero.
 
-Restore without a carrier. At NUM_SC 1, and at NUM_SC 2 when both
+Restore of every subcarrier. At NUM_SC 1, and at NUM_SC 2 when both
 subcarriers restore at once (a commit that loads both, for example), no
-subcarrier can carry the common phase, and it holds from the clock in which
-the request is set until the re-initialized offset is in use. During the
-hold the common phase does not change. Against the channel it falls behind
-by the phase walk of the channel from the request to the middle of the
-window that re-initializes the offset. With intervals of 16 words that is
-31 to 46 words after the request plus ceil(d / 4) words of skew, or 122 to
-184 symbols at zero skew, which the lasers of the channel turn by 0.36 to
-0.44 rad rms (233 to 286 LSB). The pi/32 limit therefore cannot hold against
-the channel. What holds is the rule of `Restore requests`_: after the
-release, the common phase against the channel equals the held value against
-the channel over that window, within the error of the re-initialized offset
-(16 LSB rms, 23 LSB in the fixed-point model at 12.78 dB).
+subcarrier can anchor by rules 1 to 4 from the clock in which the request is
+set until the first re-initialized offset is in use. The reference anchors
+by rule 5 through its restart while it carries signal. At NUM_SC 1 the
+common phase is its phase before, during and after the restore, so it does
+not step. At NUM_SC 2 the common phase leaves the average for the
+reference's phase, which moves it by the other subcarrier's weight times the
+error of its offset, as in a drop with a carrier (8 to 12 LSB rms), and the
+other subcarrier is re-initialized against the reference. Only where no
+subcarrier carries signal, as when every input is lost, does the common phase
+hold, and it then falls behind the channel by the phase walk of the
+channel until an anchor returns.
 
 Handover. A handover changes only the reference number, and the new
 reference keeps its offset, so at NUM_SC 2 the common phase moves only by the
