@@ -95,6 +95,8 @@ module mh_wavg
   // per-subcarrier logic
   logic [7:0] outlier_phase;
   logic [NUM_SC-1:0][NUM_LANES-1:0] can_anchor;
+  logic [NUM_SC-1:0][NUM_LANES-1:0] carries_signal;
+  logic [NUM_SC-1:0][NUM_LANES-1:0] could_contribute;
   logic [NUM_SC-1:0] restore_request;
   logic [NUM_SC-1:0] quiet_restart;
   logic [NUM_SC-1:0][RESTORE_WAIT_W-1:0] request_wait;
@@ -135,6 +137,8 @@ module mh_wavg
         .anchor_quality_new  (committed.var_threshold),
         .anchor_quality_held (held.var_threshold),
         .can_anchor          (can_anchor[sc]),
+        .carries_signal      (carries_signal[sc]),
+        .could_contribute    (could_contribute[sc]),
         .anchor              (anchor),
         .anchor_is_subcarrier(anchor_is_subcarrier),
         .outlier_phase       (outlier_phase),
@@ -179,56 +183,91 @@ module mh_wavg
   end
 
   // anchor of each lane: the weighted reference, else the lowest weighted settled subcarrier, else the
-  // reference, else the lowest subcarrier that can anchor, else psi
+  // reference, else the lowest subcarrier that can anchor, else the reference or the lowest subcarrier
+  // that carries signal when none could contribute, else psi
+  typedef struct packed {
+    logic   found;
+    phase_t phase;
+  } pick_t;
+
+  // lowest-numbered flagged slot, as a tree of pairs to keep the anchor choice shallow
+  function automatic pick_t lowest_pick(logic [NUM_SC_MAX-1:0] flags, phase_t [NUM_SC_MAX-1:0] phases);
+    pick_t [NUM_SC_MAX-1:0] level;
+    for (int slot = 0; slot < NUM_SC_MAX; slot++) level[slot] = '{found: flags[slot], phase: phases[slot]};
+    for (int width = NUM_SC_MAX / 2; width >= 1; width /= 2) begin
+      for (int slot = 0; slot < width; slot++) begin
+        level[slot] = level[2*slot].found ? level[2*slot] : level[2*slot+1];
+        level[slot].found = level[2*slot].found || level[2*slot+1].found;
+      end
+    end
+    return level[0];
+  endfunction
+
   logic [NUM_SC_MAX-1:0][NUM_LANES-1:0] anchor_capable;
+  logic [NUM_SC_MAX-1:0][NUM_LANES-1:0] signal_capable;
   lane_phase_t [NUM_SC_MAX-1:0] anchor_phase;
   logic [NUM_SC_MAX-1:0] weighted;
   logic [NUM_SC_MAX-1:0] weighted_settled;
+  logic [NUM_LANES-1:0] contribution_open;
 
   always_comb begin
     anchor_capable = '0;
+    signal_capable = '0;
     anchor_phase = '0;
     weighted = '0;
     weighted_settled = '0;
+    contribution_open = '0;
     for (int sc = 0; sc < NUM_SC; sc++) begin
       anchor_capable[sc] = can_anchor[sc];
+      signal_capable[sc] = carries_signal[sc];
       anchor_phase[sc] = in_if.phase[sc];
       weighted[sc] = weight_in_use[sc] != '0;
       weighted_settled[sc] = weighted[sc] && !fresh[sc] && reference != REF_W'(sc);
+      contribution_open |= could_contribute[sc];
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      logic   found;
-      logic   found_any;
-      phase_t backup;
-      phase_t fallback;
+      logic [NUM_SC_MAX-1:0] backup_flags;
+      logic [NUM_SC_MAX-1:0] fallback_flags;
+      logic [NUM_SC_MAX-1:0] signal_flags;
+      phase_t [NUM_SC_MAX-1:0] lane_phases;
+      pick_t backup;
+      pick_t fallback;
+      pick_t signal;
+      logic reference_capable;
+      logic reference_signal;
+      logic last_resort;
 
-      found = 1'b0;
-      found_any = 1'b0;
-      backup = psi;
-      fallback = psi;
-      for (int sc = NUM_SC - 1; sc >= 0; sc--) begin
-        if (anchor_capable[sc][lane] && weighted_settled[sc]) begin
-          found  = 1'b1;
-          backup = anchor_phase[sc][lane];
-        end
-        if (anchor_capable[sc][lane] && reference != REF_W'(sc)) begin
-          found_any = 1'b1;
-          fallback  = anchor_phase[sc][lane];
-        end
+      for (int sc = 0; sc < NUM_SC_MAX; sc++) begin
+        backup_flags[sc] = anchor_capable[sc][lane] && weighted_settled[sc];
+        fallback_flags[sc] = anchor_capable[sc][lane] && reference != REF_W'(sc);
+        signal_flags[sc] = signal_capable[sc][lane];
+        lane_phases[sc] = anchor_phase[sc][lane];
       end
+      backup = lowest_pick(backup_flags, lane_phases);
+      fallback = lowest_pick(fallback_flags, lane_phases);
+      signal = lowest_pick(signal_flags, lane_phases);
+      reference_capable = anchor_capable[reference][lane];
+      reference_signal = signal_capable[reference][lane];
+      last_resort = !contribution_open[lane];
+
       // a reference without weight yields to a weighted subcarrier, because its offset may be new
-      if (anchor_capable[reference][lane] && (weighted[reference] || !found)) begin
-        anchor_is_subcarrier[lane] = 1'b1;
-        anchor[lane] = anchor_phase[reference][lane];
-      end else if (found) begin
-        anchor_is_subcarrier[lane] = 1'b1;
-        anchor[lane] = backup;
+      anchor_is_subcarrier[lane] = 1'b1;
+      if (reference_capable && (weighted[reference] || !backup.found)) begin
+        anchor[lane] = lane_phases[reference];
+      end else if (backup.found) begin
+        anchor[lane] = backup.phase;
+      end else if (fallback.found) begin
+        anchor[lane] = fallback.phase;
+      end else if (last_resort && reference_signal) begin
+        anchor[lane] = lane_phases[reference];
+      end else if (last_resort && signal.found) begin
+        anchor[lane] = signal.phase;
       end else begin
-        anchor_is_subcarrier[lane] = found_any;
-        anchor[lane] = fallback;
+        anchor_is_subcarrier[lane] = 1'b0;
+        anchor[lane] = psi;
       end
     end
   end

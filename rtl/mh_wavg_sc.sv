@@ -19,6 +19,8 @@ module mh_wavg_sc
     input  logic        [         15:0]             anchor_quality_new,
     input  logic        [         15:0]             anchor_quality_held,
     output logic        [NUM_LANES-1:0]             can_anchor,
+    output logic        [NUM_LANES-1:0]             carries_signal,
+    output logic        [NUM_LANES-1:0]             could_contribute,
     input  lane_phase_t                             anchor,
     input  logic        [NUM_LANES-1:0]             anchor_is_subcarrier,
     input  logic        [          7:0]             outlier_phase,
@@ -484,6 +486,18 @@ module mh_wavg_sc
       quiet[lane] = threshold_new ? in_quality[lane] <= QUAL_W'(anchor_quality_new) :
           in_quality[lane] <= QUAL_W'(anchor_quality_held);
       can_anchor[lane] = lane_ok_now[lane] && quiet[lane] && !noisy && live && !high_run;
+    end
+  end
+
+  // last-resort anchor, whatever the state, and lanes that could enter the average
+  logic open_to_average;
+
+  assign open_to_average = !fresh && weight != '0;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      carries_signal[lane] = in_valid[lane] && enable && quiet[lane] && !noisy;
+      could_contribute[lane] = lane_ok_now[lane] && open_to_average;
     end
   end
 

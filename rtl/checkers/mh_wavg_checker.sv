@@ -18,6 +18,8 @@ module mh_wavg_checker
     input logic [   NUM_SC-1:0]                   settled,
     input logic [   NUM_SC-1:0]                   healthy,
     input logic [   NUM_SC-1:0][   NUM_LANES-1:0] can_anchor,
+    input logic [   NUM_SC-1:0][   NUM_LANES-1:0] carries_signal,
+    input logic [   NUM_SC-1:0][   NUM_LANES-1:0] could_contribute,
     input logic [NUM_LANES-1:0]                   anchor_is_subcarrier,
     input logic                                   choose,
     input logic [    REF_W-1:0]                   reference,
@@ -138,17 +140,29 @@ module mh_wavg_checker
   a_reference_healthy :
   assert property (choose && healthy != '0 |=> healthy_any[reference]);
 
-  // the common phase never falls back on psi while some subcarrier can anchor the lane
+  // psi anchors a lane only when no subcarrier can anchor it and, unless some subcarrier could
+  // contribute, none carries signal in it
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     logic lane_capable;
+    logic lane_signal;
+    logic lane_open;
 
     always_comb begin
       lane_capable = 1'b0;
-      for (int sc = 0; sc < NUM_SC; sc++) lane_capable |= can_anchor[sc][lane];
+      lane_signal = 1'b0;
+      lane_open = 1'b0;
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        lane_capable |= can_anchor[sc][lane];
+        lane_signal |= carries_signal[sc][lane];
+        lane_open |= could_contribute[sc][lane];
+      end
     end
 
     a_anchor_not_psi :
-    assert property (lane_capable |-> anchor_is_subcarrier[lane]);
+    assert property (lane_capable || (lane_signal && !lane_open) |-> anchor_is_subcarrier[lane]);
+
+    a_anchor_has_signal :
+    assert property (anchor_is_subcarrier[lane] |-> lane_signal);
   end
 
   // a subcarrier that is not live never stops a mass skew change, whatever its weight
@@ -187,6 +201,8 @@ bind mh_wavg mh_wavg_checker #(
     .settled             (settled),
     .healthy             (healthy),
     .can_anchor          (can_anchor),
+    .carries_signal      (carries_signal),
+    .could_contribute    (could_contribute),
     .anchor_is_subcarrier(anchor_is_subcarrier),
     .choose              (since_boundary[4]),
     .reference           (reference),

@@ -18,6 +18,7 @@ module mh_wavg_sc_checker
     input logic                                  excluded,
     input logic                                  noisy,
     input logic [     NUM_LANES-1:0]             can_anchor,
+    input logic [     NUM_LANES-1:0]             carries_signal,
     input logic [               1:0]             settle,
     input logic [     NUM_LANES-1:0]             contributes,
     input logic [               1:0]             settle_before,
@@ -66,6 +67,13 @@ module mh_wavg_sc_checker
   a_noisy_no_anchor :
   assert property (noisy |-> can_anchor == '0);
 
+  // the last-resort anchor takes a noise-free lane in any state, so it covers every ordinary anchor
+  a_noisy_no_signal :
+  assert property (noisy |-> carries_signal == '0);
+
+  a_anchor_carries_signal :
+  assert property ((can_anchor & ~carries_signal) == '0);
+
   // a fresh offset is never weighted nor averaged, nor moved by the mixed interval after it
   a_fresh_no_contribution :
   assert property (settle != '0 |=> contributes == '0);
@@ -106,7 +114,7 @@ module mh_wavg_sc_checker
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     a_block_no_anchor :
     assert property (in_quality[lane] > QUAL_W'(threshold_new ? anchor_quality_new : anchor_quality_held) |->
-        !can_anchor[lane]);
+        !can_anchor[lane] && !carries_signal[lane]);
   end
 
 endmodule
@@ -128,6 +136,7 @@ bind mh_wavg_sc mh_wavg_sc_checker u_mh_wavg_sc_checker (
     .excluded           (excluded),
     .noisy              (noisy),
     .can_anchor         (can_anchor),
+    .carries_signal     (carries_signal),
     .settle             (settle),
     .contributes        (contributes),
     .settle_before      (settle_before),
