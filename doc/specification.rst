@@ -924,7 +924,8 @@ phase outlier test is made against every subcarrier anchor:
     d_k     = keep_k ? delta_k : 0
 
 The weights in use W_k (21 bits, 1.0 = 2^20) and fresh_k, the fresh flag of
-subcarrier k, are read again in clock n + 23 for the products. A fresh
+subcarrier k, are read again in clock n + 23 for the products. keep_k takes
+fresh_k as read in clock n + 23. A fresh
 subcarrier can still hold weight in use from a vector computed before its
 restore, which would otherwise enter the average with an offset that is not
 final.
@@ -1056,7 +1057,8 @@ clock B + 3. The first rule that applies is taken:
 
 A decision that does not judge the subcarrier, after a quiet restart (see
 `Restore requests`_), applies rules 1 and 2 only. Otherwise its state, both
-counts and its high flag hold, whatever the interval was.
+counts and its high flag hold, whatever the interval was. Its settle count,
+refinement and offset tracker step as at a judged decision.
 
 After ``rst_n`` every subcarrier is RESTORING with both counts zero.
 
@@ -1113,8 +1115,8 @@ zero, and a request in clock t raises it at the end of t to L when the
 counted-down value is below L, so a new request never shortens the wait.
 A decision clock clears a pending request when the request's wait is zero in
 that clock and leaves it pending otherwise. A request in a decision clock
-survives that clock's clear, so the request is pending and its wait is L at
-the end of the clock, whatever the earlier request's wait was. This is the
+survives that clock's clear, so the request is pending and its wait is at
+least L at the end of the clock. This is the
 case at an automatic change to DD-LMS when a decision falls on the restore
 pulse that ends the alignment, so the offset is re-initialized from words
 after the rotation. Requests and waits reset to zero.
