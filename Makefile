@@ -63,7 +63,7 @@ mutants:
 
 # the longest proofs start first
 FORMAL_PROPERTIES := align:skew wavg_weights:sum wavg_weights:zero latency:lanes latency:start \
-                     latency:allowed csr:idle csr:wait csr:marker wavg:interval slice_pilot:residual \
+                     latency:allowed csr:idle csr:wait csr:marker wavg:interval wavg:anchor slice_pilot:residual \
                      slice_pilot:slip slice_pilot:hold slice_pilot:sequence
 
 formal:

@@ -15,4 +15,5 @@ rtl/checkers/mh_wavg_weights_formal.sv
 rtl/checkers/mh_csr_formal.sv
 rtl/checkers/mh_slice_pilot_formal.sv
 rtl/checkers/mh_wavg_interval_formal.sv
+rtl/checkers/mh_wavg_anchor_formal.sv
 rtl/checkers/mh_cpr_latency_formal.sv
