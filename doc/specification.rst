@@ -848,10 +848,11 @@ to B + 6 after a decision clock B + 3 that re-initializes or refines its
 offset (see `Offsets`_), because the new offset reaches the mh_wavg input
 only in clock B + 7. A decision that holds the offset of a fresh subcarrier
 (see `Health`_) does not exclude it. An
-excluded subcarrier never enters the average and anchors only by rule 5
-below, although its interval statistics go on. Outside those clocks a fresh
-subcarrier is not excluded, but its offset is not yet final, so it never
-enters the average and anchors only by rules 1, 3, 4 and 5 below.
+excluded subcarrier never enters the average and anchors only by rules 3
+and 5 below, which ask only that it carries signal. Its interval statistics
+go on. Outside those clocks a fresh subcarrier is not excluded, but its
+offset is not yet final, so it never enters the average and anchors only by
+rules 1, 3, 4 and 5 below.
 
 A noisy block of a subcarrier is a usable lane of word n whose block quality
 is above VAR_THRESHOLD, seen in clock n + 22. The subcarrier is noisy from the
@@ -872,27 +873,28 @@ quality of that lane is at most VAR_THRESHOLD, it is not noisy, it is live
 and its high flag is clear. A subcarrier carries signal in lane L when its
 lane is usable, the block quality of that lane is at most VAR_THRESHOLD and
 it is not noisy, whatever its state, exclusion, settle count and high flag.
-A subcarrier could contribute to lane L when its lane is ok, it is not fresh
-and its weight in use is not zero. The anchor is the first of:
+A subcarrier could contribute to lane L when it carries signal in the lane,
+its lane is ok, it is not fresh and its weight in use is not zero. The anchor
+is the first of:
 
 #. v_r, the reference's own phase in that lane, if the reference can anchor
    the lane and its weight in use W_r is not zero,
 #. v_b, where b is the lowest-numbered subcarrier other than the reference
    that can anchor the lane, is not fresh and whose weight in use W_b is not
    zero,
-#. v_r, if the reference can anchor the lane,
+#. v_r, if the reference can anchor the lane, or carries signal in it while
+   no subcarrier could contribute to the lane,
 #. v_h, where h is the lowest-numbered subcarrier other than the reference
    that can anchor the lane,
-#. when no subcarrier could contribute to the lane, v_r if the reference
-   carries signal in the lane, otherwise v_e, where e is the lowest-numbered
-   subcarrier that carries signal in the lane,
+#. v_e, where e is the lowest-numbered subcarrier that carries signal in the
+   lane, while no subcarrier could contribute to the lane,
 #. Psi, the common phase of lane 3 of word n - 6.
 
 The reference number, the noisy, live, high and fresh flags and the weights
 in use are read in clock n + 22, and OUTLIER_QUALITY and VAR_THRESHOLD are the
 fields that word n uses at the input stage (the noisy flag is cleared with
-the VAR_THRESHOLD of the per-interval steps). Rule 5 reads the reference
-number whether or not the reference is live. A subcarrier anchor follows a residual frequency without the lag of Psi. A
+the VAR_THRESHOLD of the per-interval steps). The reference number is read
+whether or not the reference is live. A subcarrier anchor follows a residual frequency without the lag of Psi. A
 reference whose blocks turn to noise stops anchoring with its first block
 above VAR_THRESHOLD and stays out until an interval that is not high, and
 one whose interval was high anchors again only after a good interval. A
@@ -903,18 +905,21 @@ carry the common phase as soon as its re-initialized offset is in use
 whenever neither the reference nor a weighted settled subcarrier can, as when
 the only settled subcarrier dies while the others are fresh.
 
-Rule 5 keeps the common phase with the signal while every subcarrier that
-carries it is restarting, acquiring or failed. A subcarrier keeps its offset
-until it is re-initialized, so the common phase goes on following the
+Rules 3 and 5 keep the common phase with the signal while every subcarrier
+that carries it is restarting, acquiring or failed. A subcarrier keeps its
+offset until it is re-initialized, so the common phase goes on following the
 anchor's phase, and the subcarriers are re-initialized against it (see
-`Restore requests`_). The
-reference comes first because the common phase was last carried by it. Rule
-5 gives way wherever some subcarrier could contribute, because a subcarrier
-that has just restarted can carry a phase that its new taps have turned, and
-as an anchor it would take the weight of every subcarrier that does not
-contribute. Psi therefore anchors a lane only when no subcarrier carries
-signal in it and none could contribute, as when every input is lost. The
-phase outlier test is made against every subcarrier anchor:
+`Restore requests`_). The reference comes first, ahead of a fresh
+subcarrier by rule 4, because the common phase was last carried by it and a
+fresh offset still has the error of its re-initialization. Both rules give
+way wherever a subcarrier that carries signal could contribute, because a
+subcarrier that has just restarted can carry a phase that its new taps have
+turned, and as an anchor it would take the weight of every subcarrier that
+does not contribute. Psi therefore anchors a lane only when no subcarrier
+carries signal in it, as when every input is lost, or when those that do and
+could contribute are failed or have their high flag set, and these then
+enter the average against Psi. The phase outlier test is made against every
+subcarrier anchor:
 
 .. code-block:: text
 
@@ -947,11 +952,10 @@ quadrant state:
     Phi_L = Phi'_3                                                       anchor Psi and no subcarrier contributes
 
 While every weight in use is zero, as after ``rst_n``, the common phase
-therefore follows the reference whenever it can anchor, otherwise the
-lowest-numbered subcarrier that can anchor, otherwise by rule 5 the
-reference or the lowest-numbered subcarrier that carries signal, and holds
-when none does. An anchor by rule 5 that follows a hold goes through the
-same unwrap, so the common phase moves to the nearest quarter turn of the
+therefore follows the reference whenever it carries signal, otherwise the
+lowest-numbered subcarrier that can anchor, otherwise the lowest-numbered
+subcarrier that carries signal, and holds when none does. An anchor by rule
+3 or 5 that follows a hold goes through the same unwrap, so the common phase moves to the nearest quarter turn of the
 anchor's phase, as a re-initialized offset does.
 
 The common phase of every lane before word 0 is zero. The phase sent to
@@ -1179,32 +1183,41 @@ one commit (mass skew change)               common phase follows its phase, and 
                                             re-initialized against it as their decisions come. A
                                             lane that the change leaves invalid in the reference is
                                             anchored by rule 5 when another subcarrier carries signal
-                                            in it, and holds otherwise
-No subcarrier can anchor or could           The reference, or when it carries no signal in a lane the
-contribute, and some carry signal (loads    lowest-numbered subcarrier that does, anchors by rule 5,
-on all, acquiring, nothing healthy,         and the common phase follows its phase. Every subcarrier
-NUM_SC = 1 or the others disabled or        is re-initialized against that common phase, so the
-failed)                                     anchor's own offset moves only by its deviation on the
-                                            words in which it did not set the common phase alone,
-                                            and by nothing when it set all of them. When the first
-                                            re-initialized offset is in use (clock B + 7), rules 1 to
-                                            4 take over. The reference then keeps its phase, and
-                                            another subcarrier brings only the error of its offset,
-                                            which was taken against the same common phase
+                                            in it and none that carries signal could contribute
+No subcarrier can anchor or could           The reference anchors by rule 3, or where it carries no
+contribute, and some carry signal (loads    signal the lowest-numbered subcarrier that does by rule
+on all, acquiring, nothing healthy,         5, and the common phase follows its phase. Every
+NUM_SC = 1 or the others disabled or        subcarrier is re-initialized against that common phase,
+failed)                                     so the anchor's own offset moves only by its deviation on
+                                            the words in which it did not set the common phase
+                                            alone, and by nothing when it set all of them. A live
+                                            reference stays the reference through its own restore
+                                            (see `Reference`_), so a subcarrier whose shorter wait
+                                            re-initializes it first does not take over while the
+                                            reference carries signal, and the common phase does not
+                                            step when the reference's own offset comes into use
 No subcarrier carries signal (every input   The anchor is Psi and nothing contributes, so the common
-lost)                                       phase holds. When the signal returns, rule 5 anchors on
-                                            the reference, or on the lowest-numbered subcarrier that
-                                            carries signal, once its noisy flag has cleared, whether
+lost)                                       phase holds. When the signal returns, rule 3 anchors on
+                                            the reference, or rule 5 on the lowest-numbered
+                                            subcarrier that carries signal, once its noisy flag has
+                                            cleared, whether
                                             or not it has been restored, and the common phase moves
                                             to its phase through the quadrant unwrap
 Subcarriers come back one after another     Each is re-initialized and refined against the common
                                             phase carried by those already back
 ==========================================  ==========================================================
 
-A load whose taps turn the phase of the anchor by rule 5 turns the common
-phase with it. The other subcarriers are re-initialized against the turned
-common phase, so a subcarrier whose taps turn its phase by a different angle
-is off by the difference until its re-initialized offset is in use.
+A load whose taps turn the phase of the subcarrier that anchors by rule 3 or
+5 turns the common phase with it. Against the channel the common phase then
+steps by that turn, taken to the nearest quarter turn, and the anchor is
+re-initialized against itself, so the step stays. Every other subcarrier is
+off by the difference of the turns until its own re-initialized offset is in
+use at mh_slice, which at zero skew leaves words M to D - 10 off, where D is
+the first decision clock at or after M + 34 (25 to 40 words). The same holds
+for the phase that CMA gives the anchor after a load in automatic mode and
+for the derotation at the end of its row alignment. The pi/32 limit is
+therefore met at a load of every subcarrier only when the taps loaded into
+the anchor keep its phase.
 
 Reference
 ~~~~~~~~~
@@ -1214,6 +1227,7 @@ is the first that exists of:
 
 #. PREF_REF if it is settled,
 #. the lowest-numbered settled subcarrier,
+#. the reference, if it is live and its live flag as the reference is set,
 #. PREF_REF if it is healthy,
 #. the lowest-numbered healthy subcarrier,
 #. PREF_REF if it is live,
@@ -1221,15 +1235,15 @@ is the first that exists of:
 
 PREF_REF at or above NUM_SC is never chosen. A fresh subcarrier is therefore
 chosen only when no subcarrier is settled, a RESTORING one only when none is
-healthy, and a handover to a restored PREF_REF waits for the boundary that
+healthy or it is the live reference already, and a handover to a restored PREF_REF waits for the boundary that
 settles it. The reference is
 live when one was found. When none is found the reference number holds and
 it is not live. The reference number and its live flag are registers, so
 every other step reads them from clock B + 5 on. After ``rst_n`` the
 reference is subcarrier 0 and not live, and no subcarrier is live before the
-first decision, so until then only rule 5 anchors. The common phase follows
-subcarrier 0, or the lowest-numbered subcarrier that carries signal where
-subcarrier 0 does not. A handover
+first decision, so until then the common phase follows subcarrier 0 by rule
+3 wherever it carries signal, and otherwise the lowest-numbered subcarrier
+that does by rule 5. A handover
 changes nothing but the reference number, and the new reference keeps its
 current offset, so the common phase does not step.
 
@@ -1791,8 +1805,8 @@ the weakest subcarrier's.
   a healthy interval lies 6.8 standard deviations below it. The upper limit
   is two standard deviations below the interval mean of a subcarrier that
   carries noise only (15,600 - 2 x 1,260), whose intervals are then high
-  with a probability of 0.98 or more. Such a subcarrier anchors by rule 5
-  only after its noisy flag clears, which needs an interval that is not
+  with a probability of 0.98 or more. Such a subcarrier anchors by rule 3
+  or 5 only after its noisy flag clears, which needs an interval that is not
   high and nine clocks without a block above the threshold, and its next
   block above the threshold stops it again.
 * MIN_VALID from 1 to 16. An interval holds 16 words, so 16 marks any gap,
@@ -2063,7 +2077,7 @@ Restore of every subcarrier. At NUM_SC 1, and at NUM_SC 2 when both
 subcarriers restore at once (a commit that loads both, for example), no
 subcarrier can anchor by rules 1 to 4 from the clock in which the request is
 set until the first re-initialized offset is in use. The reference anchors
-by rule 5 through its restart while it carries signal. At NUM_SC 1 the
+by rule 3 through its restart while it carries signal. At NUM_SC 1 the
 common phase is its phase before, during and after the restore, so it does
 not step. At NUM_SC 2 the common phase leaves the average for the
 reference's phase, which moves it by the other subcarrier's weight times the
