@@ -183,8 +183,8 @@ module mh_wavg
   end
 
   // anchor of each lane: the weighted reference, else the lowest weighted settled subcarrier, else the
-  // reference, else the lowest subcarrier that can anchor, else the reference or the lowest subcarrier
-  // that carries signal when none could contribute, else psi
+  // reference, else the lowest subcarrier that can anchor, else the lowest subcarrier that carries
+  // signal, else psi. The reference and the last rule need only signal while none could contribute.
   typedef struct packed {
     logic   found;
     phase_t phase;
@@ -259,10 +259,10 @@ module mh_wavg
         anchor[lane] = lane_phases[reference];
       end else if (backup.found) begin
         anchor[lane] = backup.phase;
-      end else if (fallback.found) begin
-        anchor[lane] = fallback.phase;
       end else if (last_resort && reference_signal) begin
         anchor[lane] = lane_phases[reference];
+      end else if (fallback.found) begin
+        anchor[lane] = fallback.phase;
       end else if (last_resort && signal.found) begin
         anchor[lane] = signal.phase;
       end else begin
@@ -457,7 +457,8 @@ module mh_wavg
     end
   end
 
-  // reference choice in the clock after the decision
+  // Reference choice in the clock after the decision. A live reference is kept through its own
+  // restore, because a subcarrier re-initialized before it carries the error of its fresh offset.
   function automatic logic [REF_W:0] lowest(logic [NUM_SC-1:0] candidates);
     for (int sc = 0; sc < NUM_SC; sc++) begin
       if (candidates[sc]) return {1'b1, REF_W'(sc)};
@@ -489,6 +490,8 @@ module mh_wavg
         reference <= REF_W'(held.pref_ref);
       end else if (lowest_settled[REF_W]) begin
         reference <= lowest_settled[REF_W-1:0];
+      end else if (reference_live && live_any[reference]) begin
+        reference <= reference;
       end else if (healthy_any[held.pref_ref]) begin
         reference <= REF_W'(held.pref_ref);
       end else if (lowest_healthy[REF_W]) begin

@@ -489,7 +489,7 @@ module mh_wavg_sc
     end
   end
 
-  // last-resort anchor, whatever the state, and lanes that could enter the average
+  // anchor by signal alone, whatever the state, and signal that could enter the average
   logic open_to_average;
 
   assign open_to_average = !fresh && weight != '0;
@@ -497,7 +497,7 @@ module mh_wavg_sc
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       carries_signal[lane] = in_valid[lane] && enable && quiet[lane] && !noisy;
-      could_contribute[lane] = lane_ok_now[lane] && open_to_average;
+      could_contribute[lane] = lane_ok_now[lane] && quiet[lane] && !noisy && open_to_average;
     end
   end
 

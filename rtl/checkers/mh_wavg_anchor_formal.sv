@@ -49,19 +49,13 @@ module mh_wavg_anchor_formal
         end
       end
       for (int sc = 0; sc < NUM_SC; sc++) begin
-        if (!chosen && REF_W'(sc) == reference && can_anchor[sc][lane]) begin
+        if (!chosen && REF_W'(sc) == reference && (can_anchor[sc][lane] || !open && carries_signal[sc][lane])) begin
           chosen = 1'b1;
           expected[lane] = phase[sc][lane];
         end
       end
       for (int sc = 0; sc < NUM_SC; sc++) begin
         if (!chosen && REF_W'(sc) != reference && can_anchor[sc][lane]) begin
-          chosen = 1'b1;
-          expected[lane] = phase[sc][lane];
-        end
-      end
-      for (int sc = 0; sc < NUM_SC; sc++) begin
-        if (!chosen && !open && REF_W'(sc) == reference && carries_signal[sc][lane]) begin
           chosen = 1'b1;
           expected[lane] = phase[sc][lane];
         end

@@ -132,13 +132,22 @@ module mh_wavg_checker
   a_reference_settled :
   assert property (choose && settled != '0 |=> settled_any[reference]);
 
-  // a restoring subcarrier becomes the reference only when none is healthy
   logic [NUM_SC_MAX-1:0] healthy_any;
 
   assign healthy_any = NUM_SC_MAX'(healthy);
 
+  // a restoring subcarrier becomes the reference only when none is healthy, or stays it while live
+  logic [NUM_SC_MAX-1:0] live_any;
+  logic kept;
+
+  assign live_any = NUM_SC_MAX'(live);
+  assign kept = reference_live && live_any[reference];
+
   a_reference_healthy :
-  assert property (choose && healthy != '0 |=> healthy_any[reference]);
+  assert property (choose && healthy != '0 && !kept |=> healthy_any[reference]);
+
+  a_reference_kept :
+  assert property (choose && settled == '0 && kept |=> $stable(reference) && reference_live);
 
   // psi anchors a lane only when no subcarrier can anchor it and, unless some subcarrier could
   // contribute, none carries signal in it

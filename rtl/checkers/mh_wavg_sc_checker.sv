@@ -19,6 +19,7 @@ module mh_wavg_sc_checker
     input logic                                  noisy,
     input logic [     NUM_LANES-1:0]             can_anchor,
     input logic [     NUM_LANES-1:0]             carries_signal,
+    input logic [     NUM_LANES-1:0]             could_contribute,
     input logic [               1:0]             settle,
     input logic [     NUM_LANES-1:0]             contributes,
     input logic [               1:0]             settle_before,
@@ -73,6 +74,9 @@ module mh_wavg_sc_checker
 
   a_anchor_carries_signal :
   assert property ((can_anchor & ~carries_signal) == '0);
+
+  a_contribution_carries_signal :
+  assert property ((could_contribute & ~carries_signal) == '0);
 
   // a fresh offset is never weighted nor averaged, nor moved by the mixed interval after it
   a_fresh_no_contribution :
@@ -137,6 +141,7 @@ bind mh_wavg_sc mh_wavg_sc_checker u_mh_wavg_sc_checker (
     .noisy              (noisy),
     .can_anchor         (can_anchor),
     .carries_signal     (carries_signal),
+    .could_contribute   (could_contribute),
     .settle             (settle),
     .contributes        (contributes),
     .settle_before      (settle_before),
