@@ -1203,6 +1203,10 @@ lost)                                       phase holds. When the signal returns
                                             cleared, whether
                                             or not it has been restored, and the common phase moves
                                             to its phase through the quadrant unwrap
+A load of every subcarrier whose taps turn  The common phase follows the anchor's turn, so against the
+the phase of the anchor                     channel it steps by that turn and the step stays. Every
+                                            other subcarrier is off by the difference of the turns
+                                            until its own re-initialized offset is in use
 Subcarriers come back one after another     Each is re-initialized and refined against the common
                                             phase carried by those already back
 ==========================================  ==========================================================
@@ -2031,8 +2035,9 @@ all zero, disabled weights                                             zero
 zero
 Common phase step of at most   holds while some subcarrier carries     holds at a restore while the
 pi/32 at a drop or restore     signal, also when both restore at       subcarrier carries signal. A drop
-                               once                                    leaves no signal, and the common
-                                                                       phase holds
+                               once, unless the taps loaded into the   leaves no signal, and the common
+                               reference turn its phase                phase holds. A load whose taps turn
+                                                                       the phase steps it by that turn
 Common phase step of at most   holds                                   no handover exists
 pi/32 at a handover
 Lock within 9,000 clocks from  holds with LOCK_BAND at least           holds with LOCK_BAND at least
@@ -2082,7 +2087,9 @@ common phase is its phase before, during and after the restore, so it does
 not step. At NUM_SC 2 the common phase leaves the average for the
 reference's phase, which moves it by the other subcarrier's weight times the
 error of its offset, as in a drop with a carrier (8 to 12 LSB rms), and the
-other subcarrier is re-initialized against the reference. Only where no
+other subcarrier is re-initialized against the reference. When the taps
+loaded into the reference turn its phase, the common phase steps by that
+turn at both sizes, as at NUM_SC 8. Only where no
 subcarrier carries signal, as when every input is lost, does the common phase
 hold, and it then falls behind the channel by the phase walk of the
 channel until an anchor returns.
