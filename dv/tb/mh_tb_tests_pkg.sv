@@ -1987,6 +1987,94 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  // Four loads of every subcarrier, 1,024 words apart, with the identity taps that are already in
+  // use, so nothing in the signal changes. The common phase against the channel must not step
+  // across a load and no decision may be lost.
+  class t_load_all extends mh_test;
+    localparam int FIRST_REQUEST = 4000;
+    localparam int LOADS = 4;
+    localparam int LOAD_SPACING = 1024;
+    localparam int BEFORE_FIRST = 100;
+    localparam int BEFORE_LAST = 10;
+    localparam int AFTER_FIRST = 150;
+    localparam int AFTER_LAST = 240;
+
+    longint errors_opened[LOADS];
+    longint errors_closed[LOADS];
+
+    function new(mh_env env);
+      super.new(env, "t_load_all");
+      words = FIRST_REQUEST + LOADS * LOAD_SPACING + SUPERFRAME_CLOCKS;
+    endfunction
+
+    function longint enabled_errors();
+      longint sum = 0;
+      for (int sc = 0; sc < env.num_sc; sc++) if (env.active_enable[sc]) sum += env.symbols.symbol_errors[sc];
+      return sum;
+    endfunction
+
+    // The request is taken at the boundary after it, word M. Decisions are counted from output word
+    // M - 100 to M + 240, and the common phase is the circular mean of its deviation from the
+    // channel over words M - 100 to M - 10 and M + 150 to M + 240.
+    task load_case(int load);
+      int request_word = FIRST_REQUEST + load * LOAD_SPACING;
+      int commit_word = (request_word / SUPERFRAME_CLOCKS + 1) * SUPERFRAME_CLOCKS;
+      longint window_errors;
+      int earlier;
+      int later;
+      int step;
+      bit earlier_valid = 0;
+      bit later_valid = 0;
+      watch_to(request_word);
+      request_commit(all_sc());
+      while (env.word - PROBE_PHASE_CLOCK < commit_word + AFTER_LAST || env.word - LAT_TOTAL < commit_word + AFTER_LAST) begin
+        watch(1);
+        if (env.word - LAT_TOTAL == commit_word - BEFORE_FIRST - 1) errors_opened[load] = enabled_errors();
+        if (env.word - LAT_TOTAL == commit_word + AFTER_LAST) errors_closed[load] = enabled_errors();
+        if (env.word - PROBE_PHASE_CLOCK == commit_word - BEFORE_LAST)
+          earlier_valid = env.invariants.raw_window_mean(commit_word - BEFORE_LAST, BEFORE_FIRST - BEFORE_LAST + 1, earlier);
+        if (env.word - PROBE_PHASE_CLOCK == commit_word + AFTER_LAST)
+          later_valid = env.invariants.raw_window_mean(commit_word + AFTER_LAST, AFTER_LAST - AFTER_FIRST + 1, later);
+      end
+      if (env.last_commit_word != commit_word)
+        env.error($sformatf("load committed on word %0d, planned for word %0d", env.last_commit_word, commit_word));
+
+      window_errors = errors_closed[load] - errors_opened[load];
+      if (!earlier_valid || !later_valid) begin
+        env.error($sformatf("load on word %0d: common phase not measured against the channel", commit_word));
+        step = 0;
+      end else begin
+        step = quarter_distance(later - earlier);
+      end
+      env.note($sformatf("load of every subcarrier on word %0d: common phase step %0d LSB (%0d to %0d), %0d wrong decisions on words %0d to %0d",
+                         commit_word, step, earlier, later, window_errors, commit_word - BEFORE_FIRST,
+                         commit_word + AFTER_LAST));
+      if (step > PHASE_STEP_LIMIT || step < -PHASE_STEP_LIMIT)
+        env.error($sformatf("load on word %0d: common phase moved %0d LSB against the channel", commit_word, step), 1);
+      if (window_errors != 0)
+        env.error($sformatf("load on word %0d: %0d wrong decisions on words %0d to %0d", commit_word, window_errors,
+                            commit_word - BEFORE_FIRST, commit_word + AFTER_LAST));
+    endtask
+
+    task body();
+      string stretches;
+      mh_chan_set("linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 22.0);
+      power_up();
+      release_datapath();
+      acquire();
+      for (int k = 0; k < LOADS; k++) load_case(k);
+      watch_to(words);
+
+      // decisions away from the loads, before, between and after the windows
+      stretches = $sformatf("%0d", errors_opened[0]);
+      for (int k = 1; k < LOADS; k++) stretches = {stretches, $sformatf(", %0d", errors_opened[k] - errors_closed[k-1])};
+      stretches = {stretches, $sformatf(", %0d", enabled_errors() - errors_closed[LOADS-1])};
+      env.note($sformatf("wrong decisions away from the load windows, from output word %0d before, between and after them: %s",
+                         env.symbols.start_word, stretches));
+    endtask
+  endclass
+
   class t_skew_reference extends mh_test;
     function new(mh_env env);
       super.new(env, "t_skew_reference");
@@ -2489,6 +2577,7 @@ package mh_tb_tests_pkg;
     t_mass_skew mass_skew;
     t_mass_skew_fail mass_skew_fail;
     t_pilot_pause_acquire pilot_pause_acquire;
+    t_load_all load_all;
     case (name)
       "t_smoke": begin smoke = new(env); return smoke; end
       "t_ports": begin ports = new(env); return ports; end
@@ -2527,6 +2616,7 @@ package mh_tb_tests_pkg;
       "t_mass_skew": begin mass_skew = new(env); return mass_skew; end
       "t_mass_skew_fail": begin mass_skew_fail = new(env); return mass_skew_fail; end
       "t_pilot_pause_acquire": begin pilot_pause_acquire = new(env); return pilot_pause_acquire; end
+      "t_load_all": begin load_all = new(env); return load_all; end
       default: return null;
     endcase
   endfunction
