@@ -280,6 +280,21 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
       for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
         if (sc != ref && can[sc])
           anchor = sc;
+
+      /* rule 5, a subcarrier that carries signal while none could contribute */
+      if (anchor < 0) {
+        int contributor = 0;
+        int signal[MH_NUM_SC] = {0};
+        for (int sc = 0; sc < a->num_sc; sc++) {
+          contributor |= w->ok[sc][lane] && !a->settle[sc] && a->weight[sc] != 0.0;
+          signal[sc] = w->usable[sc][lane] && w->quality[sc][lane] <= w->cfg.var_threshold && !a->noisy[sc];
+        }
+        if (!contributor && signal[ref])
+          anchor = ref;
+        for (int sc = 0; sc < a->num_sc && !contributor && anchor < 0; sc++)
+          if (signal[sc])
+            anchor = sc;
+      }
       w->anchor_sc[lane] = anchor;
       w->anchor[lane] = anchor >= 0 ? w->v[anchor][lane] : w->psi;
       for (int sc = 0; sc < a->num_sc; sc++) {
