@@ -1192,17 +1192,17 @@ failed)                                     so the anchor's own offset moves onl
                                             the words in which it did not set the common phase
                                             alone, and by nothing when it set all of them. A live
                                             reference stays the reference through its own restore
-                                            (see `Reference`_), so a subcarrier whose shorter wait
-                                            re-initializes it first does not take over while the
+                                            (see `Reference`_), so a subcarrier that a shorter wait
+                                            lets re-initialize first does not take over while the
                                             reference carries signal, and the common phase does not
                                             step when the reference's own offset comes into use
 No subcarrier carries signal (every input   The anchor is Psi and nothing contributes, so the common
 lost)                                       phase holds. When the signal returns, rule 3 anchors on
                                             the reference, or rule 5 on the lowest-numbered
                                             subcarrier that carries signal, once its noisy flag has
-                                            cleared, whether
-                                            or not it has been restored, and the common phase moves
-                                            to its phase through the quadrant unwrap
+                                            cleared, whether or not it has been restored, and the
+                                            common phase moves to its phase through the quadrant
+                                            unwrap
 A load of every subcarrier whose taps turn  The common phase follows the anchor's turn, so against the
 the phase of the anchor                     channel it steps by that turn and the step stays. Every
                                             other subcarrier is off by the difference of the turns
