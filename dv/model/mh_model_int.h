@@ -246,15 +246,19 @@ static inline int64_t mh_sat(int64_t v, int bits)
 static inline int64_t mh_mod(int64_t v, int64_t m) { int64_t r = v % m; return r < 0 ? r + m : r; }
 static inline int mh_sext(uint32_t v, int bits) { return (int)((int32_t)(v << (32 - bits)) >> (32 - bits)); }
 
-/* reference choice of mh_wavg: the preferred subcarrier while settled, else the lowest settled,
-   then the same among healthy and among live subcarriers; -1 when none is live */
-static inline int mh_pick_reference(int pref, int num_sc, const int *settled, const int *healthy, const int *live)
+/* reference choice of mh_wavg: the preferred subcarrier while settled, else the lowest settled, else
+   the live reference kept, then the preferred and the lowest among healthy and among live
+   subcarriers; -1 when none is live */
+static inline int mh_pick_reference(int pref, int num_sc, int current, int current_live, const int *settled,
+                                    const int *healthy, const int *live)
 {
   if (pref < num_sc && settled[pref])
     return pref;
   for (int sc = 0; sc < num_sc; sc++)
     if (settled[sc])
       return sc;
+  if (current_live && current < num_sc && live[current])
+    return current;
   if (pref < num_sc && healthy[pref])
     return pref;
   for (int sc = 0; sc < num_sc; sc++)

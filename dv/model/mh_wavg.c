@@ -269,7 +269,8 @@ static void decide(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_wavg_io_
 
 static void choose_reference(mh_wavg_t *a, mh_wavg_boundary_t *b, int t)
 {
-  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, b->settled, b->healthy, b->live);
+  int found = mh_pick_reference(interval_cfg(a, t)->pref_ref, a->num_sc, a->reference, a->ref_live, b->settled,
+                                 b->healthy, b->live);
 
   if (found >= 0)
     a->reference = found;
@@ -423,34 +424,26 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
     for (int lane = 0; lane < MH_NUM_LANES; lane++) {
       int anchor = -1;
       int can[MH_NUM_SC] = {0};
-      for (int sc = 0; sc < a->num_sc; sc++)
-        can[sc] = w->ok[sc][lane] && w->quality[sc][lane] <= w->cfg.var_threshold && !a->noisy[sc] &&
-                  a->live[sc] && !a->high[sc];
+      int signal[MH_NUM_SC] = {0};
+      int contributor = 0;
+      for (int sc = 0; sc < a->num_sc; sc++) {
+        signal[sc] = w->usable[sc][lane] && w->quality[sc][lane] <= w->cfg.var_threshold && !a->noisy[sc];
+        can[sc] = w->ok[sc][lane] && signal[sc] && a->live[sc] && !a->high[sc];
+        contributor |= signal[sc] && w->ok[sc][lane] && !a->settle[sc] && a->weight[sc] != 0;
+      }
       if (can[ref] && a->weight[ref] != 0)
         anchor = ref;
       for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
         if (sc != ref && can[sc] && a->weight[sc] != 0 && !a->settle[sc])
           anchor = sc;
-      if (anchor < 0 && can[ref])
+      if (anchor < 0 && (can[ref] || (signal[ref] && !contributor)))
         anchor = ref;
       for (int sc = 0; sc < a->num_sc && anchor < 0; sc++)
         if (sc != ref && can[sc])
           anchor = sc;
-
-      /* rule 5, a subcarrier that carries signal while none could contribute */
-      if (anchor < 0) {
-        int contributor = 0;
-        int signal[MH_NUM_SC] = {0};
-        for (int sc = 0; sc < a->num_sc; sc++) {
-          contributor |= w->ok[sc][lane] && !a->settle[sc] && a->weight[sc] != 0;
-          signal[sc] = w->usable[sc][lane] && w->quality[sc][lane] <= w->cfg.var_threshold && !a->noisy[sc];
-        }
-        if (!contributor && signal[ref])
-          anchor = ref;
-        for (int sc = 0; sc < a->num_sc && !contributor && anchor < 0; sc++)
-          if (signal[sc])
-            anchor = sc;
-      }
+      for (int sc = 0; sc < a->num_sc && anchor < 0 && !contributor; sc++)
+        if (signal[sc])
+          anchor = sc;
       w->anchor_sc[lane] = anchor;
       w->ref_ready[lane] = w->usable[ref][lane] && w->quality[ref][lane] <= w->cfg.outlier_quality &&
                            w->quality[ref][lane] <= w->cfg.var_threshold && !a->noisy[ref] && a->live[ref] &&
