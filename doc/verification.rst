@@ -159,12 +159,15 @@ watchdog fails a test that stops producing output. The testbench computes the
 commit clocks from the rules of the interface document and mirrors every
 completed register write into the model.
 
-A test ends with one result line, ``PASSED`` or ``FAILED with N errors, S of
-them step errors``, where S counts the errors of the common phase step
-check. ``make test`` fails on every failed test, except that a test in the
-known-failing list of the testbench makefile (KNOWN_FAILING) is waived when
-it has at least one error and all of them are step errors. Any other error
-of a listed test, a crash, a nonzero exit or a result line without the
+A test ends with one result line, ``PASSED`` or ``FAILED with N errors by
+kind: step S, decisions D``, which counts the errors of every kind that
+occurred. The common phase step check reports errors of kind step, and the
+decision count of t_load_all reports kind decisions. Every other check
+reports kind other. ``make test`` fails on every failed test, except that a
+test is waived when the known-failing list of the testbench makefile
+(KNOWN_FAILING) names it with a kind (``t_random:step``) and every one of its
+errors is of a kind listed for it. Kind other is never listed. Any other
+error of a listed test, a crash, a nonzero exit or a result line without the
 counts fails the target. A listed test that passes is reported, so that the
 list can be shortened. Each listed test stands in the README's known issues
 with its figure.

@@ -999,7 +999,7 @@ package mh_tb_pkg;
         if (step > PHASE_STEP_LIMIT && !hold_failed) begin
           hold_failed = 1;
           env.error($sformatf("aligned word %0d: common phase moved %0d LSB from aligned word %0d", phase_index,
-                              step, hold_first), 1);
+                              step, hold_first), "step");
         end
       end
 
@@ -1058,7 +1058,7 @@ package mh_tb_pkg;
       if (trace_events || step_in_place || signal_chain)
         env.note($sformatf("aligned word %0d: common phase step %0d LSB against %s", phase_index, step, basis));
       if (step > PHASE_STEP_LIMIT)
-        env.error($sformatf("aligned word %0d: common phase moved %0d LSB against %s", phase_index, step, basis), 1);
+        env.error($sformatf("aligned word %0d: common phase moved %0d LSB against %s", phase_index, step, basis), "step");
     endfunction
 
     // A chain in which the common phase held is measured by the hold rule. The subcarrier that
@@ -1099,7 +1099,7 @@ package mh_tb_pkg;
                     $sformatf("the value held over the window that re-initialized sc %0d", release_sc));
       else
         env.error($sformatf("aligned word %0d: no common phase against the channel around the hold released by sc %0d",
-                            last, release_sc), 1);
+                            last, release_sc), "step");
     endfunction
 
     // A hold that ends without a re-initialized offset, as in a few words without a contributor,
@@ -1483,7 +1483,7 @@ package mh_tb_pkg;
 
     // results
     int errors;
-    int step_errors;
+    int kind_errors[string];
     int errors_shown;
     int errors_dropped;
     bit stop_on_error;
@@ -1525,13 +1525,14 @@ package mh_tb_pkg;
       vif.checks_on = 0;
     endfunction
 
-    function void error(string message, bit step = 0);
-      if (invariants != null && invariants.only_step_errors && !step) begin
+    // An error without a kind counts as other, which KNOWN_FAILING never waives.
+    function void error(string message, string kind = "other");
+      if (invariants != null && invariants.only_step_errors && kind != "step") begin
         errors_dropped++;
         return;
       end
       errors++;
-      if (step) step_errors++;
+      kind_errors[kind]++;
       if (errors <= errors_shown) $display("ERROR clock %0d word %0d: %s", cycle, word, message);
       else if (errors == errors_shown + 1) $display("further errors not shown");
       if (stop_on_error) report();
@@ -1889,6 +1890,7 @@ package mh_tb_pkg;
     endfunction
 
     function void report();
+      string kinds;
       if (reported) return;
       reported = 1;
       $display("%s: %0d symbols compared, %0d valid and %0d invalid lanes, %0d commits, %0d clocks",
@@ -1907,8 +1909,13 @@ package mh_tb_pkg;
           $display("%s: sc %0d symbol error rate %0.2e, %0d of %0d polarization words in another quadrant in %0d runs",
                    test_name, sc, symbols.error_rate(sc), symbols.wrong[sc], symbols.judged[sc], symbols.runs[sc]);
       if (invariants.weight_checks == 0 && !ports_only) error("the invariant checks never ran");
-      if (errors == 0) $display("%s PASSED", test_name);
-      else $display("%s FAILED with %0d errors, %0d of them step errors", test_name, errors, step_errors);
+      if (errors == 0) begin
+        $display("%s PASSED", test_name);
+      end else begin
+        kinds = "";
+        foreach (kind_errors[kind]) kinds = {kinds, kinds == "" ? "" : ", ", $sformatf("%s %0d", kind, kind_errors[kind])};
+        $display("%s FAILED with %0d errors by kind: %s", test_name, errors, kinds);
+      end
       $finish;
     endfunction
   endclass

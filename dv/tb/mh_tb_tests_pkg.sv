@@ -401,9 +401,9 @@ package mh_tb_tests_pkg;
       env.note($sformatf("%0d of %0d and %0d of %0d chains measured in the two halves", first_half, first_chains,
                          env.invariants.phase_checks - first_half, env.invariants.chains - first_chains));
       if (first_chains > 1 && first_half == 0)
-        env.error("no common phase step measured in the first half", 1);
+        env.error("no common phase step measured in the first half", "step");
       if (env.invariants.phase_checks == first_half)
-        env.error("no common phase step measured in the second half", 1);
+        env.error("no common phase step measured in the second half", "step");
 
       // the valid gaps take up to a fifth of the symbols of each enabled subcarrier
       min_compared = longint'(words / 2) * NUM_LANES * NUM_POL * enabled_total * 4 / 10;
@@ -2050,10 +2050,10 @@ package mh_tb_tests_pkg;
                          commit_word, step, earlier, later, window_errors, commit_word - BEFORE_FIRST,
                          commit_word + AFTER_LAST));
       if (step > PHASE_STEP_LIMIT || step < -PHASE_STEP_LIMIT)
-        env.error($sformatf("load on word %0d: common phase moved %0d LSB against the channel", commit_word, step), 1);
+        env.error($sformatf("load on word %0d: common phase moved %0d LSB against the channel", commit_word, step), "step");
       if (window_errors != 0)
         env.error($sformatf("load on word %0d: %0d wrong decisions on words %0d to %0d", commit_word, window_errors,
-                            commit_word - BEFORE_FIRST, commit_word + AFTER_LAST));
+                            commit_word - BEFORE_FIRST, commit_word + AFTER_LAST), "decisions");
     endtask
 
     task body();

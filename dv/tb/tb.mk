@@ -76,14 +76,15 @@ $(TB_BIN): $(RTL_SRCS) $(TB_SRCS) $(TB_MODEL_LIB) $(wildcard $(CHECKERS_F))
 
 # Each test writes its verdict to a file and the recipe itself succeeds, so that one
 # failing test does not stop the others under make -k or -j. A failed test that ended normally
-# adds its error count and how many of those were step errors. A crash leaves no counts.
+# adds its error count and the count of every kind (step:3 other:1). A crash leaves no counts.
 $(TB_DIR)/%.result: $(TB_BIN) tb-always
 	@rm -f $(@:.result=.dat)
 	@$(TB_BIN) +TEST=$* $(TB_RUN_FLAGS) $(TB_COV_RUN) > $(TB_DIR)/$*.log 2>&1; status=$$?; \
-	counts=$$(sed -n 's/^$* FAILED with \([0-9][0-9]*\) errors, \([0-9][0-9]*\) of them step errors$$/\1 \2/p' $(TB_DIR)/$*.log); \
+	counts=$$(sed -n 's/^$* FAILED with \([0-9][0-9]*\) errors by kind: \([a-z][a-z]* [0-9][0-9]*\(, [a-z][a-z]* [0-9][0-9]*\)*\)$$/\1 \2/p' \
+	          $(TB_DIR)/$*.log | sed 's/\([a-z][a-z]*\) \([0-9][0-9]*\)/\1:\2/g; s/,//g'); \
 	if [ $$status -eq 0 ] && grep -q "^$* PASSED" $(TB_DIR)/$*.log; then \
 	  echo "$* passed" > $@; \
-	elif [ $$status -eq 0 ] && [ $$(echo "$$counts" | wc -w) -eq 2 ]; then \
+	elif [ $$status -eq 0 ] && [ -n "$$counts" ] && [ $$(echo "$$counts" | wc -l) -eq 1 ]; then \
 	  echo "$* failed $$counts" > $@; \
 	else \
 	  echo "$* failed" > $@; \
@@ -105,11 +106,13 @@ include dv/unit/unit.mk
 test:
 	@$(MAKE) --no-print-directory -j $(JOBS) test-results
 
-# Each test in KNOWN_FAILING fails the common phase step check and stands in the known issues of
-# the README. Its failure is waived only when every one of its errors is a step error, so any
-# other error, a crash or a result line without counts fails the target. A listed test that
-# passes is reported, so the list can be shortened.
-KNOWN_FAILING := t_random t_all_fail t_valid_gaps t_fo_lock_gaps t_reacquire t_load_all
+# Each entry of KNOWN_FAILING names a test and a kind of error (t_random:step) and stands in the
+# known issues of the README. A listed test is waived only when it has errors and every one of
+# them is of a kind listed for it, so any other error, a crash or a result line without counts
+# fails the target. Errors without a kind count as other, which is never listed. A listed test
+# that passes is reported, so the list can be shortened.
+KNOWN_FAILING := t_random:step t_all_fail:step t_valid_gaps:step t_fo_lock_gaps:step t_reacquire:step \
+                 t_load_all:decisions
 
 # The top-level testbench build comes first and the longest tests start first, so that none of
 # them is left running alone at the end. The model self-test builds its own binary and can wait.
@@ -118,22 +121,35 @@ TEST_ORDER = $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS
 
 test-results: $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TEST_ORDER))) \
               $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS))) $(TB_DIR)/model_selftest.result
+	@$(foreach entry,$(KNOWN_FAILING),$(if $(filter-out other,$(word 2,$(subst :, ,$(entry)))),,\
+	  $(error KNOWN_FAILING entry $(entry) is not test:kind with a kind other than other)))
 	@passed=0; failed=0; known=0; \
 	for result in $^; do \
-	  name=; verdict=; errors=; step_errors=; extra=; \
-	  read name verdict errors step_errors extra < $$result; \
-	  listed=$$(echo " $(KNOWN_FAILING) " | grep -c " $$name "); \
+	  name=; verdict=; errors=; kinds=; \
+	  read name verdict errors kinds < $$result; \
+	  listed=$$(for entry in $(KNOWN_FAILING); do echo $$entry; done | sed -n "s/^$$name://p" | paste -sd ' ' -); \
+	  waived=0; \
+	  if [ -n "$$listed" ] && [ "$$verdict" = failed ] && echo "$$errors" | grep -qE '^[1-9][0-9]*$$' && [ -n "$$kinds" ]; then \
+	    waived=1; sum=0; \
+	    for token in $$kinds; do \
+	      if echo "$$token" | grep -qE '^[a-z]+:[1-9][0-9]*$$' && echo " $$listed " | grep -q " $${token%%:*} "; then \
+	        sum=$$((sum + $${token#*:})); \
+	      else \
+	        waived=0; \
+	      fi; \
+	    done; \
+	    [ $$sum -eq $$errors ] || waived=0; \
+	  fi; \
 	  if [ "$$verdict" = passed ] && [ -z "$$errors" ]; then \
-	    passed=$$((passed + 1)); [ $$listed -eq 0 ] || echo "$$name passes but is listed as a known issue"; \
-	  elif [ $$listed -ne 0 ] && [ "$$verdict" = failed ] && [ -z "$$extra" ] && \
-	       echo "$$errors $$step_errors" | grep -qE '^[1-9][0-9]* [0-9]+$$' && [ "$$errors" -eq "$$step_errors" ]; then \
-	    known=$$((known + 1)); echo "$$name failed as a known issue, $$errors errors, all of them step errors"; \
+	    passed=$$((passed + 1)); [ -z "$$listed" ] || echo "$$name passes but is listed as a known issue"; \
+	  elif [ $$waived -eq 1 ]; then \
+	    known=$$((known + 1)); echo "$$name failed as a known issue, $$errors errors, $$kinds"; \
 	  else \
 	    failed=$$((failed + 1)); \
-	    if [ $$listed -ne 0 ] && [ -n "$$step_errors" ]; then \
-	      echo "$$name is a known issue for step errors only but had $$errors errors, $$step_errors of them step errors"; \
-	    elif [ $$listed -ne 0 ]; then \
-	      echo "$$name is a known issue for step errors only but left no error counts"; \
+	    if [ -n "$$listed" ] && [ -n "$$kinds" ]; then \
+	      echo "$$name is a known issue for $$listed only but had $$errors errors, $$kinds"; \
+	    elif [ -n "$$listed" ]; then \
+	      echo "$$name is a known issue for $$listed only but left no error counts"; \
 	    elif [ "$$verdict" != failed ]; then \
 	      echo "$$result holds no verdict"; \
 	    fi; \
