@@ -708,6 +708,7 @@ package mh_tb_pkg;
     bit raw_valid[RING];
     int hold_words;
     int hold_signal_words;
+    bit hold_with_signal;
     int signal_holds;
     bit signal_chain;
     bit [7:0] chain_moved;
@@ -756,6 +757,7 @@ package mh_tb_pkg;
       hold_check_word = -1;
       hold_words = 0;
       hold_signal_words = 0;
+      hold_with_signal = 0;
       signal_chain = 0;
       saved_based = 0;
       carried = 0;
@@ -904,6 +906,7 @@ package mh_tb_pkg;
             hold_first_word = model_word;
             hold_words = 0;
             hold_signal_words = 0;
+            hold_with_signal = env.predictor.carries_signal(model_word);
             save_chain(model_word);
             if (trace_events) env.note($sformatf("aligned word %0d: the common phase holds", model_word));
             for (int sc = 0; sc < env.num_sc; sc++)
@@ -917,8 +920,10 @@ package mh_tb_pkg;
           holding = 0;
           hold_pending = 1;
           release_sc = carrier_of(model_word);
-          if (trace_events) env.note($sformatf("aligned word %0d: sc %0d takes the common phase up", model_word, release_sc));
-          if (hold_signal_words != 0) begin
+          if (!hold_with_signal)
+            env.note($sformatf("aligned word %0d: sc %0d takes the common phase up after a hold from word %0d that began without signal, signal in %0d of its %0d words",
+                               model_word, release_sc, hold_first_word, hold_signal_words, hold_words));
+          if (hold_with_signal) begin
             hold_pending = 0;
             signal_holds++;
             restore_chain(model_word);
@@ -1051,11 +1056,11 @@ package mh_tb_pkg;
       return -1;
     endfunction
 
-    function void step_result(int phase_index, int step, string basis);
+    function void step_result(int phase_index, int step, string basis, bit shown = 0);
       if (step < 0) step = -step;
       phase_checks++;
       if (step > largest_step) largest_step = step;
-      if (trace_events || step_in_place || signal_chain)
+      if (trace_events || step_in_place || signal_chain || shown)
         env.note($sformatf("aligned word %0d: common phase step %0d LSB against %s", phase_index, step, basis));
       if (step > PHASE_STEP_LIMIT)
         env.error($sformatf("aligned word %0d: common phase moved %0d LSB against %s", phase_index, step, basis), "step");
@@ -1096,7 +1101,7 @@ package mh_tb_pkg;
       if (step_in_place ? reinit_own_valid[release_sc] && sc_window_mean(release_sc, last, PHASE_MEAN_WORDS, mean)
                         : reinit_truth_valid[release_sc] && raw_window_mean(last, PHASE_MEAN_WORDS, mean))
         step_result(last, quarter_distance(mean - (step_in_place ? reinit_own[release_sc] : reinit_truth[release_sc])),
-                    $sformatf("the value held over the window that re-initialized sc %0d", release_sc));
+                    $sformatf("the value held over the window that re-initialized sc %0d", release_sc), 1);
       else
         env.error($sformatf("aligned word %0d: no common phase against the channel around the hold released by sc %0d",
                             last, release_sc), "step");
@@ -1108,9 +1113,11 @@ package mh_tb_pkg;
       return release_sc >= 0 && reinit_word[release_sc] >= hold_first_word;
     endfunction
 
-    // The hold rule stands in for the limit only where no enabled subcarrier carried signal over
-    // the hold. After any other hold the chain is measured against the channel from the window
-    // before the change that led to the hold, so the chain state of that moment is kept.
+    // The hold rule stands in for the limit only for a hold that began with no enabled subcarrier
+    // carrying signal, and then up to its release even where inputs return before it, because the
+    // channel walks freely over such an outage. A hold that began with signal is measured against
+    // the channel from the window before the change that led to it, so the chain state of that
+    // moment is kept.
     function void save_chain(int first);
       saved_based = measure_word >= 0 && chain_based;
       saved_baseline = baseline;
@@ -1131,7 +1138,7 @@ package mh_tb_pkg;
     endfunction
 
     function void restore_chain(int release_word);
-      env.note($sformatf("aligned word %0d: sc %0d takes the common phase up after a hold from word %0d with signal in %0d of its %0d words, measured against the channel",
+      env.note($sformatf("aligned word %0d: sc %0d takes the common phase up after a hold from word %0d that began with signal, signal in %0d of its %0d words, measured against the channel",
                          release_word, release_sc, hold_first_word, hold_signal_words, hold_words));
       if (!saved_based) begin
         env.note($sformatf("aligned word %0d: no baseline before the hold", release_word));
@@ -1900,7 +1907,7 @@ package mh_tb_pkg;
                invariants.largest_step);
       $display("%s: %0d chains without a baseline, %0d without a rule to measure against, %0d closed at %0d words",
                test_name, invariants.unbased, invariants.unmeasured, invariants.closed_chains, CHAIN_WORDS);
-      $display("%s: %0d holds without signal measured by the hold rule, %0d holds with signal measured against the channel",
+      $display("%s: %0d holds begun without signal measured by the hold rule, %0d holds begun with signal measured against the channel",
                test_name, invariants.held_events, invariants.signal_holds);
       if (errors_dropped != 0)
         $display("%s: %0d errors of other checks not counted under +ONLY_STEP_ERRORS", test_name, errors_dropped);
