@@ -365,11 +365,11 @@ Common phase step              after a weight leaves or returns to zero, a failu
                                and within a window that a test names, the same mean stays within 64 LSB
                                of its value at the start of the window in every word. A change in
                                which the model holds the common phase (anchor Psi and no subcarrier
-                               contributing) is measured the same way. Only where no enabled
-                               subcarrier carries signal in any word of the hold is it measured by
-                               the hold rule instead: after the release, the same mean must lie
-                               within 64 LSB of the mean over the 16 words that re-initialized the
-                               offset of the subcarrier that takes it up
+                               contributing) is measured the same way. Only a hold that begins
+                               while no enabled subcarrier carries signal is measured by the hold
+                               rule instead, up to its release: after the release, the same mean
+                               must lie within 64 LSB of the mean over the 16 words that
+                               re-initialized the offset of the subcarrier that takes it up
 Quadrant                       from 400 words after frequency lock and no earlier than word 3,000, no
                                polarization's decisions sit in another quadrant than the transmitted
                                symbols for more than 17 words, one pilot interval
@@ -408,37 +408,47 @@ can come hundreds of words after the drop. A chain that ends while the
 common phase holds, or before the hold rule below has been applied, is not
 measured.
 
-Whether a hold carried signal is taken from the stimulus that the testbench
-drives, not from the design. An enabled subcarrier carries signal in an
-aligned word when an input word behind one of its lanes, at the committed
-skew, is valid and holds channel symbols rather than noise alone. Lost valid
-and the channel's noise-only state carry none.
+Whether a subcarrier carries signal is taken from the stimulus that the
+testbench drives, not from the design. An enabled subcarrier carries signal
+in an aligned word when an input word behind one of its lanes, at the
+committed skew, is valid and holds channel symbols rather than noise alone.
+Lost valid and the channel's noise-only state carry none. A hold is judged
+by its first aligned word.
 
-A hold in which some enabled subcarrier carried signal in any word is
-measured against the channel with the limit of 64 LSB, like any other
-change. Its baseline is the window before the change that led to the hold,
-which is kept through the hold, and it is measured on the chain that the
-release opens or extends, once its last change has settled. The channel
-phase could be followed there, so a common phase that stays where it was
-while the channel moves is a step of the derotation. A commit that loads
-every subcarrier is such a case, because it holds the common phase with
-signal on every input.
+A hold that begins while some enabled subcarrier carries signal is measured
+against the channel with the limit of 64 LSB, like any other change. Its
+baseline is the window before the change that led to the hold, which is
+kept through the hold, and it is measured on the chain that the release
+opens or extends, once its last change has settled. The channel phase could
+be followed there, so a common phase that stays where it was while the
+channel moves is a step of the derotation. A commit that loads every
+subcarrier and holds the common phase is such a case.
 
 The hold rule of the specification's table of cases (section Restore
-requests) stands in for the limit only in a hold in which no enabled
-subcarrier carried signal in any word, because the channel phase cannot be
-observed there. It applies when the subcarrier that takes the common phase
-up (the model's anchor in the first word R after the hold) had its offset
+requests) stands in for the limit only for a hold that begins while no
+enabled subcarrier carries signal, as when every input is lost or every
+input is noise. It then applies up to the release, even where the inputs
+return before it. The common phase has nothing to follow over such an
+outage, and it holds on after the inputs return while the frequency loop
+pulls in again and the subcarriers restore. Measured against the window
+before the loss, the hold would give the walk of the lasers over the
+outage, about 1,300 LSB rms over 1,000 words at 150 kHz per laser, and not
+a step of the design.
+
+The hold rule applies when the subcarrier that takes the common phase up
+(the model's anchor in the first word R after the hold) had its offset
 changed after the hold began. That offset was re-initialized against the
 held value over the window of its boundary, words R - 28 to R - 13, so the
 mean of the common phase against the same channel over words R to R + 63
 must lie within 64 LSB of its mean over that window. The next chain to end
 is counted as held and not measured again, because its baseline lies before
-the hold. A hold without signal that ends without such an offset change, as
-in a few words without a contributor, resumes on offsets aligned before it
-and is measured like any other chain.
+the hold. A hold that begins without signal and ends without such an offset
+change, as in a few words without a contributor, resumes on offsets aligned
+before it and is measured like any other chain.
 
-Every test reports how many holds it measured each way.
+Every test reports how many holds it measured each way, and notes every
+release with the way its hold began and how many of its words carried
+signal.
 
 Common phase step in t_random
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
