@@ -320,13 +320,14 @@ Decisions across a load
 
 With exact derotation at Es/N0 22 dB, 16QAM has a symbol error rate of
 2.7e-8, so the 87,296 decisions in the four windows of t_load_all at
-NUM_SC = 8 would see 0.002 errors from noise alone. A wrong decision in a
-window is therefore counted as lost to the load. The chain's own phase error
-adds to the noise, though. With seed 1 the test saw 11 wrong decisions
-away from the windows at NUM_SC = 8 (2 from output word 3,000 to the first
-window, then 1, 2, 3 and 3), about 4e-5 of the decisions, so a window of
-21,824 decisions can hold about one wrong decision that the load did not
-cause.
+NUM_SC = 8 would see 0.002 wrong decisions from noise alone, and the test
+allows none. The chain's own phase error adds to the noise, though. With
+seed 1 the test sees 11 wrong decisions at NUM_SC = 8 on the 4,084 output
+words from word 3,000 that lie outside the windows (about 4e-5 of the
+decisions), 6 at NUM_SC = 2 and 15 at NUM_SC = 1. A window of 341 words can
+therefore hold a wrong decision that no load caused. The log gives the
+count from the load word on beside the count of the whole window, so that
+the words before the load can be told apart.
 
 Checks in every test
 --------------------

@@ -2000,6 +2000,7 @@ package mh_tb_tests_pkg;
     localparam int AFTER_LAST = 240;
 
     longint errors_opened[LOADS];
+    longint errors_loaded[LOADS];
     longint errors_closed[LOADS];
 
     function new(mh_env env);
@@ -2030,6 +2031,7 @@ package mh_tb_tests_pkg;
       while (env.word - PROBE_PHASE_CLOCK < commit_word + AFTER_LAST || env.word - LAT_TOTAL < commit_word + AFTER_LAST) begin
         watch(1);
         if (env.word - LAT_TOTAL == commit_word - BEFORE_FIRST - 1) errors_opened[load] = enabled_errors();
+        if (env.word - LAT_TOTAL == commit_word - 1) errors_loaded[load] = enabled_errors();
         if (env.word - LAT_TOTAL == commit_word + AFTER_LAST) errors_closed[load] = enabled_errors();
         if (env.word - PROBE_PHASE_CLOCK == commit_word - BEFORE_LAST)
           earlier_valid = env.invariants.raw_window_mean(commit_word - BEFORE_LAST, BEFORE_FIRST - BEFORE_LAST + 1, earlier);
@@ -2046,9 +2048,9 @@ package mh_tb_tests_pkg;
       end else begin
         step = quarter_distance(later - earlier);
       end
-      env.note($sformatf("load of every subcarrier on word %0d: common phase step %0d LSB (%0d to %0d), %0d wrong decisions on words %0d to %0d",
+      env.note($sformatf("load of every subcarrier on word %0d: common phase step %0d LSB (%0d to %0d), %0d wrong decisions on words %0d to %0d, %0d of them from word %0d",
                          commit_word, step, earlier, later, window_errors, commit_word - BEFORE_FIRST,
-                         commit_word + AFTER_LAST));
+                         commit_word + AFTER_LAST, errors_closed[load] - errors_loaded[load], commit_word));
       if (step > PHASE_STEP_LIMIT || step < -PHASE_STEP_LIMIT)
         env.error($sformatf("load on word %0d: common phase moved %0d LSB against the channel", commit_word, step), 1);
       if (window_errors != 0)
