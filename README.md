@@ -141,7 +141,7 @@ the reset drives and resets are not timed before placement.
 |---|---|
 | `t_random` fails | With the step measured on the subcarriers left in place, the residual-frequency term and the hold rule, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds`, run on the design before the gear fix of the frequency loop below, passed 8 of 20 seeds at NUM_SC = 8 and 9 of 20 at NUM_SC = 2. Seeds 17 (NUM_SC = 8) and 2 (NUM_SC = 2) failed there on a bit-exact mismatch, which the frequency loop now follows the specification on and which both pass since. The rest of the sweep was not run again. The old figure of 91 LSB split into 14 LSB that the compared subcarrier's own channel phase made at its skew change, and -38 and 12 LSB of the design's derotation through the mass skew change and the handover, each inside the limit, with the loop unlocked because the drawn LOCK_BAND lay below the bound that the specification now gives. |
 | `t_all_fail`, `t_fo_lock_gaps`, `t_reacquire` and `t_valid_gaps` fail the step check | The common phase step check now applies the hold rule of the specification to every hold and closes long chains of changes, after a review found that holds were skipped and that a chain could go unmeasured. The hold rule fails where the frequency loop pulls in again after a loss of every input, 183 LSB in `t_all_fail`, 259 LSB in `t_fo_lock_gaps` and 166 LSB in `t_reacquire`, and the closed chains of `t_valid_gaps` measure 68 to 70 LSB, against the limit of 64. While the loop pulls in, the channel phase less the NCO phase turns by tens of LSB per word, so a hold window one word off the window that re-initialized the offset moves the figure by that much. Whether the design or the check's windows cause these figures was not settled. These four tests passed with the measure of the previous release. |
-| `t_load_all` fails | The common phase stays within 10 LSB of the channel across every load (seed 1 at NUM_SC = 8, 2 and 1), but the windows of the loads hold wrong decisions, where the test allows none. At NUM_SC = 8 they hold 3, 0, 3 and 6, of which 3, 0, 2 and 5 come from the load word on, against 11 over the 4,084 words away from the windows. Over seeds 1 to 6 the words from the load word on hold 34 wrong decisions in 5,784 words and the words away from the windows 71 in 24,504, so a load about doubles the rate while the steps stay within 12 LSB. The cause was not traced. Until the other subcarriers are refined and weighted again the common phase rests on the reference alone, which would raise the rate in this way. At NUM_SC = 2 and 1 the windows hold 0 to 2 wrong decisions, near the rate away from the loads. |
+| `t_load_all` fails | The common phase stays within 10 LSB of the channel across every load (seed 1 at NUM_SC = 8, 2 and 1), but the windows of the loads hold wrong decisions, where the test allows none. At NUM_SC = 8 they hold 3, 0, 3 and 6, of which 3, 0, 2 and 5 come from the load word on, against 11 over the 4,084 words away from the windows. Over seeds 1 to 6 the words from the load word on hold 34 wrong decisions in 5,784 words and the words away from the windows 71 in 24,504, so a load about doubles the rate while the steps stay within 12 LSB. The cause was not found. A trace of the fourth load of seed 1 (`+TRACE_FIRST=7150 +TRACE_LAST=7420`) shows every weight in use at zero from word 7,188 to 7,267 with subcarrier 0 anchoring alone, but the derotation error of the subcarriers is 36 LSB rms over that stretch and 35 LSB rms over the 150 words after it, so the stretch alone does not explain the rate. At NUM_SC = 2 and 1 the windows hold 0 to 2 wrong decisions, near the rate away from the loads. |
 | Planted faults of the t_random check | The re-initialized offset off by 96 LSB fails seed 2 at NUM_SC = 8 (110 LSB by the hold rule) and the handover without its rule fails seed 20 (141 LSB). Each passes on other seeds (5, 18 and 20, and 2, 5, 7, 16 and 18), so the check catches them only where an event exercises them. |
 | t_random narrower than the legal ranges | ADAPT_MODE and the adaptation fields stay at their reset values with frozen taps, so t_random does not draw them from their legal ranges, and the load and mode path of its in-place rule does not run. |
 | Small sizes | At NUM_SC = 2 `t_resets_adapt` fails with steps of 84, 300 and 313 LSB when subcarrier 1 enters or leaves the average. The offset of subcarrier 1 swings by up to 250 LSB even with frozen taps, and the cause was not found. At NUM_SC = 1 `t_quadrant_start` leaves decisions two or three quarter turns off with the loop 6 MHz off, which the specification's table of small sizes does not allow, while the test is marked to need two subcarriers. `t_fo_wander` measures 1.386 MHz rms at NUM_SC = 2 and 3.292 MHz at NUM_SC = 1, inside the specification's figures for those sizes (1.6 and 3.3 MHz for 90 % of runs). With the reset LOCK_BAND and LOCK_COUNT, lock within 9,000 clocks is not guaranteed at NUM_SC = 1 and 2, and a lock 112.5 MHz off is not excluded there. CI runs NUM_SC = 8. |
