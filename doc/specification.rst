@@ -1195,7 +1195,12 @@ failed)                                     so the anchor's own offset moves onl
                                             (see `Reference`_), so a subcarrier that a shorter wait
                                             lets re-initialize first does not take over while the
                                             reference carries signal, and the common phase does not
-                                            step when the reference's own offset comes into use
+                                            step when the reference's own offset comes into use. A
+                                            subcarrier that settles one boundary before the reference
+                                            still becomes the reference and takes the whole weight
+                                            with an offset refined against the reference alone, so
+                                            the common phase then moves by the error of that
+                                            refinement
 No subcarrier carries signal (every input   The anchor is Psi and nothing contributes, so the common
 lost)                                       phase holds. When the signal returns, rule 3 anchors on
                                             the reference, or rule 5 on the lowest-numbered
@@ -2087,7 +2092,10 @@ common phase is its phase before, during and after the restore, so it does
 not step. At NUM_SC 2 the common phase leaves the average for the
 reference's phase, which moves it by the other subcarrier's weight times the
 error of its offset, as in a drop with a carrier (8 to 12 LSB rms), and the
-other subcarrier is re-initialized against the reference. When the taps
+other subcarrier is re-initialized against the reference. When a shorter
+wait lets the other subcarrier settle one boundary before the reference, it
+takes the reference and the whole weight, and the common phase moves by the
+full error of its offset, which was refined against the reference alone. When the taps
 loaded into the reference turn its phase, the common phase steps by that
 turn at both sizes, as at NUM_SC 8. Only where no
 subcarrier carries signal, as when every input is lost, does the common phase
