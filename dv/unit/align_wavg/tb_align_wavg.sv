@@ -38,6 +38,8 @@ module tb_align_wavg
   localparam int RAMP_FIRST = 16_384;
   localparam int REF_GAP_FIRST = 17_500;
   localparam int REF_GAP_LAST = 18_100;
+  localparam int LOAD_ALL_WORD = 19_200;
+  localparam int WATCH_WORDS = 400;
 
   // A residual of 4 MHz turns the phase by 4e6 / 1.8e9 turn per symbol, 36.4 LSB per word.
   localparam real RAMP_STEP = 4.0e6 / 1.8e9 * 4096.0 * 4.0;
@@ -120,6 +122,8 @@ module tb_align_wavg
   bit ramp_baseline_valid;
   real ramp_largest;
   int ramp_checks;
+  real load_largest;
+  int load_checks;
 
   // model results of the call in clock c, checked in clock c + 1
   int model_valid[8];
@@ -223,6 +227,7 @@ module tb_align_wavg
     adapt_bus.acquiring = '0;
     adapt_bus.restore = '0;
     if (c - MODEL_CLOCK == RESTORE_WORD && NUM_SC > 2) adapt_bus.restore[2] = 1'b1;
+    if (c - MODEL_CLOCK == LOAD_ALL_WORD) adapt_bus.restore = '1;
   endtask
 
   task automatic step_model(int c);
@@ -318,9 +323,9 @@ module tb_align_wavg
     return value - 1024.0 * $floor((value + 512.0) / 1024.0);
   endfunction
 
-  // Phase to mh_slice of the subcarriers other than the reference against their ramp, mean of
-  // the lanes of a word and then of MEAN_WORDS words, held within PHASE_LIMIT of its value before
-  // the gap of the reference.
+  // Phase to mh_slice of the subcarriers other than sc 1 against their ramp, mean of the lanes of
+  // a word and then of MEAN_WORDS words, held within PHASE_LIMIT of its value before the gap of the
+  // reference and before the restore of every subcarrier. A hold would fall behind the ramp.
   function automatic void check_ramp(int out_word);
     int symbol;
     int count = 0;
@@ -345,16 +350,24 @@ module tb_align_wavg
       if (!deviation_valid[n%RING]) return;
       mean += deviation[n%RING] / MEAN_WORDS;
     end
-    if (out_word == REF_GAP_FIRST - 1) begin
+    if (out_word == REF_GAP_FIRST - 1 || out_word == LOAD_ALL_WORD - 1) begin
       ramp_baseline = mean;
       ramp_baseline_valid = 1;
-    end else if (ramp_baseline_valid && out_word >= REF_GAP_FIRST && out_word <= REF_GAP_LAST + 400) begin
+    end else if (ramp_baseline_valid && out_word >= REF_GAP_FIRST && out_word <= REF_GAP_LAST + WATCH_WORDS) begin
       step = wrap_quarter(mean - ramp_baseline);
       if (step < 0.0) step = -step;
       ramp_checks++;
       if (step > ramp_largest) ramp_largest = step;
       if (step > PHASE_LIMIT && step == ramp_largest)
         error($sformatf("word %0d: phase %0.1f LSB off its value before the reference's gap", out_word, step));
+    end else if (ramp_baseline_valid && out_word >= LOAD_ALL_WORD && out_word <= LOAD_ALL_WORD + WATCH_WORDS) begin
+      step = wrap_quarter(mean - ramp_baseline);
+      if (step < 0.0) step = -step;
+      load_checks++;
+      if (step > load_largest) load_largest = step;
+      if (step > PHASE_LIMIT && step == load_largest)
+        error($sformatf("word %0d: phase %0.1f LSB off its value before the restore of every subcarrier", out_word,
+                        step));
     end
   endfunction
 
@@ -427,7 +440,10 @@ module tb_align_wavg
     if (NUM_SC > 2 && boundaries_failed[2] == 0) error("sc 2 never failed while noisy");
     if (handed_over == 0) error("the reference never moved to sc 1");
     if (ramp_checks == 0) error("the phase was never measured during the reference's gap");
+    if (load_checks == 0) error("the phase was never measured after the restore of every subcarrier");
     $display("tb_align_wavg: largest move of the phase during the reference's gap %0.1f LSB", ramp_largest);
+    $display("tb_align_wavg: largest move of the phase after the restore of every subcarrier %0.1f LSB",
+             load_largest);
     if (compared < longint'(WORDS) * NUM_SC * NUM_LANES / 2) error($sformatf("only %0d lanes compared", compared));
     finish();
   end
