@@ -444,8 +444,12 @@ mean of the common phase against the same channel over words R to R + 63
 must lie within 64 LSB of its mean over that window. The next chain to end
 is counted as held and not measured again, because its baseline lies before
 the hold. A hold that begins without signal and ends without such an offset
-change, as in a few words without a contributor, resumes on offsets aligned
-before it and is measured like any other chain.
+change, as in a few words without a contributor or when rule 3 anchors on
+the reference as the inputs return, resumes on offsets aligned before it and
+is measured like any other chain. The first chain to end after its release
+must then measure a step. A hold that begins without signal and is measured
+neither by the hold rule nor by that chain is a step error, because the
+check has not run on it.
 
 Every test reports how many holds it measured each way, and notes every
 release with the way its hold began and how many of its words carried

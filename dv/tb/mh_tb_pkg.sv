@@ -710,6 +710,8 @@ package mh_tb_pkg;
     int hold_signal_words;
     bit hold_with_signal;
     int signal_holds;
+    int open_hold;
+    int unmeasured_holds;
     bit signal_chain;
     bit [7:0] chain_moved;
     bit saved_based;
@@ -758,6 +760,7 @@ package mh_tb_pkg;
       hold_words = 0;
       hold_signal_words = 0;
       hold_with_signal = 0;
+      open_hold = -1;
       signal_chain = 0;
       saved_based = 0;
       carried = 0;
@@ -920,6 +923,8 @@ package mh_tb_pkg;
           holding = 0;
           hold_pending = 1;
           release_sc = carrier_of(model_word);
+          if (!hold_with_signal && !reinitialized() && !named_window(hold_first_word, model_word) && open_hold < 0)
+            open_hold = hold_first_word;
           if (!hold_with_signal)
             env.note($sformatf("aligned word %0d: sc %0d takes the common phase up after a hold from word %0d that began without signal, signal in %0d of its %0d words",
                                model_word, release_sc, hold_first_word, hold_signal_words, hold_words));
@@ -1066,12 +1071,33 @@ package mh_tb_pkg;
         env.error($sformatf("aligned word %0d: common phase moved %0d LSB against %s", phase_index, step, basis), "step");
     endfunction
 
+    // A hold that began without signal and that the hold rule could not measure must be measured
+    // by the first chain to end after its release, else the step check has not run on it.
+    function void measure_chain(int phase_index);
+      longint checks_before = phase_checks;
+      if (!step_against_channel) return;
+      measure_chain_once(phase_index);
+      if (open_hold >= 0 && !holding && phase_checks == checks_before) unmeasured_hold(phase_index);
+      if (!holding) open_hold = -1;
+    endfunction
+
+    // whether a window that a test names spans the hold, so that every word of it is checked
+    function bit named_window(int first, int release_word);
+      return hold_first >= 0 && hold_first <= first && hold_last >= release_word;
+    endfunction
+
+    function void unmeasured_hold(int phase_index);
+      unmeasured_holds++;
+      env.error($sformatf("aligned word %0d: the hold from word %0d began without signal and neither the hold rule nor the next chain measured it",
+                          phase_index, open_hold), "step");
+      open_hold = -1;
+    endfunction
+
     // A chain in which the common phase held is measured by the hold rule. The subcarrier that
     // takes it up was re-initialized against the held value over its window, so the common phase
     // after the release must equal that value against the same channel.
-    function void measure_chain(int phase_index);
+    function void measure_chain_once(int phase_index);
       int mean;
-      if (!step_against_channel) return;
       chains++;
       if (step_in_place) begin
         measure_place(phase_index);
@@ -1907,8 +1933,10 @@ package mh_tb_pkg;
                invariants.largest_step);
       $display("%s: %0d chains without a baseline, %0d without a rule to measure against, %0d closed at %0d words",
                test_name, invariants.unbased, invariants.unmeasured, invariants.closed_chains, CHAIN_WORDS);
-      $display("%s: %0d holds begun without signal measured by the hold rule, %0d holds begun with signal measured against the channel",
-               test_name, invariants.held_events, invariants.signal_holds);
+      if (invariants.step_against_channel && invariants.open_hold >= 0 && !invariants.holding)
+        invariants.unmeasured_hold(word);
+      $display("%s: %0d holds begun without signal measured by the hold rule, %0d holds begun with signal measured against the channel, %0d holds begun without signal not measured",
+               test_name, invariants.held_events, invariants.signal_holds, invariants.unmeasured_holds);
       if (errors_dropped != 0)
         $display("%s: %0d errors of other checks not counted under +ONLY_STEP_ERRORS", test_name, errors_dropped);
       if (symbols.active)
