@@ -1933,8 +1933,7 @@ package mh_tb_pkg;
                invariants.largest_step);
       $display("%s: %0d chains without a baseline, %0d without a rule to measure against, %0d closed at %0d words",
                test_name, invariants.unbased, invariants.unmeasured, invariants.closed_chains, CHAIN_WORDS);
-      if (invariants.step_against_channel && invariants.open_hold >= 0 && !invariants.holding)
-        invariants.unmeasured_hold(word);
+      if (invariants.step_against_channel && invariants.open_hold >= 0) invariants.unmeasured_hold(word);
       $display("%s: %0d holds begun without signal measured by the hold rule, %0d holds begun with signal measured against the channel, %0d holds begun without signal not measured",
                test_name, invariants.held_events, invariants.signal_holds, invariants.unmeasured_holds);
       if (errors_dropped != 0)
