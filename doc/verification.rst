@@ -447,9 +447,10 @@ the hold. A hold that begins without signal and ends without such an offset
 change, as in a few words without a contributor or when rule 3 anchors on
 the reference as the inputs return, resumes on offsets aligned before it and
 is measured like any other chain. The first chain to end after its release
-must then measure a step. A hold that begins without signal and is measured
-neither by the hold rule nor by that chain is a step error, because the
-check has not run on it.
+outside a hold must then measure a step, unless a window that the test
+names spans the whole hold. A hold that begins without signal and is
+measured in none of these ways, or whose release no chain follows before
+the test ends, is a step error, because the check has not run on it.
 
 Every test reports how many holds it measured each way, and notes every
 release with the way its hold began and how many of its words carried
@@ -701,19 +702,20 @@ second half and fail for it. Holds with signal measured on the subcarriers
 that kept their skew reach 160 to 338 LSB in seeds 6, 11 and 12 at
 NUM_SC = 8 and 286 to 442 LSB in seed 7 at NUM_SC = 2.
 
-t_all_fail and t_reacquire fail the step check as well. The common phase
-holds from the loss of valid on every subcarrier until a subcarrier
-restores, which comes only after the input has returned, so every such hold
-carries signal in its last words and is measured against the channel from
-the window before the loss. At NUM_SC = 8 t_all_fail holds from aligned word
-3,500 to 4,994 with signal in the last 494 words and moves by 472 LSB, and
-holds from the noise on every subcarrier (word 6,172) to word 7,458 with
-signal in the last 379 words and moves by 503 LSB. At NUM_SC = 2 the same
-holds measure 487 and 284 LSB. t_reacquire at NUM_SC = 8 holds from word
-1,508 to 4,074 with signal in the last 566 words and measures 65 LSB. At
-150 kHz per laser the walk over 1,000 words without input is about 1,300 LSB
-rms, more than the quarter turn modulo which the deviation is taken. Both
-tests are listed as known failures of ``make test``.
+t_all_fail and t_reacquire fail the step check as well, because it cannot
+measure their outages. Each outage begins with every input lost or noise,
+so the hold rule stands in for the limit, but the common phase is taken up
+by rule 3 on the reference as the inputs return, with no offset
+re-initialized, and the chains after the release have no baseline and no
+subcarrier in place. At NUM_SC = 8 t_all_fail holds from aligned word 3,500
+to 4,500 (no word with signal) and from the noise on every subcarrier
+(word 6,172) to word 7,087 (signal in 8 words), and t_reacquire holds from
+word 1,508 to 3,508 (no word with signal). Each of these three holds is a
+step error, and neither test measures any step. Both tests are listed as
+known failures of ``make test``. Holds of one or two words without a
+re-initialized offset and without a chain after them give the same error at
+the end of t_random (word 13,568), t_valid_gaps (word 16,395) and
+t_fo_lock_gaps (five holds).
 
 The other tests that hold or hand over the common phase give:
 
@@ -904,7 +906,11 @@ of them at once for their minimum of 3. At NUM_SC = 1, 25 pass, 3 fail as
 known issues and 28 fail, 20 of them at once because they need more
 subcarriers. At NUM_SC = 1 every load or failure holds the common phase
 with signal on the one input, so the step check measures it against the
-channel, as described under `Holds of the common phase`_.
+channel, as described under `Holds of the common phase`_. The rows of
+t_all_fail, t_reacquire, t_fo_lock_gaps and t_valid_gaps give single runs
+of those tests under the present rule for holds begun without signal. The
+whole of ``make test`` was not run again at NUM_SC = 2 and 1 under that
+rule, so the counts above predate it.
 
 ========================  ===========================================  ===========================================
 Test                      NUM_SC = 2                                   NUM_SC = 1
@@ -934,11 +940,13 @@ t_resets_degenerate       passes                                       fails, ro
 t_random                  fails, steps up to 488 LSB (known issue)     fails, 77 LSB against reference 0 and no
                                                                        chain measured in the second half (known
                                                                        issue)
-t_all_fail, t_reacquire   fail, 487 and 199 LSB after holds with       fail, 341 and 108 LSB after holds with
-                          signal (known issues)                        signal (known issues)
-t_fo_lock_gaps            fails, 271 LSB by the hold rule (known       passes, listed as a known issue
+t_all_fail, t_reacquire   fail, 2 and 1 holds begun without signal     fail, 2 and 1 holds begun without signal
+                          not measured (known issues)                  not measured (known issues)
+t_fo_lock_gaps            fails, 292 LSB by the hold rule and 5 holds  fails, 8 holds begun without signal not
+                          begun without signal not measured (known     measured (known issue)
                           issue)
-t_valid_gaps              passes, listed as a known issue              passes, listed as a known issue
+t_valid_gaps              fails, the hold of word 640 not measured     fails, the holds of words 212 and 356 not
+                          (known issue)                                measured (known issue)
 t_reseed_unlocked         passes, the loop locks at boundary 2,927     fails at once (minimum 2)
 t_quadrant_start,         passes                                       fails at once (minimum 2)
 t_auto_switch,
