@@ -200,10 +200,23 @@ def binary_path(tree, test):
     return tree / "build" / "tb" / "Vtb_top"
 
 
-def build(tree, test, num_sc, cache):
+def build_model(build_root):
+    # The model is the same for every mutant and its sources go to the compiler in one call,
+    # which ccache does not cache, so it is compiled once and copied into each tree.
+    shared = build_root / "model"
+    library = shared / "tb" / "libmh_model.a"
+    with (build_root / "build_model.log").open("w") as handle:
+        subprocess.run(["make", "-C", str(ROOT), str(library), f"BUILD={shared}"], stdout=handle,
+                       stderr=subprocess.STDOUT)
+    return library if library.exists() else None
+
+
+def build(tree, test, num_sc, cache, library):
     # Verilator's C++ files are concatenated into eight groups rather than two, so that a mutant
     # recompiles about one group and takes the rest from the cache
     binary = binary_path(tree, test)
+    (tree / "build" / "tb").mkdir(parents=True, exist_ok=True)
+    shutil.copy2(library, tree / "build" / "tb" / "libmh_model.a")
     command = ["make", "-C", str(tree), str(binary), f"BUILD={tree / 'build'}", f"NUM_SC={num_sc}", "JOBS=1",
                "OPT_FAST=-O0", "OPT_SLOW=-O0", f"VERILATOR_EXTRA=--output-groups {OUTPUT_GROUPS}",
                f"CC=ccache {os.environ.get('CC', 'cc')}"]
@@ -285,7 +298,7 @@ def prove_equivalent(row, tree):
     return yosys("; ".join(script), tree / "equivalence.log", PROOF_SECONDS)
 
 
-def judge(row, build_root, cache, limits):
+def judge(row, build_root, cache, library, limits):
     start = time.monotonic()
     tree = build_root / f"m{row['id']}"
     copy_tree(tree)
@@ -294,7 +307,7 @@ def judge(row, build_root, cache, limits):
     elif row["equivalence"]:
         # a row settled by a proof reruns the proof, never the simulation
         verdict = "equivalent" if prove_equivalent(row, tree) else "not proved"
-    elif not build(tree, row["test"], row["num_sc"], cache):
+    elif not build(tree, row["test"], row["num_sc"], cache, library):
         verdict = "no build"
     else:
         outcome, _ = simulate(tree, row["test"], limits[(row["test"], row["num_sc"])])
@@ -340,8 +353,14 @@ def run(args):
         return 1
     started = time.monotonic()
     build_root = pathlib.Path(args.build).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
     cache = build_root / "ccache"
     jobs = int(args.jobs)
+    library = build_model(build_root)
+    if library is None:
+        print(f"mutants: the model library does not build, see {build_root / 'build_model.log'}",
+              file=sys.stderr)
+        return 1
 
     # Every test must pass on the unmutated design at its row's size, or a failure would count as
     # a kill. One copy is built for each testbench and size, and its run time sets the time-out of
@@ -356,7 +375,7 @@ def run(args):
         copy_tree(tree)
         found = {}
         for test, num_sc in sorted(groups[key]):
-            if not build(tree, test, num_sc, cache):
+            if not build(tree, test, num_sc, cache, library):
                 return None, f"{test} does not build on the unmutated design"
             outcome, seconds = simulate(tree, test, BASELINE_SECONDS)
             if outcome != "pass":
@@ -379,7 +398,7 @@ def run(args):
                                           -int(row["num_sc"] or 0)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         outcomes = dict(zip((row["id"] for row in order),
-                            pool.map(lambda row: judge(row, build_root, cache, limits), order)))
+                            pool.map(lambda row: judge(row, build_root, cache, library, limits), order)))
     passed = 0
     for row in rows:
         verdict, seconds = outcomes[row["id"]]
