@@ -10,8 +10,8 @@ row that names a scope in its equivalence column is proved instead. --rows and
 """
 
 import argparse
-import concurrent.futures
 import csv
+import heapq
 import os
 import pathlib
 import re
@@ -20,7 +20,9 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
+import traceback
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -307,6 +309,8 @@ def judge(row, build_root, cache, library, limits):
     elif row["equivalence"]:
         # a row settled by a proof reruns the proof, never the simulation
         verdict = "equivalent" if prove_equivalent(row, tree) else "not proved"
+    elif (row["test"], row["num_sc"]) not in limits:
+        verdict = "no baseline"
     elif not build(tree, row["test"], row["num_sc"], cache, library):
         verdict = "no build"
     else:
@@ -341,6 +345,45 @@ def select_rows(args):
     return rows
 
 
+def schedule(jobs, tasks):
+    # tasks are (priority, function) pairs, and a function returns the tasks that it releases
+    ready = []
+    waiting = [len(tasks)]
+    condition = threading.Condition()
+    counter = [0]
+
+    def push(items):
+        for priority, function in items:
+            counter[0] += 1
+            heapq.heappush(ready, (priority, counter[0], function))
+
+    def worker():
+        while True:
+            with condition:
+                while not ready and waiting[0] > 0:
+                    condition.wait()
+                if not ready:
+                    return
+                task = heapq.heappop(ready)[2]
+            try:
+                released = task()
+            except Exception:
+                # a task that raises must not leave the other workers waiting for it
+                traceback.print_exc()
+                released = []
+            with condition:
+                waiting[0] += len(released) - 1
+                push(released)
+                condition.notify_all()
+
+    push(tasks)
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+
 def run(args):
     rows = select_rows(args)
     if rows is None:
@@ -355,7 +398,6 @@ def run(args):
     build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     cache = build_root / "ccache"
-    jobs = int(args.jobs)
     library = build_model(build_root)
     if library is None:
         print(f"mutants: the model library does not build, see {build_root / 'build_model.log'}",
@@ -364,50 +406,66 @@ def run(args):
 
     # Every test must pass on the unmutated design at its row's size, or a failure would count as
     # a kill. One copy is built for each testbench and size, and its run time sets the time-out of
-    # the mutants on it. These builds also fill the compiler cache.
+    # the mutants on it. These builds also fill the compiler cache. The rows of a copy start once
+    # it has passed, while other copies and rows use the free slots. Top-level builds come first
+    # because they are the longest, and the proofs last because they are short.
     simulated = [row for row in rows if not row["equivalence"]]
     groups = {}
     for row in simulated:
-        groups.setdefault(binary_key(row["test"], row["num_sc"]), set()).add((row["test"], row["num_sc"]))
-
-    def baseline(key):
-        tree = build_root / ("baseline_" + "_".join(key))
-        copy_tree(tree)
-        found = {}
-        for test, num_sc in sorted(groups[key]):
-            if not build(tree, test, num_sc, cache, library):
-                return None, f"{test} does not build on the unmutated design"
-            outcome, seconds = simulate(tree, test, BASELINE_SECONDS)
-            if outcome != "pass":
-                return None, f"{test} does not pass on the unmutated design at NUM_SC={num_sc}"
-            found[(test, num_sc)] = RUN_FACTOR * seconds + RUN_MARGIN
-        shutil.rmtree(tree)
-        return found, None
+        groups.setdefault(binary_key(row["test"], row["num_sc"]), []).append(row)
 
     limits = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for found, problem in pool.map(baseline, sorted(groups, key=lambda key: key[0] == "unit")):
-            if problem:
-                print(f"mutants: {problem}", file=sys.stderr)
-                return 1
-            limits.update(found)
-    print(f"mutants: baseline took {time.monotonic() - started:.0f} s")
+    problems = []
+    outcomes = {}
 
-    # top-level rows first, because their builds are the longest
-    order = sorted(rows, key=lambda row: (bool(row["equivalence"]), row["test"].startswith("unit_"),
-                                          -int(row["num_sc"] or 0)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = dict(zip((row["id"] for row in order),
-                            pool.map(lambda row: judge(row, build_root, cache, library, limits), order)))
+    def rank(key):
+        return (key[0] == "unit", -int(key[1]) if key[0] == "tb" else 0)
+
+    def judged(row):
+        def task():
+            outcomes[row["id"]] = judge(row, build_root, cache, library, limits)
+            return []
+        return task
+
+    def baseline(key):
+        def task():
+            begun = time.monotonic()
+            tree = build_root / ("baseline_" + "_".join(key))
+            copy_tree(tree)
+            passed = True
+            for test, num_sc in sorted({(row["test"], row["num_sc"]) for row in groups[key]}):
+                if not build(tree, test, num_sc, cache, library):
+                    problems.append(f"{test} does not build on the unmutated design")
+                    passed = False
+                    break
+                outcome, seconds = simulate(tree, test, BASELINE_SECONDS)
+                if outcome != "pass":
+                    problems.append(f"{test} does not pass on the unmutated design at NUM_SC={num_sc}")
+                    passed = False
+                    break
+                limits[(test, num_sc)] = RUN_FACTOR * seconds + RUN_MARGIN
+            if passed:
+                shutil.rmtree(tree)
+            seconds = time.monotonic() - begun
+            print(f"mutants: unmutated {' '.join(key)} built and run in {seconds:.0f} s", flush=True)
+            return [((2 * rank(key)[0] + 1, rank(key)[1], int(row["id"])), judged(row)) for row in groups[key]]
+        return task
+
+    tasks = [((2 * rank(key)[0], rank(key)[1], 0), baseline(key)) for key in groups]
+    tasks += [((4, 0, int(row["id"])), judged(row)) for row in rows if row["equivalence"]]
+    schedule(int(args.jobs), tasks)
+    for problem in problems:
+        print(f"mutants: {problem}", file=sys.stderr)
+
     passed = 0
     for row in rows:
-        verdict, seconds = outcomes[row["id"]]
+        verdict, seconds = outcomes.get(row["id"], ("error", 0))
         passed += verdict in ("killed", "equivalent", "waived")
         print(f"mutant {row['id']:>3} {row['unit']:<12} {row['file']}:{row['line']:<5} {row['test']:<16} "
               f"{verdict:<11} {seconds:5.0f} s")
     print(f"mutants: {time.monotonic() - started:.0f} s")
     print(f"{passed} passed, {len(rows) - passed} failed")
-    return 0 if passed == len(rows) else 1
+    return 0 if passed == len(rows) and not problems else 1
 
 
 def main():
