@@ -15,7 +15,7 @@ all: lint test elab
 # first because it and the tests after it are the longest chain, and lint, elab and the unit
 # builds fill the other job slot. Every step runs and its time is printed, and any failure fails
 # the target at the end.
-CI_STEPS := lint-elab-tests coverage-report formal mutants
+CI_STEPS := lint-elab-tests coverage-report formal-mutants
 
 ci:
 	@status=0; \
@@ -57,17 +57,42 @@ elab:
 	NUM_SC=$(NUM_SC) ELAB_BUILD=$(BUILD)/elab yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 	@echo "elab: pass"
 
-# ROWS=3,7,12 or UNITS=mh_wavg,mh_slice run a subset of the table
+# ROWS=3,7,12 or UNITS=mh_wavg,mh_slice run a subset of the table. The + hands make's job
+# slots to the script, which then shares them with the proofs in formal-mutants.
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --rows "$(ROWS)" --units "$(UNITS)"
+	+python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --rows "$(ROWS)" --units "$(UNITS)"
 
 # the longest proofs start first
 FORMAL_PROPERTIES := align:skew wavg_weights:sum wavg_weights:zero latency:lanes latency:start \
                      latency:allowed csr:idle csr:wait csr:marker wavg:interval slice_pilot:residual \
                      slice_pilot:slip slice_pilot:hold slice_pilot:sequence
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_RUNS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .run,$(subst :,.,$(FORMAL_PROPERTIES))))
+
+.PHONY: formal-proofs formal-always formal-mutants
 
 formal:
-	@JOBS=$(JOBS) sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROPERTIES)
+	@rm -f $(FORMAL_DIR)/*.status
+	@$(MAKE) --no-print-directory -k -j $(JOBS) formal-proofs
+	@sh dv/formal/run.sh --check $(FORMAL_DIR) $(FORMAL_PROPERTIES)
+
+formal-proofs: $(FORMAL_RUNS)
+
+# Each proof leaves its status file, which --check reads, so the target file is never made and
+# every proof runs again.
+$(FORMAL_DIR)/%.run: formal-always
+	@mkdir -p $(FORMAL_DIR)
+	@sh dv/formal/run.sh --one $(FORMAL_DIR) $(subst .,:,$*)
+
+formal-always:
+
+# The mutants and the proofs share the job slots, so that the long proof of align.skew runs
+# beside the mutant builds and no slot waits for the last of either. The mutants come first
+# because their baseline builds gate most of their rows.
+formal-mutants:
+	@rm -f $(FORMAL_DIR)/*.status
+	@$(MAKE) --no-print-directory -k -j $(JOBS) mutants formal-proofs; status=$$?; \
+	sh dv/formal/run.sh --check $(FORMAL_DIR) $(FORMAL_PROPERTIES) && test $$status -eq 0
 
 # The coverage build runs every test of make test and the unit testbenches, with the same
 # verdicts. Bound checkers are left out of the figure because they are verification code that

@@ -185,9 +185,14 @@ def copy_tree(tree):
     shutil.copy(ROOT / "Makefile", tree / "Makefile")
 
 
+def own_environment():
+    # each build is one job, so it must not join the jobserver of the make that started the script
+    return {name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS")}
+
+
 def environment(tree, cache):
     # the mutants differ in one module, so most of the generated C++ is a hit in the shared cache
-    return dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(tree),
+    return dict(own_environment(), OBJCACHE="ccache", CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(tree),
                 CCACHE_NOHASHDIR="1",
                 CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
 
@@ -209,7 +214,7 @@ def build_model(build_root):
     library = shared / "tb" / "libmh_model.a"
     with (build_root / "build_model.log").open("w") as handle:
         subprocess.run(["make", "-C", str(ROOT), str(library), f"BUILD={shared}"], stdout=handle,
-                       stderr=subprocess.STDOUT)
+                       stderr=subprocess.STDOUT, env=own_environment())
     return library if library.exists() else None
 
 
@@ -345,8 +350,28 @@ def select_rows(args):
     return rows
 
 
+def jobserver():
+    # Under make -j the mutants share make's job slots, so that they can run beside the proofs
+    # without loading the machine with more than JOBS processes. Every task beyond the one that
+    # make started this script for holds a token of the jobserver.
+    for word in os.environ.get("MAKEFLAGS", "").split():
+        if word.startswith("--jobserver-auth=fifo:"):
+            descriptor = os.open(word.split(":", 1)[1], os.O_RDWR)
+            return descriptor, descriptor
+        if word.startswith("--jobserver-auth="):
+            try:
+                read, write = (int(part) for part in word.split("=", 1)[1].split(","))
+                os.fstat(read)
+                os.fstat(write)
+            except (ValueError, OSError):
+                return None
+            return read, write
+    return None
+
+
 def schedule(jobs, tasks):
     # tasks are (priority, function) pairs, and a function returns the tasks that it releases
+    server = jobserver()
     ready = []
     waiting = [len(tasks)]
     condition = threading.Condition()
@@ -357,27 +382,36 @@ def schedule(jobs, tasks):
             counter[0] += 1
             heapq.heappush(ready, (priority, counter[0], function))
 
-    def worker():
+    def worker(index):
         while True:
             with condition:
                 while not ready and waiting[0] > 0:
                     condition.wait()
                 if not ready:
                     return
-                task = heapq.heappop(ready)[2]
+            token = os.read(server[0], 1) if server and index > 0 else None
+            with condition:
+                task = heapq.heappop(ready)[2] if ready else None
+            if task is None:
+                if token:
+                    os.write(server[1], token)
+                continue
             try:
                 released = task()
             except Exception:
                 # a task that raises must not leave the other workers waiting for it
                 traceback.print_exc()
                 released = []
+            finally:
+                if token:
+                    os.write(server[1], token)
             with condition:
                 waiting[0] += len(released) - 1
                 push(released)
                 condition.notify_all()
 
     push(tasks)
-    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    threads = [threading.Thread(target=worker, args=(index,)) for index in range(jobs)]
     for thread in threads:
         thread.start()
     for thread in threads:

@@ -1,7 +1,8 @@
 #!/bin/sh
 # Every property gets its own line. The run fails unless every task ends in
-# PASS, so an undecided or timed-out proof counts as a failure. The proofs
-# run JOBS at a time, each in a call of this script with --one.
+# PASS, so an undecided or timed-out proof counts as a failure. make runs the
+# proofs JOBS at a time, each in a call of this script with --one, and --check
+# then reads the status that each left.
 
 if [ "$1" = --one ]; then
     out=$2
@@ -22,11 +23,12 @@ if [ "$1" = --one ]; then
     exit 0
 fi
 
-out=$1
-shift
-mkdir -p "$out"
-printf '%s\n' "$@" | xargs -P "${JOBS:-2}" -n 1 sh "$0" --one "$out"
-
+if [ "$1" != --check ]; then
+    echo "usage: $0 --one <folder> <file:task> | --check <folder> <file:task>..." >&2
+    exit 1
+fi
+out=$2
+shift 2
 failed=0
 for property in "$@"; do
     file=${property%%:*}
