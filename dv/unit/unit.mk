@@ -1,7 +1,12 @@
 UNIT_TESTS := unit_slice unit_slice_gap unit_align_wavg unit_csr unit_ram
+
+# The unit tests run for three seconds at most, so their C++ is not optimized. This saves more
+# build time than the runs lose.
+UNIT_OPT_FAST ?= -O0
+
 # modules are not inlined, as in the top-level testbench, to keep the generated C++ small
 UNIT_FLAGS := --binary --timing --assert -O3 -fno-inline --timescale 1ns/1ps -Wno-fatal -Werror-USERERROR \
-              --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm -MAKEFLAGS OPT_FAST=$(OPT_FAST) \
+              --x-initial unique --x-assign unique -j $(JOBS) -LDFLAGS -lm -MAKEFLAGS OPT_FAST=$(UNIT_OPT_FAST) \
               $(VERILATOR_EXTRA)
 
 unit_slice_TOP := tb_slice
