@@ -104,9 +104,12 @@ test:
 KNOWN_FAILING := t_random t_all_fail t_valid_gaps t_fo_lock_gaps t_reacquire
 
 # The top-level testbench build comes first and the longest tests start first, so that none of
-# them is left running alone at the end. The model self-test builds its own binary and can wait.
-LONG_TESTS := t_fo_lock t_fo_wander t_resets t_leakage
-TEST_ORDER = $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+# them is left running alone at the end. LONG_TESTS is in the order of their processor time in
+# the coverage build, longest first, and every test of 13 s or more belongs in it. The
+# model self-test builds its own binary and can wait.
+LONG_TESTS := t_fo_lock t_fo_lock_gaps t_fo_wander t_leakage t_resets t_resets_degenerate t_resets_adapt \
+              t_reseed_unlocked t_lock_band_low t_reseed_wait
+TEST_ORDER = $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 
 test-results: $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TEST_ORDER))) \
               $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS))) $(TB_DIR)/model_selftest.result
