@@ -11,10 +11,9 @@ RTL_SRCS := $(shell sed -e 's/\s*\/\/.*//' -e '/^\s*$$/d' $(RTL_F))
 
 all: lint test elab
 
-# The coverage build gives the test verdicts, so the testbench is built once. It is started
-# first because it and the tests after it are the longest chain, and lint, elab and the unit
-# builds fill the other job slot. Every step runs and its time is printed, and any failure fails
-# the target at the end.
+# The coverage build gives the test verdicts, so the testbench is built once. It and the tests
+# after it are the longest chain, and lint, elab and the unit builds fill the other job slot.
+# Every step runs and its time is printed, and any failure fails the target at the end.
 CI_STEPS := lint-elab-tests coverage-report formal-mutants
 
 ci:

@@ -1101,39 +1101,45 @@ of `Accuracy run`_.
 Run time
 --------
 
-``make ci`` runs lint, elab and the coverage build with its tests in one step
-that shares the job slots, then the coverage report, the formal proofs and
-the mutants, and prints the time of each step. The coverage build of the
-top-level testbench is started first, because it and the tests after it are
-the longest chain, and lint, elab and the unit builds fill the other slot.
-The longest tests start first. Every testbench build compiles the Verilator
-runtime through ccache, so it is compiled once per run.
+``make ci`` runs three steps on two job slots and prints the time of each.
+The first runs lint, elab and the coverage build with its tests. The coverage
+build of the top-level testbench and the tests after it are the longest
+chain, and lint, elab and the unit builds fill the other slot. The tests in
+``LONG_TESTS`` start first, longest first, and the others follow in the order
+of the test list. The second step writes the coverage report. The third runs
+the formal proofs and the mutants under one ``make -j 2``, so that the proof
+of align.skew, the longest single job, runs beside the mutant builds and
+neither part leaves a slot idle at its end. The mutant script takes a token
+of make's jobserver for each task beyond its first, so no more than two jobs
+run at a time. Every testbench build compiles the Verilator runtime through
+ccache, so it is compiled once per run.
 
-The figures below were taken with ``taskset -c 0,1`` on a shared 8-core
-machine whose load average stayed between 12 and 19 during both runs, so
-they are far above those of an idle two-core machine. The earlier build
-compiled the coverage testbench without inlining, which left every small
-Verilator helper as a call.
+The figures below are from ``.ci/run`` on a clean clone with an empty HOME,
+pinned with ``taskset`` to two cores of a shared 8-core machine on which
+other builds ran. Wall times vary with that load, so the processor time of
+the run is given too. The previous column is the release before the changes
+to the third step, the mutant scheduling and the test order.
 
-=====================================  ==================  ==================
-Step                                   Earlier build       This release
-=====================================  ==================  ==================
-Lint, elab, coverage build and tests   3,801 s             1,148 s
-Top-level testbench build, NUM_SC = 8  1,071 s             367 s
-Each unit testbench build              121 to 292 s        10 to 68 s
-Processor time of the 36 tests         2,763 s             1,174 s
-Coverage report                        4 s                 3 s
-Formal proofs                          440 s               306 s
-Mutants                                not run             792 s
-``make ci``                            4,245 s             2,350 s
-=====================================  ==================  ==================
+=======================================  ================  ==================
+Step                                     Previous          This release
+=======================================  ================  ==================
+Lint, elab, coverage build and tests     712 s             745 s
+Coverage report                          2 s               2 s
+Formal proofs and mutants                340 s and 776 s   551 s in one step
+``make ci``                              1,835 s           1,298 s
+Processor time of ``make ci``            2,503 s           2,438 s
+Processor time of the top-level tests    602 s             704 s
+=======================================  ================  ==================
 
-The whole run of this release used 4,128 s of processor time, so on two
-cores it cannot take less than about 34 minutes at this load. Of the mutant
-step, 371 s are the unmutated builds and runs. Rows 9 and 11 were still
-simulated as waivers in that run and are proved in about 10 s now. The
-formal figure is from a later run in which the two longest proofs start
-first. In the run of the other figures they started last and took 406 s.
+The 49 top-level tests ran the same binaries in both runs, so their
+processor time shows how much the load on the other cores slowed the second
+run. The coverage build of the top-level testbench at NUM_SC = 8, built
+alone without ccache, took 348 s of processor time, 58 s in Verilator and
+284 s in the C++ compiler, of which the two optimized groups took 93 s and
+122 s. The first step is therefore bound by processor time and stays above
+10 minutes on two cores. ``make mutants`` alone took 541 s and 707 s of
+processor time with the previous script and 374 s and 601 s with the
+current one, with the same verdict on every row.
 
 Bound checkers
 --------------
@@ -1171,9 +1177,13 @@ reason in the table.
 Each simulated mutant is built at the smallest subcarrier count its test
 needs, with unoptimized C++ in eight groups and a compiler cache shared by
 all builds of the run, two at a time, so that a mutant recompiles about one
-group. Every test named in the table must first pass on the unmutated copy
-at the same count. Its run time there, times four plus 60 s, is the time-out
-of the mutants on it. ``make mutants ROWS=3,7,12`` or
+group. The C model is compiled once per run and copied into every copy.
+Every test named in the table must first pass on the unmutated copy at the
+same count. Its run time there, times four plus 60 s, is the time-out of the
+mutants on it. The rows of a copy start as soon as that copy has passed,
+while the other slot builds the next copy or runs other rows. A row whose
+copy does not build or pass is reported as having no baseline and fails the
+run. ``make mutants ROWS=3,7,12`` or
 ``make mutants UNITS=mh_wavg`` runs part of the table.
 
 A row leaves the table only when it does not build or its line is gone, and

@@ -50,6 +50,9 @@ coverage, the coverage report, the formal proofs and the mutants:
 
     make ci
 
+The formal proofs and the mutants run in one step that shares the two job
+slots, so the long proof of align.skew runs beside the mutant builds.
+
 Single targets are `make lint`, `make test`, `make elab`, `make coverage`,
 `make mutants` and `make formal`. `make mutants ROWS=3,7,12` or
 `make mutants UNITS=mh_wavg,mh_slice` runs part of the mutant table.
@@ -91,8 +94,8 @@ in every clock.
 | Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.24 % (seed 21 on the final model), -0.28 % and -0.34 % (seeds 22 and 23 on the model before the restore and re-seed rules of this release) at 12.78 dB | `make accuracy` |
 | Uncorrected cycle slips with adaptation | at most 1 | 0 in each of the three runs (41, 32 and 20 output slips, all corrected) | `make accuracy` |
 | Longest slip correction with adaptation | within 64 symbols | 62, 63 and 59 symbols | `make accuracy` |
-| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 629 s of `make ci` | `make mutants` |
-| Formal properties | proved | 14 properties: csr.idle, csr.wait, csr.marker, wavg.interval, slice_pilot.residual, .slip, .hold and .sequence and latency.lanes, .allowed and .start unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing in 242 s | `make formal` |
+| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 374 s of `make mutants` alone | `make mutants` |
+| Formal properties | proved | 14 properties: csr.idle, csr.wait, csr.marker, wavg.interval, slice_pilot.residual, .slip, .hold and .sequence and latency.lanes, .allowed and .start unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing, align.skew in 191 s and the other 13 in 163 s of `make ci` | `make formal` |
 | Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.7 % (2,082 of 2,130), branches 96.9 % (894 of 923), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
 
 `make accuracy` runs the C model alone, the fixed-tap and the adaptation
@@ -153,5 +156,5 @@ the reset drives and resets are not timed before placement.
 | Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, the mode control of the adaptation and one coefficient update (mh_eq_adapt_tap, 7,078 cells, +173.9 and +19.9 ps setup and hold at WC, +975.8 and +31.0 ps at BC), each with no DRC violation and a passing gate-level check. A second run gave the same figures up to global routing for mh_fo_derotator (35,491 cells, +212.9 ps setup, +45.0 ps hold) and mh_align_sc (15,023 cells and 10 register-file macros, +970.6 and +15.9 ps), both without overflow. mh_fo_derotator was stopped in the first pass of the detailed router for memory, and mh_align_sc had 522 violations left after its second pass when the run ended. mh_slice_sc (56,265 cells), mh_eq_adapt_stats (51,235), mh_eq_adapt_delay (50,424) and mh_fo_detector (48,837) are above 40,000 cells and have no size parameter, so they need their RTL split before layout. The align part of the adaptation (mh_eq_adapt_align, 17,707 cells) reached detailed routing after a global route without overflow, with +428.5 ps setup and +29.1 ps hold at WC, and was stopped there. mh_wavg at NUM_SC = 2 and the error part of the adaptation were synthesized only. The figures are in the implementation document, section Layout. |
 | Gate-level test not run | `make gls` synthesized mh_cpr at NUM_SC = 1 (1,107,377 cells, 72 minutes) and passed the joining, port and cell checks. Its Verilator build (8.8 GB in the first pass, then up to 3 GB for each block, each of which reads the whole netlist) was killed for memory twice, and the Icarus reset check was killed at 7.1 GB, on a 24 GB machine shared with other runs. t_smoke and t_ports have not run on the netlist. The port-only testbench passes on the RTL and fails with one output bit inverted (`make gls-rtl`). |
 | Cell count far above plan | 8.70 million cells at full size against about 2 million planned. |
-| CI time at its limit | A `.ci/run` on a clean clone with an empty HOME, pinned to two cores while a second CI run and other work used the rest of the machine, took 1,968 s: lint, elab and the tests in the coverage build 1,092 s against the 10 minutes of the requirements, the coverage report 5 s, the formal proofs 242 s and the mutants 629 s, of which 326 s were the unmutated baseline builds. Without the second run beside it the mutants took 472 s in the previous release, which would bring the total to about 1,810 s, at the 30 minutes of the requirements. |
+| Lint, elab and tests above 10 minutes in CI | A `.ci/run` on a clean clone with an empty HOME, pinned to two cores of a shared 8-core machine while other builds ran, took 1,298 s and 2,438 s of processor time. Lint, elab and the tests in the coverage build took 745 s against the 10 minutes of the requirements, the coverage report 2 s, and the formal proofs and the mutants 551 s in one step. The first step is bound by processor time, about 350 s for the coverage build of the top-level testbench at NUM_SC = 8 and 602 to 704 s for the tests, so it cannot reach 10 minutes on two cores with the present testbench build. |
 | Release 1.0 not cut | `t_random` and four other tests still fail the pi/32 check, no top-level test has run on a netlist, and the layout of the large units is not complete, so the block is not tagged as a release. |
