@@ -442,7 +442,7 @@ def run(args):
     # a kill. One copy is built for each testbench and size, and its run time sets the time-out of
     # the mutants on it. These builds also fill the compiler cache. The rows of a copy start once
     # it has passed, while other copies and rows use the free slots. Top-level builds come first
-    # because they are the longest, and the proofs last because they are short.
+    # because they are the longest, and the rows settled by equivalence last because they are short.
     simulated = [row for row in rows if not row["equivalence"]]
     groups = {}
     for row in simulated:
