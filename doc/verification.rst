@@ -1141,6 +1141,12 @@ alone without ccache, took 348 s of processor time, 58 s in Verilator and
 processor time with the previous script and 374 s and 601 s with the
 current one, with the same verdict on every row.
 
+A second run of this release under a heavier load on the other cores took
+1,475 s and 2,611 s of processor time, with the tests at 754 s of it. Lint,
+elab and the tests took 861 s there, and the proofs and the mutants 612 s.
+Every verdict, the coverage figures and the mutant table were the same in
+all three runs.
+
 Bound checkers
 --------------
 

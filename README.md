@@ -156,5 +156,5 @@ the reset drives and resets are not timed before placement.
 | Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, the mode control of the adaptation and one coefficient update (mh_eq_adapt_tap, 7,078 cells, +173.9 and +19.9 ps setup and hold at WC, +975.8 and +31.0 ps at BC), each with no DRC violation and a passing gate-level check. A second run gave the same figures up to global routing for mh_fo_derotator (35,491 cells, +212.9 ps setup, +45.0 ps hold) and mh_align_sc (15,023 cells and 10 register-file macros, +970.6 and +15.9 ps), both without overflow. mh_fo_derotator was stopped in the first pass of the detailed router for memory, and mh_align_sc had 522 violations left after its second pass when the run ended. mh_slice_sc (56,265 cells), mh_eq_adapt_stats (51,235), mh_eq_adapt_delay (50,424) and mh_fo_detector (48,837) are above 40,000 cells and have no size parameter, so they need their RTL split before layout. The align part of the adaptation (mh_eq_adapt_align, 17,707 cells) reached detailed routing after a global route without overflow, with +428.5 ps setup and +29.1 ps hold at WC, and was stopped there. mh_wavg at NUM_SC = 2 and the error part of the adaptation were synthesized only. The figures are in the implementation document, section Layout. |
 | Gate-level test not run | `make gls` synthesized mh_cpr at NUM_SC = 1 (1,107,377 cells, 72 minutes) and passed the joining, port and cell checks. Its Verilator build (8.8 GB in the first pass, then up to 3 GB for each block, each of which reads the whole netlist) was killed for memory twice, and the Icarus reset check was killed at 7.1 GB, on a 24 GB machine shared with other runs. t_smoke and t_ports have not run on the netlist. The port-only testbench passes on the RTL and fails with one output bit inverted (`make gls-rtl`). |
 | Cell count far above plan | 8.70 million cells at full size against about 2 million planned. |
-| Lint, elab and tests above 10 minutes in CI | A `.ci/run` on a clean clone with an empty HOME, pinned to two cores of a shared 8-core machine while other builds ran, took 1,298 s and 2,438 s of processor time. Lint, elab and the tests in the coverage build took 745 s against the 10 minutes of the requirements, the coverage report 2 s, and the formal proofs and the mutants 551 s in one step. The first step is bound by processor time, about 350 s for the coverage build of the top-level testbench at NUM_SC = 8 and 602 to 704 s for the tests, so it cannot reach 10 minutes on two cores with the present testbench build. |
+| Lint, elab and tests above 10 minutes in CI | A `.ci/run` on a clean clone with an empty HOME, pinned to two cores of a shared 8-core machine while other builds ran, took 1,298 s and 2,438 s of processor time. Lint, elab and the tests in the coverage build took 745 s against the 10 minutes of the requirements, the coverage report 2 s, and the formal proofs and the mutants 551 s in one step. The first step is bound by processor time, about 350 s for the coverage build of the top-level testbench at NUM_SC = 8 and 602 to 704 s for the tests, so it cannot reach 10 minutes on two cores with the present testbench build. A second run of the same commit under a heavier load took 1,475 s, 861 s of it in lint, elab and the tests. |
 | Release 1.0 not cut | `t_random` and four other tests still fail the pi/32 check, no top-level test has run on a netlist, and the layout of the large units is not complete, so the block is not tagged as a release. |
