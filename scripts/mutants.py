@@ -10,8 +10,8 @@ row that names a scope in its equivalence column is proved instead. --rows and
 """
 
 import argparse
-import concurrent.futures
 import csv
+import heapq
 import os
 import pathlib
 import re
@@ -20,7 +20,9 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
+import traceback
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -183,9 +185,14 @@ def copy_tree(tree):
     shutil.copy(ROOT / "Makefile", tree / "Makefile")
 
 
+def own_environment():
+    # each build is one job, so it must not join the jobserver of the make that started the script
+    return {name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS")}
+
+
 def environment(tree, cache):
     # the mutants differ in one module, so most of the generated C++ is a hit in the shared cache
-    return dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(tree),
+    return dict(own_environment(), OBJCACHE="ccache", CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(tree),
                 CCACHE_NOHASHDIR="1",
                 CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
 
@@ -200,10 +207,23 @@ def binary_path(tree, test):
     return tree / "build" / "tb" / "Vtb_top"
 
 
-def build(tree, test, num_sc, cache):
+def build_model(build_root):
+    # The model is the same for every mutant and its sources go to the compiler in one call,
+    # which ccache does not cache, so it is compiled once and copied into each tree.
+    shared = build_root / "model"
+    library = shared / "tb" / "libmh_model.a"
+    with (build_root / "build_model.log").open("w") as handle:
+        subprocess.run(["make", "-C", str(ROOT), str(library), f"BUILD={shared}"], stdout=handle,
+                       stderr=subprocess.STDOUT, env=own_environment())
+    return library if library.exists() else None
+
+
+def build(tree, test, num_sc, cache, library):
     # Verilator's C++ files are concatenated into eight groups rather than two, so that a mutant
     # recompiles about one group and takes the rest from the cache
     binary = binary_path(tree, test)
+    (tree / "build" / "tb").mkdir(parents=True, exist_ok=True)
+    shutil.copy2(library, tree / "build" / "tb" / "libmh_model.a")
     command = ["make", "-C", str(tree), str(binary), f"BUILD={tree / 'build'}", f"NUM_SC={num_sc}", "JOBS=1",
                "OPT_FAST=-O0", "OPT_SLOW=-O0", f"VERILATOR_EXTRA=--output-groups {OUTPUT_GROUPS}",
                f"CC=ccache {os.environ.get('CC', 'cc')}"]
@@ -285,7 +305,7 @@ def prove_equivalent(row, tree):
     return yosys("; ".join(script), tree / "equivalence.log", PROOF_SECONDS)
 
 
-def judge(row, build_root, cache, limits):
+def judge(row, build_root, cache, library, limits):
     start = time.monotonic()
     tree = build_root / f"m{row['id']}"
     copy_tree(tree)
@@ -294,7 +314,9 @@ def judge(row, build_root, cache, limits):
     elif row["equivalence"]:
         # a row settled by a proof reruns the proof, never the simulation
         verdict = "equivalent" if prove_equivalent(row, tree) else "not proved"
-    elif not build(tree, row["test"], row["num_sc"], cache):
+    elif (row["test"], row["num_sc"]) not in limits:
+        verdict = "no baseline"
+    elif not build(tree, row["test"], row["num_sc"], cache, library):
         verdict = "no build"
     else:
         outcome, _ = simulate(tree, row["test"], limits[(row["test"], row["num_sc"])])
@@ -328,6 +350,74 @@ def select_rows(args):
     return rows
 
 
+def jobserver():
+    # Under make -j the mutants share make's job slots, so that they can run beside the proofs
+    # without loading the machine with more than JOBS processes. Every task beyond the one that
+    # make started this script for holds a token of the jobserver.
+    for word in os.environ.get("MAKEFLAGS", "").split():
+        if word.startswith("--jobserver-auth=fifo:"):
+            descriptor = os.open(word.split(":", 1)[1], os.O_RDWR)
+            return descriptor, descriptor
+        if word.startswith("--jobserver-auth="):
+            try:
+                read, write = (int(part) for part in word.split("=", 1)[1].split(","))
+                os.fstat(read)
+                os.fstat(write)
+            except (ValueError, OSError):
+                return None
+            return read, write
+    return None
+
+
+def schedule(jobs, tasks):
+    # tasks are (priority, function) pairs, and a function returns the tasks that it releases
+    server = jobserver()
+    ready = []
+    waiting = [len(tasks)]
+    condition = threading.Condition()
+    counter = [0]
+
+    def push(items):
+        for priority, function in items:
+            counter[0] += 1
+            heapq.heappush(ready, (priority, counter[0], function))
+
+    def worker(index):
+        while True:
+            with condition:
+                while not ready and waiting[0] > 0:
+                    condition.wait()
+                if not ready:
+                    return
+            token = os.read(server[0], 1) if server and index > 0 else None
+            with condition:
+                task = heapq.heappop(ready)[2] if ready else None
+            if task is None:
+                if token:
+                    os.write(server[1], token)
+                continue
+            try:
+                released = task()
+            except Exception:
+                # a task that raises must not leave the other workers waiting for it
+                traceback.print_exc()
+                released = []
+            finally:
+                if token:
+                    os.write(server[1], token)
+            with condition:
+                waiting[0] += len(released) - 1
+                push(released)
+                condition.notify_all()
+
+    push(tasks)
+    threads = [threading.Thread(target=worker, args=(index,)) for index in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+
 def run(args):
     rows = select_rows(args)
     if rows is None:
@@ -340,55 +430,76 @@ def run(args):
         return 1
     started = time.monotonic()
     build_root = pathlib.Path(args.build).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
     cache = build_root / "ccache"
-    jobs = int(args.jobs)
+    library = build_model(build_root)
+    if library is None:
+        print(f"mutants: the model library does not build, see {build_root / 'build_model.log'}",
+              file=sys.stderr)
+        return 1
 
     # Every test must pass on the unmutated design at its row's size, or a failure would count as
     # a kill. One copy is built for each testbench and size, and its run time sets the time-out of
-    # the mutants on it. These builds also fill the compiler cache.
+    # the mutants on it. These builds also fill the compiler cache. The rows of a copy start once
+    # it has passed, while other copies and rows use the free slots. Top-level builds come first
+    # because they are the longest, and the rows settled by equivalence last because they are short.
     simulated = [row for row in rows if not row["equivalence"]]
     groups = {}
     for row in simulated:
-        groups.setdefault(binary_key(row["test"], row["num_sc"]), set()).add((row["test"], row["num_sc"]))
-
-    def baseline(key):
-        tree = build_root / ("baseline_" + "_".join(key))
-        copy_tree(tree)
-        found = {}
-        for test, num_sc in sorted(groups[key]):
-            if not build(tree, test, num_sc, cache):
-                return None, f"{test} does not build on the unmutated design"
-            outcome, seconds = simulate(tree, test, BASELINE_SECONDS)
-            if outcome != "pass":
-                return None, f"{test} does not pass on the unmutated design at NUM_SC={num_sc}"
-            found[(test, num_sc)] = RUN_FACTOR * seconds + RUN_MARGIN
-        shutil.rmtree(tree)
-        return found, None
+        groups.setdefault(binary_key(row["test"], row["num_sc"]), []).append(row)
 
     limits = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for found, problem in pool.map(baseline, sorted(groups, key=lambda key: key[0] == "unit")):
-            if problem:
-                print(f"mutants: {problem}", file=sys.stderr)
-                return 1
-            limits.update(found)
-    print(f"mutants: baseline took {time.monotonic() - started:.0f} s")
+    problems = []
+    outcomes = {}
 
-    # top-level rows first, because their builds are the longest
-    order = sorted(rows, key=lambda row: (bool(row["equivalence"]), row["test"].startswith("unit_"),
-                                          -int(row["num_sc"] or 0)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = dict(zip((row["id"] for row in order),
-                            pool.map(lambda row: judge(row, build_root, cache, limits), order)))
+    def rank(key):
+        return (key[0] == "unit", -int(key[1]) if key[0] == "tb" else 0)
+
+    def judged(row):
+        def task():
+            outcomes[row["id"]] = judge(row, build_root, cache, library, limits)
+            return []
+        return task
+
+    def baseline(key):
+        def task():
+            begun = time.monotonic()
+            tree = build_root / ("baseline_" + "_".join(key))
+            copy_tree(tree)
+            passed = True
+            for test, num_sc in sorted({(row["test"], row["num_sc"]) for row in groups[key]}):
+                if not build(tree, test, num_sc, cache, library):
+                    problems.append(f"{test} does not build on the unmutated design")
+                    passed = False
+                    break
+                outcome, seconds = simulate(tree, test, BASELINE_SECONDS)
+                if outcome != "pass":
+                    problems.append(f"{test} does not pass on the unmutated design at NUM_SC={num_sc}")
+                    passed = False
+                    break
+                limits[(test, num_sc)] = RUN_FACTOR * seconds + RUN_MARGIN
+            if passed:
+                shutil.rmtree(tree)
+            seconds = time.monotonic() - begun
+            print(f"mutants: unmutated {' '.join(key)} built and run in {seconds:.0f} s", flush=True)
+            return [((2 * rank(key)[0] + 1, rank(key)[1], int(row["id"])), judged(row)) for row in groups[key]]
+        return task
+
+    tasks = [((2 * rank(key)[0], rank(key)[1], 0), baseline(key)) for key in groups]
+    tasks += [((4, 0, int(row["id"])), judged(row)) for row in rows if row["equivalence"]]
+    schedule(int(args.jobs), tasks)
+    for problem in problems:
+        print(f"mutants: {problem}", file=sys.stderr)
+
     passed = 0
     for row in rows:
-        verdict, seconds = outcomes[row["id"]]
+        verdict, seconds = outcomes.get(row["id"], ("error", 0))
         passed += verdict in ("killed", "equivalent", "waived")
         print(f"mutant {row['id']:>3} {row['unit']:<12} {row['file']}:{row['line']:<5} {row['test']:<16} "
               f"{verdict:<11} {seconds:5.0f} s")
     print(f"mutants: {time.monotonic() - started:.0f} s")
     print(f"{passed} passed, {len(rows) - passed} failed")
-    return 0 if passed == len(rows) else 1
+    return 0 if passed == len(rows) and not problems else 1
 
 
 def main():
