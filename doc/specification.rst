@@ -932,10 +932,11 @@ lowest-numbered subcarrier that can anchor, and holds when none can.
 
 The common phase of every lane before word 0 is zero. The phase sent to
 mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096`` with c_k read in
-clock n + 28. The lane valid, tag, pilot strobe and restart flag of the word
-and the commit marker leave mh_wavg with the phase. The quality field of the
-output is zero. Neither mh_align nor mh_wavg clears a lane valid for a
-disabled subcarrier, because mh_slice applies the enable.
+clock n + 28. The lane valid, tag, pilot strobe and restart flag of the word,
+its pilot qualifier (see `mh_slice`_) and the commit marker leave mh_wavg
+with the phase. The quality field of the output is zero. Neither mh_align
+nor mh_wavg clears a lane valid for a disabled subcarrier, because mh_slice
+applies the enable.
 
 Intervals
 ~~~~~~~~~
@@ -1306,6 +1307,7 @@ Outputs and status
 Output             Value
 =================  ==========================================================================
 failed (mh_fo)     the subcarrier is FAILED, changing at the end of a decision clock
+qualified          the pilot qualifier for mh_slice, formed for word n in clock n + 28
 offset (mh_align)  c_k
 PHASE_VALID        some weight in use is not zero
 REFERENCE          the reference number
@@ -1355,6 +1357,26 @@ pilot, checked or skipped, steps the pilot sequence by one pilot, so the block
 keeps one sequence state per polarization and does not count words between
 pilots. The pilot of a word is taken with the state left by the previous
 word, so pilots in consecutive words are each taken in order.
+
+Pilot qualifier. mh_wavg sends a qualifier with every word of each
+subcarrier. It is set when the subcarrier carries signal and its phase is
+real, that is when the lock flag of mh_fo is set and the subcarrier is live,
+not noisy, not excluded and not fresh, with its high flag clear (see
+`Averaging`_ and `Health`_). For word n it is formed in clock n + 28 from
+the flags as they stand in that clock and reaches mh_slice with the word's
+phase. A pilot whose word is not qualified is dropped instead of being
+checked or skipped. A dropped pilot takes the polarization out of sync and
+clears F, every N_h, E and R, as a restart does, but it is not collected.
+k_c is kept and no slip is counted, so acquisition makes no progress and no
+sync is declared until the first pilot of a qualified word.
+
+The qualifier is low while the subcarrier carries noise, from its first
+block above VAR_THRESHOLD and while it is FAILED, from a restore request
+until its re-initialized offset has been refined, and while the frequency
+loop is unlocked and the pilots turn with the residual offset. Pilots of
+such words decode at random, and a hypothesis would then be ready alone by
+chance. The noisy flag of clock n + 28 already holds the blocks of words up
+to n + 5, whose windows cover the pilot of word n.
 
 Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
 symbol w, before any correction. The bit pair of a quadrant is its pair of
@@ -1409,22 +1431,29 @@ in four and would otherwise often win a tie with the true one. A failed
 prediction restarts only that hypothesis's count. Its history keeps shifting,
 so it is reloaded from the 8 most recent pilots. The earliest sync is
 therefore at checked pilot ``8 + max(SYNC_COUNT, 1)`` after a restart, a loss
-of sync or a skipped pilot that cleared F. Acquisition changes k_c only at the
-sync pilot and counts no slip. F restarts from zero when sync ends, so the
+of sync, a dropped pilot or a skipped pilot that cleared F. Acquisition
+changes k_c only at the sync pilot and counts no slip. F restarts from zero when sync ends, so the
 values of F and every H_h in sync do not matter.
 
-Tracking. In sync, a polarization holds the sequence state s and the
-correction k_c. At a skipped pilot, s takes one step and nothing else
-changes. At each checked pilot, with the residual ``r = (g - k_c - q(s)) mod 4``
-taken before the pilot:
+Tracking. In sync, a polarization holds the sequence state s, the
+correction k_c, the failure count E (0 to 15) and the recovery flag R. At a
+skipped pilot, s takes one step and nothing else changes. At each checked
+pilot, with the residual ``r = (g - k_c - q(s)) mod 4``, E and R taken
+before the pilot:
 
 1. s takes one step, whatever was received.
 2. If r is not zero, the check fails. k_c becomes ``(g - q(s)) mod 4``, with
-   q taken before step 1, so the residual is absorbed, and the failure count
-   E (0 to 15) increments, saturating. Otherwise E is cleared.
-3. When E reaches ``max(LOSS_COUNT, 1)`` the polarization leaves sync at this
-   pilot: F, every N_h and E are cleared, k_c keeps the value from step 2,
-   and acquisition starts with the next pilot.
+   q taken before step 1, so the residual is absorbed, and E increments,
+   saturating. Otherwise E is cleared.
+3. R is set when the check passes and E was not zero, and cleared otherwise.
+   It is therefore set exactly when the previous checked pilot failed and
+   this one passed.
+4. The polarization leaves sync at this pilot when the check fails and
+   either E reaches ``max(LOSS_COUNT, 1)`` or R was set. F, every N_h, E and
+   R are cleared, k_c keeps the value from step 2, and acquisition starts
+   with the next pilot.
+
+A sync declared at an acquisition pilot starts with E and R cleared.
 
 Step 2 gives the new k_c that is in force from the pilot's own lane. Because
 every residual is absorbed into k_c, r also equals the quadrant step from the
@@ -1433,6 +1462,14 @@ quarter-turn rotation of the symbols cannot change. This is the
 quadrant-invariant check of loss of sync. A single slip fails it once, so it
 is corrected without loss of sync when LOSS_COUNT is at least 2, and two slips
 at consecutive pilots are both undone.
+
+A sequence that was never real fails about three checks in four at random,
+with passes in between, so failures in a row alone would end it only after
+about ``4 ((4/3)^LOSS_COUNT - 1)`` pilots. The recovery flag ends it at the
+first failure that follows a single pass after a failure. A real sync fails
+only at slips, so R ends it only when two slips come exactly two checked
+pilots apart. The second slip is still corrected at its own pilot by step 2,
+and sync is acquired again with k_c kept.
 
 The cases of a gap in valid resolve as follows.
 
@@ -1451,9 +1488,14 @@ Gap with skipped pilots while acquiring         With F of 8 the histories step a
                                                 on. With F below 8 the fill restarts
 Slip at the first pilot after a gap             An ordinary slip, corrected at that pilot and
                                                 counted once
-Subcarrier disabled and enabled again           Its pilots are skipped while it is disabled, so s
-                                                steps on and the first pilot after re-enabling is
-                                                checked against its own bits
+Gap long enough to fail the subcarrier          Once the subcarrier is FAILED its pilots are
+                                                dropped and sync ends with k_c kept. Sync is
+                                                acquired again once the subcarrier is restored
+                                                and qualified
+Subcarrier disabled and enabled again           A disabled subcarrier is not live, so its first
+                                                pilot drops sync with k_c kept. After re-enabling
+                                                it restores, and sync is acquired again from the
+                                                first pilot of a qualified word
 ==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
@@ -1463,9 +1505,11 @@ counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
 reaches mh_slice with that word's phase. It takes both polarizations of the
-subcarrier out of sync and clears F, every N_h and E before the pilot of that
-word is taken, so that pilot is the first one collected. k_c is kept, and a
-restart counts no slip.
+subcarrier out of sync and clears F, every N_h, E and R before the pilot of
+that word is taken, so that pilot is the first one collected if its word is
+qualified. k_c is kept, and a restart counts no slip. A restart that sets a
+restore request also clears the qualifier until the offset is refined, so
+only the quiet restart of a mass skew change acquires again at once.
 
 Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots taken in output
 word M onward when a commit has its marker on word M, as for the soft scale.
@@ -1479,8 +1523,8 @@ the slip pulse are new in clock T - B - 2. Through the status register of
 mh_csr, a read that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS
 as they stand after the pilots of output words up to t - 34 (output word o is
 at the output ports in clock o + 40). The datapath reset takes every
-polarization out of sync and clears k_c, s, every H_h, F, every N_h, E and
-the slip pulse.
+polarization out of sync and clears k_c, s, every H_h, F, every N_h, E, R
+and the slip pulse.
 
 Pilot sequence
 --------------
@@ -1515,6 +1559,8 @@ Weight update and ramp            new vector complete at the end of B + 32, weig
                                   the end of B + 33 to B + 48, read for word n in clock n + 23
 Quadrant correction               a pilot's check uses the state after the previous word, and the
                                   new k_c is in force from the pilot's own lane
+Pilot qualifier                   formed for word n in clock n + 28 with its phase, taken with the
+                                  word's pilot in mh_slice
 Commit                            the marker enters with the input word of the boundary clock, and
                                   every unit switches on the word that carries it
 ================================  ==================================================================
@@ -1776,17 +1822,59 @@ Pilot check and soft output
 
 A pilot at the corner amplitude of 192 is decoded wrongly with a probability
 of about Q(192 / 33) = 3e-9 per component at 12.78 dB, so the true hypothesis
-is ready at every pilot once the history is full. A hypothesis a quarter
-turn off matches about one pilot in four and delays sync only through a tie,
-with a probability of about ``2 (1/4)^SYNC_COUNT`` per pilot. Every value of
-SYNC_COUNT from 1 to 15 is legal, and sync comes 8 + SYNC_COUNT checked
-pilots after a restart (16 words each).
+is ready at every qualified pilot once the history is full. A hypothesis a
+quarter turn off matches about one pilot in four and delays sync only
+through a tie, with a probability of about ``2 (1/4)^SYNC_COUNT`` per pilot.
+Sync comes 8 + SYNC_COUNT checked pilots after a restart or after the first
+qualified pilot (16 words each). Every subcarrier acquires its own k_c, so
+subcarriers that start in different quadrants from the reference each sync
+on their own quadrant.
+
+On qualified pilots a wrong hypothesis can be ready alone only after the
+true one has failed, which at 12.78 dB takes a slip during acquisition. A
+slip leaves bits of the old quarter turn in every H_h, and until they have
+shifted out, 8 pilots later, every hypothesis matches about one pilot in
+four. The accuracy runs of the fixed-point model see up to 48 slips of the
+phase estimate over 16 streams of 2^22 symbols at 12.78 dB, about 4.6e-5 per
+pilot of one polarization, so a slip falls into the 8 + SYNC_COUNT pilots of
+an acquisition with a probability of ``4.6e-5 (8 + SYNC_COUNT)``. Running the acquisition rules
+over the pilot sequence with one quarter-turn slip at a uniformly drawn
+pilot of that window gives the chance that the sync is false.
+
+==========  =====================  ==========================
+SYNC_COUNT  False sync after a     False sync per acquisition
+            slip in the window     at 12.78 dB
+==========  =====================  ==========================
+1           0.73                   3.0e-4
+2           0.42                   1.9e-4
+3 (reset)   0.20                   1.0e-4
+4           0.085                  4.7e-5
+6           0.013                  8.4e-6
+8           8e-4                   6e-7
+10 to 15    below 2e-4             below 2e-7
+==========  =====================  ==========================
+
+Acquisitions follow a restart, a restore and every qualifier drop, so in
+steady traffic they are rare. A healthy block lies above the reset
+VAR_THRESHOLD with a probability of about 1.5e-5 (4.2 standard deviations of
+940 above 8,100), which makes the subcarrier noisy until the next decision
+on a clean window. That drops one or two pilots, and sync returns 8 +
+SYNC_COUNT pilots later with k_c kept, so decisions stay right unless a slip
+falls into that wait. Such a slip is corrected only at the next sync.
+
+A sequence that was never real fails three checks in four at random, and
+each failure turns k_c and counts a slip. With the recovery flag it leaves
+sync after a mean of 2.8, 4.9, 7.2 and 8.3 checked pilots at LOSS_COUNT 2,
+4, 8 and 15, and in 99% of cases within 7, 13, 21 and 27, counting 2.1 to
+6.2 slips on average. Its k_c is then random, so decisions can stay a
+quarter or half turn off until the next sync, 8 + SYNC_COUNT pilots later.
+Every value of SYNC_COUNT from 1 to 15 is legal.
 
 A single slip fails one check, so it is corrected in sync only when
-LOSS_COUNT is at least 2. A polarization whose sequence is really lost
-fails three checks in four at random and leaves sync after about
-``4 ((4/3)^LOSS_COUNT - 1)`` pilots (9 at LOSS_COUNT 4, 36 at 8), correcting
-every failed pilot in the meantime. LOSS_COUNT is legal from 2 to 15.
+LOSS_COUNT is at least 2. Failures in a row end a real sync at
+``max(LOSS_COUNT, 1)``, and the recovery flag ends it only when two slips
+come exactly two checked pilots apart, about once in 22,000 slips. LOSS_COUNT
+is legal from 2 to 15.
 
 The soft output is ``v SOFT_SCALE / 128``. At 12.78 dB the outer level plus
 three standard deviations of noise reaches 192 + 3 x 33 = 291, which stays
@@ -1927,7 +2015,8 @@ FAIL_COUNT        1 to 15                   a bad interval is a real one    0 ac
 RESTORE_COUNT     3 to 15                   false restore of a noise-only   0 acts as 1. Below 3 a dead subcarrier is
                                             subcarrier                      restored now and then
 SYNC_COUNT        1 to 15                   ties of quarter-turn            0 acts as 1
-                                            hypotheses
+                                            hypotheses, false sync after a
+                                            slip during acquisition
 LOSS_COUNT        2 to 15                   a single slip keeps sync        0 acts as 1. At 1 every slip leaves sync,
                                                                             and the subcarrier is corrected only after
                                                                             8 + SYNC_COUNT pilots, later than 64
@@ -2073,11 +2162,13 @@ and 1.0 MHz at NUM_SC 2 (median 0.72 MHz, 90% below 1.6 MHz, 99% below
 1.4 MHz, 90% below 3.3 MHz).
 
 Slips. A slip is corrected at the next checked pilot of its own subcarrier,
-at most 64 symbols later, at every size. The rate of slips, and with it the
-count of uncorrected slips and the BER, rests on the common phase averaged
-over eight subcarriers. Its block noise falls as 1/sqrt(N), from about
-27 LSB for one subcarrier at 12.78 dB to 9.5 LSB over eight, so these figures
-are held at NUM_SC 8 and not claimed at 1 and 2.
+at most 64 symbols later, at every size. Sync is acquired only on qualified
+pilots, so at NUM_SC 1 and 2 it waits for the later lock of those sizes. The
+rate of slips, and with it the count of uncorrected slips and the BER, rests
+on the common phase averaged over eight subcarriers. Its block noise falls
+as 1/sqrt(N), from about 27 LSB for one subcarrier at 12.78 dB to 9.5 LSB
+over eight, so these figures are held at NUM_SC 8 and not claimed at 1 and
+2.
 
 Mass skew change. At NUM_SC 2 the rule applies as at NUM_SC 8. At NUM_SC 1 no
 other subcarrier can carry the common phase, so every skew change of the
