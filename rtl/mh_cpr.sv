@@ -45,6 +45,7 @@ module mh_cpr
   mh_adapt_if #(.NUM_SC(NUM_SC)) adapt_state_bus ();
 
   logic commit_marker;
+  logic [NUM_SC-1:0] pilot_qualified;
 
   // input words
   always_comb begin
@@ -132,32 +133,34 @@ module mh_cpr
   mh_wavg #(
       .NUM_SC(NUM_SC)
   ) u_wavg (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .fo_locked(status_bus.fo_locked),
-      .in_if    (align_phase_bus),
-      .cfg_if   (cfg_bus),
-      .adapt_if (adapt_state_bus),
-      .out_if   (slice_phase_bus),
-      .health_if(health_bus),
-      .status_if(status_bus)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fo_locked      (status_bus.fo_locked),
+      .pilot_qualified(pilot_qualified),
+      .in_if          (align_phase_bus),
+      .cfg_if         (cfg_bus),
+      .adapt_if       (adapt_state_bus),
+      .out_if         (slice_phase_bus),
+      .health_if      (health_bus),
+      .status_if      (status_bus)
   );
 
   // derotation, decisions and output balance
   mh_slice #(
       .NUM_SC(NUM_SC)
   ) u_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .data_if  (data_bus),
-      .phase_if (slice_phase_bus),
-      .cfg_if   (cfg_bus),
-      .status_if(status_bus),
-      .out_valid(out_valid),
-      .out_pilot(out_pilot),
-      .out_i    (out_i),
-      .out_q    (out_q),
-      .out_hard (out_hard)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .data_if        (data_bus),
+      .phase_if       (slice_phase_bus),
+      .cfg_if         (cfg_bus),
+      .status_if      (status_bus),
+      .pilot_qualified(pilot_qualified),
+      .out_valid      (out_valid),
+      .out_pilot      (out_pilot),
+      .out_i          (out_i),
+      .out_q          (out_q),
+      .out_hard       (out_hard)
   );
 
   // registers

@@ -7,6 +7,7 @@ module mh_slice_pilot
     input logic                     check,
     input logic                     skip,
     input logic                     restart,
+    input logic                     qualified,
     input logic                     sign_i,
     input logic                     sign_q,
     input logic [PILOT_COUNT_W-1:0] sync_count,
@@ -58,17 +59,31 @@ module mh_slice_pilot
   sequence_t [NUM_HYPOTHESES-1:0] history;
   count_t [NUM_HYPOTHESES-1:0] hits;
   count_t failures;
+  logic recovered;
   sequence_t lfsr;
 
-  // a restart clears acquisition ahead of the pilot of its own word
-  logic sync_now;
-  fill_t fill_now;
-  count_t failures_now;
-  logic fill_done;
+  // a pilot without signal is dropped, which clears like a restart and collects nothing
+  logic dropped;
+  logic clear;
+  logic check_now;
+  logic skip_now;
 
-  assign sync_now = in_sync && !restart;
-  assign fill_now = restart ? '0 : fill;
-  assign failures_now = restart ? '0 : failures;
+  assign dropped = (check || skip) && !qualified;
+  assign clear = restart || dropped;
+  assign check_now = check && qualified;
+  assign skip_now = skip && qualified;
+
+  // a restart clears acquisition ahead of the pilot of its own word
+  logic   sync_now;
+  fill_t  fill_now;
+  count_t failures_now;
+  logic   recovered_now;
+  logic   fill_done;
+
+  assign sync_now = in_sync && !clear;
+  assign fill_now = clear ? '0 : fill;
+  assign failures_now = clear ? '0 : failures;
+  assign recovered_now = recovered && !clear;
   assign fill_done = fill_now == fill_t'(PILOT_FILL);
 
   // decode and predict under each hypothesis
@@ -110,14 +125,16 @@ module mh_slice_pilot
 
   assign predicted = predict(lfsr);
   assign tracked = quadrant - to_quadrant(predicted);
-  assign failed = check && sync_now && tracked != correction;
+  assign failed = check_now && sync_now && tracked != correction;
   assign slip = failed;
-  assign lost = failed && reaches(failures_now, loss_count);
+
+  // a failure right after a recovery marks a sequence that was never real
+  assign lost = failed && (recovered_now || reaches(failures_now, loss_count));
 
   always_comb begin
     next_correction = correction;
-    if (check && sync_now) next_correction = tracked;
-    else if (check && declare) next_correction = winner;
+    if (check_now && sync_now) next_correction = tracked;
+    else if (check_now && declare) next_correction = winner;
   end
 
   // pilot state
@@ -129,22 +146,26 @@ module mh_slice_pilot
       history <= '0;
       hits <= '0;
       failures <= '0;
+      recovered <= 1'b0;
       lfsr <= '0;
     end else begin
       in_sync <= sync_now;
       correction <= next_correction;
       fill <= fill_now;
       failures <= failures_now;
-      if (check && sync_now) begin
+      recovered <= recovered_now;
+      if (check_now && sync_now) begin
         lfsr <= step(lfsr);
         failures <= failed ? increment(failures_now) : '0;
+        recovered <= !failed && failures_now != '0;
         if (lost) begin
           in_sync <= 1'b0;
           fill <= '0;
           hits <= '0;
           failures <= '0;
+          recovered <= 1'b0;
         end
-      end else if (check) begin
+      end else if (check_now) begin
         for (int h = 0; h < NUM_HYPOTHESES; h++) begin
           history[h] <= advance(history[h], decoded[h]);
         end
@@ -154,13 +175,13 @@ module mh_slice_pilot
           in_sync <= 1'b1;
           lfsr <= advance(history[winner], decoded[winner]);
         end
-      end else if (skip && sync_now) begin
+      end else if (skip_now && sync_now) begin
         lfsr <= step(lfsr);
-      end else if (skip && fill_done) begin
+      end else if (skip_now && fill_done) begin
         for (int h = 0; h < NUM_HYPOTHESES; h++) begin
           history[h] <= step(history[h]);
         end
-      end else if (skip) begin
+      end else if (skip_now) begin
         fill <= '0;
       end
     end

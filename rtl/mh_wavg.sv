@@ -6,6 +6,7 @@ module mh_wavg
     input logic clk,
     input logic rst_n,
     input logic fo_locked,
+    output logic [NUM_SC-1:0] pilot_qualified,
 
     mh_phase_if.sink    in_if,
     mh_cfg_if.sink      cfg_if,
@@ -176,6 +177,12 @@ module mh_wavg
         .out_pilot           (out_if.pilot[sc]),
         .out_restart         (out_if.restart[sc])
     );
+  end
+
+  // pilot qualifier, registered with the phase to mh_slice
+  always_ff @(posedge clk) begin
+    if (!rst_n) pilot_qualified <= '0;
+    else pilot_qualified <= may_carry & {NUM_SC{fo_locked}};
   end
 
   // anchor of each lane: the weighted reference, else the lowest weighted settled subcarrier, else the

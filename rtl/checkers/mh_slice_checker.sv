@@ -16,6 +16,8 @@ module mh_slice_checker
     input logic [NUM_LANES-1:0] out_valid,
 
     input logic                               check,
+    input logic                               pilot,
+    input logic                               qualified,
     input logic [NUM_POL-1:0][QUADRANT_W-1:0] correction,
     input logic [NUM_POL-1:0][QUADRANT_W-1:0] next_correction,
     input logic [NUM_POL-1:0]                 pilot_sync,
@@ -89,6 +91,13 @@ module mh_slice_checker
   a_slip_pulse_with_change :
   assert property (@(posedge clk) disable iff (!rst_n) !slip || changed);
 
+  // a pilot without signal ends sync, counts no slip and keeps the correction
+  a_unqualified_drops_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) pilot && !qualified |=> pilot_sync == '0 && !slip);
+
+  a_unqualified_keeps_correction :
+  assert property (@(posedge clk) disable iff (!rst_n) pilot && !qualified |-> changing == '0);
+
   // out of sync, the correction moves only where sync is declared
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
     a_acquired_on_change :
@@ -110,6 +119,8 @@ bind mh_slice_sc mh_slice_checker u_slice_checker (
     .multiply_phase_tag  (lookup_phase_tag),
     .out_valid           (out_valid),
     .check               (checked),
+    .pilot               (|strobe_lanes),
+    .qualified           (qualified_pipe[CHECK_STAGE-1]),
     .correction          (correction),
     .next_correction     (next_correction),
     .pilot_sync          (pilot_sync),

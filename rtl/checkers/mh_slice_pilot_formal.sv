@@ -7,8 +7,10 @@ module mh_slice_pilot_formal
     input logic check,
     input logic skip,
     input logic restart,
+    input logic qualified,
     input logic sign_i,
     input logic sign_q,
+    input logic [PILOT_COUNT_W-1:0] loss_count,
 
     input logic [    LFSR_W-1:0] lfsr,
     input logic [QUADRANT_W-1:0] correction,
@@ -43,13 +45,33 @@ module mh_slice_pilot_formal
   endfunction
 
   // residual of the tracked sequence and the correction it leaves
+  logic dropped;
+  logic sync_now;
   logic tracking;
+  logic failing;
   logic [1:0] residual;
   logic [1:0] corrected;
 
-  assign tracking  = check && in_sync && !restart;
+  assign dropped   = (check || skip) && !qualified;
+  assign sync_now  = in_sync && !restart && !dropped;
+  assign tracking  = check && sync_now;
   assign residual  = quadrant_of(sign_i, sign_q) - correction - prediction_of(lfsr);
+  assign failing   = tracking && residual != 2'd0;
   assign corrected = correction + residual;
+
+  // results of the last two checks of the current sync
+  logic last_failed;
+  logic recovery;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !sync_now) begin
+      last_failed <= 1'b0;
+      recovery <= 1'b0;
+    end else if (tracking) begin
+      last_failed <= failing;
+      recovery <= !failing && last_failed;
+    end
+  end
 
   // previous clock
   logic past_valid;
@@ -57,6 +79,9 @@ module mh_slice_pilot_formal
   logic past_tracking;
   logic past_pilot_in_sync;
   logic past_sync_now;
+  logic past_dropped;
+  logic past_false_exit;
+  logic past_isolated;
   logic [1:0] past_sum;
   logic [1:0] past_correction;
   logic [LFSR_W-1:0] past_stepped;
@@ -69,8 +94,11 @@ module mh_slice_pilot_formal
     end
     past_check <= check;
     past_tracking <= tracking;
-    past_pilot_in_sync <= (check || skip) && in_sync && !restart;
-    past_sync_now <= in_sync && !restart;
+    past_pilot_in_sync <= (check || skip) && sync_now;
+    past_sync_now <= sync_now;
+    past_dropped <= dropped;
+    past_false_exit <= failing && recovery;
+    past_isolated <= failing && !last_failed && !recovery && loss_count >= PILOT_COUNT_W'(2);
     past_sum <= corrected;
     past_correction <= correction;
     past_stepped <= stepped(lfsr);
@@ -81,6 +109,9 @@ module mh_slice_pilot_formal
   logic slip_ok;
   logic hold_ok;
   logic sequence_ok;
+  logic drop_ok;
+  logic exit_ok;
+  logic keep_ok;
 
   // a pilot checked in sync adds its residual modulo 4
   assign residual_ok = !past_valid || !past_tracking || correction == past_sum;
@@ -93,6 +124,15 @@ module mh_slice_pilot_formal
 
   // in sync every pilot, checked or skipped, moves the sequence on by one pilot
   assign sequence_ok = !past_valid || !past_pilot_in_sync || lfsr == past_stepped;
+
+  // a pilot without signal leaves sync and keeps the correction
+  assign drop_ok = !past_valid || !past_dropped || (!in_sync && correction == past_correction);
+
+  // a failure after a single pass that followed a failure ends sync
+  assign exit_ok = !past_valid || !past_false_exit || !in_sync;
+
+  // a failure after two passes in a row keeps sync when LOSS_COUNT is 2 or more
+  assign keep_ok = !past_valid || !past_isolated || in_sync;
 `endif
 
 `ifdef FORMAL_PILOT_RESIDUAL
@@ -103,6 +143,12 @@ module mh_slice_pilot_formal
   assert property (@(posedge clk) !rst_n || hold_ok);
 `elsif FORMAL_PILOT_SEQUENCE
   assert property (@(posedge clk) !rst_n || sequence_ok);
+`elsif FORMAL_PILOT_DROP
+  assert property (@(posedge clk) !rst_n || drop_ok);
+`elsif FORMAL_PILOT_EXIT
+  assert property (@(posedge clk) !rst_n || exit_ok);
+`elsif FORMAL_PILOT_KEEP
+  assert property (@(posedge clk) !rst_n || keep_ok);
 `elsif FORMAL
 `else
   pilot_residual :
@@ -121,6 +167,19 @@ module mh_slice_pilot_formal
   pilot_sequence_step :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && past_pilot_in_sync |-> lfsr == past_stepped)
   else $error("sequence state did not take one step at a pilot in sync");
+
+  pilot_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && past_dropped |-> !in_sync && correction == past_correction)
+  else $error("a pilot without signal kept sync or moved the correction");
+
+  pilot_false_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && past_false_exit |-> !in_sync)
+  else $error("sync kept after a failure that followed a recovery");
+
+  pilot_isolated_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && past_isolated |-> in_sync)
+  else $error("sync lost at an isolated failure");
 `endif
 
 endmodule
@@ -131,8 +190,10 @@ bind mh_slice_pilot mh_slice_pilot_formal u_mh_slice_pilot_formal (
     .check     (check),
     .skip      (skip),
     .restart   (restart),
+    .qualified (qualified),
     .sign_i    (sign_i),
     .sign_q    (sign_q),
+    .loss_count(loss_count),
     .lfsr      (lfsr),
     .correction(correction),
     .in_sync   (in_sync),
