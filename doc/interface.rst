@@ -207,6 +207,13 @@ A skew change restarts that subcarrier's delay line as the specification
 describes under mh_align: no symbol is delivered twice, the lanes of the gap
 are invalid, and pilot sync restarts.
 
+Pilot sync is taken only on qualified pilots, as the specification describes
+under mh_slice. SYNC_X and SYNC_Y clear at the first pilot after the
+frequency loop loses lock or the subcarrier turns noisy, fails, is disabled
+or takes a restore request, and they set again no earlier than
+8 + SYNC_COUNT checked pilots after the qualifier returns. SC_SLIPS does not
+count at such a pilot.
+
 Meeting points
 --------------
 
