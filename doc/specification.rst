@@ -1492,10 +1492,11 @@ Gap long enough to fail the subcarrier          Once the subcarrier is FAILED it
                                                 dropped and sync ends with k_c kept. Sync is
                                                 acquired again once the subcarrier is restored
                                                 and qualified
-Subcarrier disabled and enabled again           A disabled subcarrier is not live, so its first
-                                                pilot drops sync with k_c kept. After re-enabling
-                                                it restores, and sync is acquired again from the
-                                                first pilot of a qualified word
+Subcarrier disabled and enabled again           Its pilots are skipped until the next decision,
+                                                from which it is not live, and its first pilot
+                                                after that drops sync with k_c kept. After
+                                                re-enabling it restores, and sync is acquired
+                                                again from the first pilot of a qualified word
 ==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
