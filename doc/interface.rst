@@ -207,12 +207,12 @@ A skew change restarts that subcarrier's delay line as the specification
 describes under mh_align: no symbol is delivered twice, the lanes of the gap
 are invalid, and pilot sync restarts.
 
-Pilot sync is taken only on qualified pilots, as the specification describes
-under mh_slice. SYNC_X and SYNC_Y clear at the first pilot after the
-frequency loop loses lock or the subcarrier turns noisy, fails, is disabled
-or takes a restore request, and they set again no earlier than
-8 + SYNC_COUNT checked pilots after the qualifier returns. SC_SLIPS does not
-count at such a pilot.
+Pilot sync is acquired only on qualified pilots, as the specification
+describes under mh_slice. SYNC_X and SYNC_Y therefore stay clear while the
+frequency loop is unlocked or the subcarrier is not settled, and set no
+earlier than 8 + SYNC_COUNT checked pilots after both hold. A polarization
+already in sync keeps checking its pilots, so its slips are corrected and
+counted as before.
 
 Meeting points
 --------------

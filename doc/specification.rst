@@ -1307,7 +1307,7 @@ Outputs and status
 Output             Value
 =================  ==========================================================================
 failed (mh_fo)     the subcarrier is FAILED, changing at the end of a decision clock
-qualified          the pilot qualifier for mh_slice, formed for word n in clock n + 28
+qualified          the pilot qualifier for mh_slice, settled and locked in clock n + 28
 offset (mh_align)  c_k
 PHASE_VALID        some weight in use is not zero
 REFERENCE          the reference number
@@ -1359,24 +1359,26 @@ pilots. The pilot of a word is taken with the state left by the previous
 word, so pilots in consecutive words are each taken in order.
 
 Pilot qualifier. mh_wavg sends a qualifier with every word of each
-subcarrier. It is set when the subcarrier carries signal and its phase is
-real, that is when the lock flag of mh_fo is set and the subcarrier is live,
-not noisy, not excluded and not fresh, with its high flag clear (see
-`Averaging`_ and `Health`_). For word n it is formed in clock n + 28 from
-the flags as they stand in that clock and reaches mh_slice with the word's
-phase. A pilot whose word is not qualified is dropped instead of being
-checked or skipped. A dropped pilot takes the polarization out of sync and
-clears F, every N_h, E and R, as a restart does, but it is not collected.
-k_c is kept and no slip is counted, so acquisition makes no progress and no
-sync is declared until the first pilot of a qualified word.
+subcarrier. It is set when the lock flag of mh_fo is set and the subcarrier
+is settled (see `Health`_), both as they stand in clock n + 28 for word n,
+and it reaches mh_slice with the word's phase. A pilot of an unqualified
+word that finds the polarization out of sync, after any restart of its own
+word, is dropped instead of being checked or skipped. A dropped pilot clears
+F and every N_h and is not collected, so acquisition makes no progress and
+no sync is declared until the first pilot of a qualified word. k_c is kept
+and no slip is counted. A polarization in sync checks and skips its pilots
+whatever the qualifier.
 
-The qualifier is low while the subcarrier carries noise, from its first
-block above VAR_THRESHOLD and while it is FAILED, from a restore request
-until its re-initialized offset has been refined, and while the frequency
-loop is unlocked and the pilots turn with the residual offset. Pilots of
-such words decode at random, and a hypothesis would then be ready alone by
-chance. The noisy flag of clock n + 28 already holds the blocks of words up
-to n + 5, whose windows cover the pilot of word n.
+The qualifier is low while the frequency loop is unlocked, when the pilots
+turn with the residual offset, while the subcarrier is FAILED, disabled or
+acquiring, and from the decision that takes a restore request until its
+re-initialized offset has been refined. Pilots of such words can decode at
+random, and a hypothesis would then be ready alone by chance. The noisy flag
+of mh_wavg is left out, because blocks of a healthy subcarrier at the low
+end of the channel cross VAR_THRESHOLD often enough to keep acquisition from
+ever collecting 8 + SYNC_COUNT pilots in a row. Tracking ignores the
+qualifier, so a slip, or a quarter turn that a restore brings, is corrected
+at the next checked pilot as before.
 
 Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
 symbol w, before any correction. The bit pair of a quadrant is its pair of
@@ -1436,10 +1438,10 @@ changes k_c only at the sync pilot and counts no slip. F restarts from zero when
 values of F and every H_h in sync do not matter.
 
 Tracking. In sync, a polarization holds the sequence state s, the
-correction k_c, the failure count E (0 to 15) and the recovery flag R. At a
-skipped pilot, s takes one step and nothing else changes. At each checked
-pilot, with the residual ``r = (g - k_c - q(s)) mod 4``, E and R taken
-before the pilot:
+correction k_c, the failure count E (0 to 15), the recovery flag R and the
+confirmation count C (0 to 8). At a skipped pilot, s takes one step and
+nothing else changes. At each checked pilot, with the residual
+``r = (g - k_c - q(s)) mod 4``, E, R and C taken before the pilot:
 
 1. s takes one step, whatever was received.
 2. If r is not zero, the check fails. k_c becomes ``(g - q(s)) mod 4``, with
@@ -1448,12 +1450,14 @@ before the pilot:
 3. R is set when the check passes and E was not zero, and cleared otherwise.
    It is therefore set exactly when the previous checked pilot failed and
    this one passed.
-4. The polarization leaves sync at this pilot when the check fails and
-   either E reaches ``max(LOSS_COUNT, 1)`` or R was set. F, every N_h, E and
-   R are cleared, k_c keeps the value from step 2, and acquisition starts
-   with the next pilot.
+4. C holds at 8. Below 8 it increments when the check passes and clears when
+   it fails. The sync is confirmed while C is 8.
+5. The polarization leaves sync at this pilot when the check fails and
+   either E reaches ``max(LOSS_COUNT, 1)``, or R was set and C was below 8.
+   F, every N_h, E, R and C are cleared, k_c keeps the value from step 2,
+   and acquisition starts with the next pilot.
 
-A sync declared at an acquisition pilot starts with E and R cleared.
+A sync declared at an acquisition pilot starts with E, R and C cleared.
 
 Step 2 gives the new k_c that is in force from the pilot's own lane. Because
 every residual is absorbed into k_c, r also equals the quadrant step from the
@@ -1465,11 +1469,15 @@ at consecutive pilots are both undone.
 
 A sequence that was never real fails about three checks in four at random,
 with passes in between, so failures in a row alone would end it only after
-about ``4 ((4/3)^LOSS_COUNT - 1)`` pilots. The recovery flag ends it at the
-first failure that follows a single pass after a failure. A real sync fails
-only at slips, so R ends it only when two slips come exactly two checked
-pilots apart. The second slip is still corrected at its own pilot by step 2,
-and sync is acquired again with k_c kept.
+about ``4 ((4/3)^LOSS_COUNT - 1)`` pilots. Until it is confirmed, the
+recovery flag ends it at the first failure that follows a single pass after
+a failure. A false sequence passes 8 checks in a row with a probability of
+4^-8, so it is ended long before it can be confirmed. A real sync passes
+every check but those of slips, and once confirmed it leaves sync only after
+LOSS_COUNT failures in a row. Before that, R ends it only when two slips come
+exactly two checked pilots apart within its first checks. The second slip is
+still corrected at its own pilot by step 2, and sync is acquired again with
+k_c kept.
 
 The cases of a gap in valid resolve as follows.
 
@@ -1488,15 +1496,11 @@ Gap with skipped pilots while acquiring         With F of 8 the histories step a
                                                 on. With F below 8 the fill restarts
 Slip at the first pilot after a gap             An ordinary slip, corrected at that pilot and
                                                 counted once
-Gap long enough to fail the subcarrier          Once the subcarrier is FAILED its pilots are
-                                                dropped and sync ends with k_c kept. Sync is
-                                                acquired again once the subcarrier is restored
-                                                and qualified
-Subcarrier disabled and enabled again           Its pilots are skipped until the next decision,
-                                                from which it is not live, and its first pilot
-                                                after that drops sync with k_c kept. After
-                                                re-enabling it restores, and sync is acquired
-                                                again from the first pilot of a qualified word
+Subcarrier disabled and enabled again           Its pilots are skipped while it is disabled, so s
+                                                steps on and the first pilot after re-enabling is
+                                                checked against its own bits. A polarization that
+                                                is not in sync drops them until the subcarrier is
+                                                settled again
 ==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
@@ -1506,11 +1510,12 @@ counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
 reaches mh_slice with that word's phase. It takes both polarizations of the
-subcarrier out of sync and clears F, every N_h, E and R before the pilot of
-that word is taken, so that pilot is the first one collected if its word is
-qualified. k_c is kept, and a restart counts no slip. A restart that sets a
-restore request also clears the qualifier until the offset is refined, so
-only the quiet restart of a mass skew change acquires again at once.
+subcarrier out of sync and clears F, every N_h, E, R and C before the pilot
+of that word is taken, so that pilot is the first one collected if its word
+is qualified. k_c is kept, and a restart counts no slip. A restart that sets a
+restore request makes the subcarrier RESTORING at the next decision, and its
+pilots are dropped from then until the offset is refined, so only the quiet
+restart of a mass skew change acquires again at once.
 
 Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots taken in output
 word M onward when a commit has its marker on word M, as for the soft scale.
@@ -1524,8 +1529,8 @@ the slip pulse are new in clock T - B - 2. Through the status register of
 mh_csr, a read that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS
 as they stand after the pilots of output words up to t - 34 (output word o is
 at the output ports in clock o + 40). The datapath reset takes every
-polarization out of sync and clears k_c, s, every H_h, F, every N_h, E, R
-and the slip pulse.
+polarization out of sync and clears k_c, s, every H_h, F, every N_h, E, R,
+C and the slip pulse.
 
 Pilot sequence
 --------------
@@ -1855,13 +1860,15 @@ SYNC_COUNT  False sync after a     False sync per acquisition
 10 to 15    below 2e-4             below 2e-7
 ==========  =====================  ==========================
 
-Acquisitions follow a restart, a restore and every qualifier drop, so in
-steady traffic they are rare. A healthy block lies above the reset
-VAR_THRESHOLD with a probability of about 1.5e-5 (4.2 standard deviations of
-940 above 8,100), which makes the subcarrier noisy until the next decision
-on a clean window. That drops one or two pilots, and sync returns 8 +
-SYNC_COUNT pilots later with k_c kept, so decisions stay right unless a slip
-falls into that wait. Such a slip is corrected only at the next sync.
+Acquisitions follow a datapath reset, a restart, a restore and every loss
+of sync, so in steady traffic they are rare. A subcarrier that dies stays
+TRACKING, and its pilots qualified, until FAIL_COUNT bad intervals have made
+it FAILED. A polarization that is acquiring then collects about FAIL_COUNT
+pilots of noise before they are dropped. Fewer than 8 + SYNC_COUNT of them
+cannot fill a history and reach a sync, but a history that was already full
+can let a wrong hypothesis be ready alone, with the chances of the table
+above, and that false sync ends as below. Acquisition rarely meets the death
+of its own subcarrier, because it lasts 8 + SYNC_COUNT pilots.
 
 A sequence that was never real fails three checks in four at random, and
 each failure turns k_c and counts a slip. With the recovery flag it leaves
@@ -1872,10 +1879,11 @@ quarter or half turn off until the next sync, 8 + SYNC_COUNT pilots later.
 Every value of SYNC_COUNT from 1 to 15 is legal.
 
 A single slip fails one check, so it is corrected in sync only when
-LOSS_COUNT is at least 2. Failures in a row end a real sync at
-``max(LOSS_COUNT, 1)``, and the recovery flag ends it only when two slips
-come exactly two checked pilots apart, about once in 22,000 slips. LOSS_COUNT
-is legal from 2 to 15.
+LOSS_COUNT is at least 2. A confirmed sync leaves only after LOSS_COUNT
+failures in a row. A real sync that meets noise, as when its subcarrier
+dies, counts its failed checks as slips until then. Its s steps on at every
+pilot, so if sync outlasts the noise, the first checked pilot after the
+signal returns corrects k_c. LOSS_COUNT is legal from 2 to 15.
 
 The soft output is ``v SOFT_SCALE / 128``. At 12.78 dB the outer level plus
 three standard deviations of noise reaches 192 + 3 x 33 = 291, which stays
