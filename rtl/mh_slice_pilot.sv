@@ -25,6 +25,10 @@ module mh_slice_pilot
   typedef logic [PILOT_FILL_W-1:0] fill_t;
 
   localparam count_t COUNT_MAX = '1;
+  localparam int CONFIRM_PASSES = 8;
+  localparam int CONFIRM_W = $clog2(CONFIRM_PASSES + 1);
+
+  typedef logic [CONFIRM_W-1:0] passes_t;
 
   // sign pair (i, q) to quadrant, counted counter-clockwise
   function automatic quadrant_t to_quadrant(logic [1:0] bits);
@@ -60,30 +64,26 @@ module mh_slice_pilot
   count_t [NUM_HYPOTHESES-1:0] hits;
   count_t failures;
   logic recovered;
+  passes_t passes;
   sequence_t lfsr;
 
-  // a pilot without signal is dropped, which clears like a restart and collects nothing
-  logic dropped;
-  logic clear;
-  logic check_now;
-  logic skip_now;
-
-  assign dropped = (check || skip) && !qualified;
-  assign clear = restart || dropped;
-  assign check_now = check && qualified;
-  assign skip_now = skip && qualified;
-
   // a restart clears acquisition ahead of the pilot of its own word
-  logic   sync_now;
-  fill_t  fill_now;
+  logic sync_now;
+  logic dropped;
+  fill_t fill_now;
   count_t failures_now;
-  logic   recovered_now;
-  logic   fill_done;
+  logic recovered_now;
+  passes_t passes_now;
+  logic fill_done;
 
-  assign sync_now = in_sync && !clear;
-  assign fill_now = clear ? '0 : fill;
-  assign failures_now = clear ? '0 : failures;
-  assign recovered_now = recovered && !clear;
+  assign sync_now = in_sync && !restart;
+  assign failures_now = restart ? '0 : failures;
+  assign recovered_now = recovered && !restart;
+  assign passes_now = restart ? '0 : passes;
+
+  // out of sync, a pilot without signal is dropped and collects nothing
+  assign dropped = (check || skip) && !sync_now && !qualified;
+  assign fill_now = restart || dropped ? '0 : fill;
   assign fill_done = fill_now == fill_t'(PILOT_FILL);
 
   // decode and predict under each hypothesis
@@ -125,16 +125,19 @@ module mh_slice_pilot
 
   assign predicted = predict(lfsr);
   assign tracked = quadrant - to_quadrant(predicted);
-  assign failed = check_now && sync_now && tracked != correction;
+  assign failed = check && sync_now && tracked != correction;
   assign slip = failed;
 
-  // a failure right after a recovery marks a sequence that was never real
-  assign lost = failed && (recovered_now || reaches(failures_now, loss_count));
+  // before confirmation, a failure right after a recovery marks a sequence that was never real
+  logic confirmed;
+
+  assign confirmed = passes_now == passes_t'(CONFIRM_PASSES);
+  assign lost = failed && ((recovered_now && !confirmed) || reaches(failures_now, loss_count));
 
   always_comb begin
     next_correction = correction;
-    if (check_now && sync_now) next_correction = tracked;
-    else if (check_now && declare) next_correction = winner;
+    if (check && sync_now) next_correction = tracked;
+    else if (check && qualified && declare) next_correction = winner;
   end
 
   // pilot state
@@ -147,6 +150,7 @@ module mh_slice_pilot
       hits <= '0;
       failures <= '0;
       recovered <= 1'b0;
+      passes <= '0;
       lfsr <= '0;
     end else begin
       in_sync <= sync_now;
@@ -154,18 +158,21 @@ module mh_slice_pilot
       fill <= fill_now;
       failures <= failures_now;
       recovered <= recovered_now;
-      if (check_now && sync_now) begin
+      passes <= passes_now;
+      if (check && sync_now) begin
         lfsr <= step(lfsr);
         failures <= failed ? increment(failures_now) : '0;
         recovered <= !failed && failures_now != '0;
+        if (!confirmed) passes <= failed ? '0 : passes_now + 1'b1;
         if (lost) begin
           in_sync <= 1'b0;
           fill <= '0;
           hits <= '0;
           failures <= '0;
           recovered <= 1'b0;
+          passes <= '0;
         end
-      end else if (check_now) begin
+      end else if (check && qualified) begin
         for (int h = 0; h < NUM_HYPOTHESES; h++) begin
           history[h] <= advance(history[h], decoded[h]);
         end
@@ -175,13 +182,13 @@ module mh_slice_pilot
           in_sync <= 1'b1;
           lfsr <= advance(history[winner], decoded[winner]);
         end
-      end else if (skip_now && sync_now) begin
+      end else if (skip && sync_now) begin
         lfsr <= step(lfsr);
-      end else if (skip_now && fill_done) begin
+      end else if (skip && fill_done) begin
         for (int h = 0; h < NUM_HYPOTHESES; h++) begin
           history[h] <= step(history[h]);
         end
-      end else if (skip_now) begin
+      end else if (skip) begin
         fill <= '0;
       end
     end

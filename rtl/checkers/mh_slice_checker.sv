@@ -91,18 +91,16 @@ module mh_slice_checker
   a_slip_pulse_with_change :
   assert property (@(posedge clk) disable iff (!rst_n) !slip || changed);
 
-  // a pilot without signal ends sync, counts no slip and keeps the correction
-  a_unqualified_drops_sync :
-  assert property (@(posedge clk) disable iff (!rst_n) pilot && !qualified |=> pilot_sync == '0 && !slip);
-
-  a_unqualified_keeps_correction :
-  assert property (@(posedge clk) disable iff (!rst_n) pilot && !qualified |-> changing == '0);
-
   // out of sync, the correction moves only where sync is declared
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
     a_acquired_on_change :
     assert property (@(posedge clk) disable iff (!rst_n)
         !pilot_sync[pol] && changing[pol] |=> pilot_sync[pol]);
+
+    // out of sync, a pilot without signal neither declares sync nor moves the correction
+    a_unqualified_no_sync :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !pilot_sync[pol] && pilot && !qualified |-> !changing[pol] ##1 !pilot_sync[pol]);
   end
 
 endmodule

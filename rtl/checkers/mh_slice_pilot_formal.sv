@@ -52,24 +52,30 @@ module mh_slice_pilot_formal
   logic [1:0] residual;
   logic [1:0] corrected;
 
-  assign dropped   = (check || skip) && !qualified;
-  assign sync_now  = in_sync && !restart && !dropped;
+  assign sync_now  = in_sync && !restart;
+  assign dropped   = (check || skip) && !sync_now && !qualified;
   assign tracking  = check && sync_now;
   assign residual  = quadrant_of(sign_i, sign_q) - correction - prediction_of(lfsr);
   assign failing   = tracking && residual != 2'd0;
   assign corrected = correction + residual;
 
-  // results of the last two checks of the current sync
+  // results of the last two checks of the current sync, and whether it has passed eight in a row
   logic last_failed;
   logic recovery;
+  logic [3:0] run;
+  logic confirmed;
+
+  assign confirmed = run == 4'd8;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !sync_now) begin
       last_failed <= 1'b0;
       recovery <= 1'b0;
+      run <= '0;
     end else if (tracking) begin
       last_failed <= failing;
       recovery <= !failing && last_failed;
+      if (!confirmed) run <= failing ? 4'd0 : run + 4'd1;
     end
   end
 
@@ -97,8 +103,8 @@ module mh_slice_pilot_formal
     past_pilot_in_sync <= (check || skip) && sync_now;
     past_sync_now <= sync_now;
     past_dropped <= dropped;
-    past_false_exit <= failing && recovery;
-    past_isolated <= failing && !last_failed && !recovery && loss_count >= PILOT_COUNT_W'(2);
+    past_false_exit <= failing && recovery && !confirmed;
+    past_isolated <= failing && !last_failed && (!recovery || confirmed) && loss_count >= PILOT_COUNT_W'(2);
     past_sum <= corrected;
     past_correction <= correction;
     past_stepped <= stepped(lfsr);
@@ -128,10 +134,10 @@ module mh_slice_pilot_formal
   // a pilot without signal leaves sync and keeps the correction
   assign drop_ok = !past_valid || !past_dropped || (!in_sync && correction == past_correction);
 
-  // a failure after a single pass that followed a failure ends sync
+  // before confirmation, a failure after a single pass that followed a failure ends sync
   assign exit_ok = !past_valid || !past_false_exit || !in_sync;
 
-  // a failure after two passes in a row keeps sync when LOSS_COUNT is 2 or more
+  // a failure after a pass keeps sync when LOSS_COUNT is 2 or more, unless it ends a young recovery
   assign keep_ok = !past_valid || !past_isolated || in_sync;
 `endif
 
