@@ -182,7 +182,7 @@ module mh_wavg
   // pilot qualifier, registered with the phase to mh_slice
   always_ff @(posedge clk) begin
     if (!rst_n) pilot_qualified <= '0;
-    else pilot_qualified <= may_carry & {NUM_SC{fo_locked}};
+    else pilot_qualified <= settled & {NUM_SC{fo_locked}};
   end
 
   // anchor of each lane: the weighted reference, else the lowest weighted settled subcarrier, else the
