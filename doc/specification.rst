@@ -1445,26 +1445,28 @@ changes k_c only at the sync pilot and counts no slip. F restarts from zero when
 values of F and every H_h in sync do not matter.
 
 Tracking. In sync, a polarization holds the sequence state s, the
-correction k_c, the failure count E (0 to 15), the recovery flag R and the
-confirmation count C (0 to 8). At a skipped pilot, s takes one step, R is
-cleared and nothing else changes. At each checked pilot, with the residual
-``r = (g - k_c - q(s)) mod 4``, E, R and C taken before the pilot:
+correction k_c, the failure count E (0 to 15), the failure flag D, the
+recovery flag R and the confirmation count C (0 to 8). At a skipped pilot,
+s takes one step, D and R are cleared and nothing else changes. At each
+checked pilot, with the residual ``r = (g - k_c - q(s)) mod 4``, E, D, R and
+C taken before the pilot:
 
 1. s takes one step, whatever was received.
 2. If r is not zero, the check fails. k_c becomes ``(g - q(s)) mod 4``, with
    q taken before step 1, so the residual is absorbed, and E increments,
    saturating. Otherwise E is cleared.
-3. R is set when the check passes and E was not zero, and cleared otherwise.
-   It is therefore set exactly when the previous pilot was checked and
-   failed and this one passed.
+3. D is set when the check fails and cleared when it passes. R is set when
+   the check passes and D was set, and cleared otherwise. R is therefore set
+   exactly when the previous pilot was checked and failed and this one
+   passed.
 4. C holds at 8. Below 8 it increments when the check passes and clears when
    it fails. The sync is confirmed while C is 8.
 5. The polarization leaves sync at this pilot when the check fails and
    either E reaches ``max(LOSS_COUNT, 1)``, or R was set and C was below 8.
-   F, every N_h, E, R and C are cleared, k_c keeps the value from step 2,
+   F, every N_h, E, D, R and C are cleared, k_c keeps the value from step 2,
    and acquisition starts with the next pilot.
 
-A sync declared at an acquisition pilot starts with E, R and C cleared.
+A sync declared at an acquisition pilot starts with E, D, R and C cleared.
 
 Step 2 gives the new k_c that is in force from the pilot's own lane. Because
 every residual is absorbed into k_c, r also equals the quadrant step from the
@@ -1521,12 +1523,13 @@ counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
 reaches mh_slice with that word's phase. It, and a pilot of a word that is
-not live, takes both polarizations of the subcarrier out of sync and clears F, every N_h, E, R and C before the pilot
-of that word is taken, so that pilot is the first one collected if its word
-is qualified. k_c is kept, and a restart counts no slip. A restart that sets a
-restore request makes the subcarrier RESTORING at the next decision, and its
-pilots are dropped from then until the offset is refined, so only the quiet
-restart of a mass skew change acquires again at once.
+not live, takes both polarizations of the subcarrier out of sync and clears
+F, every N_h, E, D, R and C before the pilot of that word is taken, so that
+pilot is the first one collected if its word is qualified. k_c is kept, and
+a restart counts no slip. A restart that sets a restore request makes the
+subcarrier RESTORING at the next decision, and its pilots are dropped from
+then until the offset is refined, so only the quiet restart of a mass skew
+change acquires again at once.
 
 Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots taken in output
 word M onward when a commit has its marker on word M, as for the soft scale.
@@ -1540,8 +1543,8 @@ the slip pulse are new in clock T - B - 2. Through the status register of
 mh_csr, a read that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS
 as they stand after the pilots of output words up to t - 34 (output word o is
 at the output ports in clock o + 40). The datapath reset takes every
-polarization out of sync and clears k_c, s, every H_h, F, every N_h, E, R,
-C and the slip pulse.
+polarization out of sync and clears k_c, s, every H_h, F, every N_h, E, D,
+R, C and the slip pulse.
 
 Pilot sequence
 --------------
