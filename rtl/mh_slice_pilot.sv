@@ -7,6 +7,7 @@ module mh_slice_pilot
     input logic                     check,
     input logic                     skip,
     input logic                     restart,
+    input logic                     live,
     input logic                     qualified,
     input logic                     sign_i,
     input logic                     sign_q,
@@ -63,27 +64,32 @@ module mh_slice_pilot
   sequence_t [NUM_HYPOTHESES-1:0] history;
   count_t [NUM_HYPOTHESES-1:0] hits;
   count_t failures;
+  logic failed_last;
   logic recovered;
   passes_t passes;
   sequence_t lfsr;
 
-  // a restart clears acquisition ahead of the pilot of its own word
+  // a restart, or a pilot of a word that is not live, clears acquisition ahead of that pilot
+  logic restart_now;
   logic sync_now;
   logic dropped;
   fill_t fill_now;
   count_t failures_now;
+  logic failed_last_now;
   logic recovered_now;
   passes_t passes_now;
   logic fill_done;
 
-  assign sync_now = in_sync && !restart;
-  assign failures_now = restart ? '0 : failures;
-  assign recovered_now = recovered && !restart;
-  assign passes_now = restart ? '0 : passes;
+  assign restart_now = restart || ((check || skip) && !live);
+  assign sync_now = in_sync && !restart_now;
+  assign failures_now = restart_now ? '0 : failures;
+  assign failed_last_now = failed_last && !restart_now;
+  assign recovered_now = recovered && !restart_now;
+  assign passes_now = restart_now ? '0 : passes;
 
   // out of sync, a pilot without signal is dropped and collects nothing
   assign dropped = (check || skip) && !sync_now && !qualified;
-  assign fill_now = restart || dropped ? '0 : fill;
+  assign fill_now = restart_now || dropped ? '0 : fill;
   assign fill_done = fill_now == fill_t'(PILOT_FILL);
 
   // decode and predict under each hypothesis
@@ -149,6 +155,7 @@ module mh_slice_pilot
       history <= '0;
       hits <= '0;
       failures <= '0;
+      failed_last <= 1'b0;
       recovered <= 1'b0;
       passes <= '0;
       lfsr <= '0;
@@ -157,18 +164,21 @@ module mh_slice_pilot
       correction <= next_correction;
       fill <= fill_now;
       failures <= failures_now;
+      failed_last <= failed_last_now;
       recovered <= recovered_now;
       passes <= passes_now;
       if (check && sync_now) begin
         lfsr <= step(lfsr);
         failures <= failed ? increment(failures_now) : '0;
-        recovered <= !failed && failures_now != '0;
+        failed_last <= failed;
+        recovered <= !failed && failed_last_now;
         if (!confirmed) passes <= failed ? '0 : passes_now + 1'b1;
         if (lost) begin
           in_sync <= 1'b0;
           fill <= '0;
           hits <= '0;
           failures <= '0;
+          failed_last <= 1'b0;
           recovered <= 1'b0;
           passes <= '0;
         end
@@ -184,6 +194,8 @@ module mh_slice_pilot
         end
       end else if (skip && sync_now) begin
         lfsr <= step(lfsr);
+        failed_last <= 1'b0;
+        recovered <= 1'b0;
       end else if (skip && fill_done) begin
         for (int h = 0; h < NUM_HYPOTHESES; h++) begin
           history[h] <= step(history[h]);

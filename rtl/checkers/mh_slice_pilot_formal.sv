@@ -7,6 +7,7 @@ module mh_slice_pilot_formal
     input logic check,
     input logic skip,
     input logic restart,
+    input logic live,
     input logic qualified,
     input logic sign_i,
     input logic sign_q,
@@ -45,6 +46,7 @@ module mh_slice_pilot_formal
   endfunction
 
   // residual of the tracked sequence and the correction it leaves
+  logic pilot;
   logic dropped;
   logic sync_now;
   logic tracking;
@@ -52,15 +54,18 @@ module mh_slice_pilot_formal
   logic [1:0] residual;
   logic [1:0] corrected;
 
-  assign sync_now  = in_sync && !restart;
-  assign dropped   = (check || skip) && !sync_now && !qualified;
+  assign pilot     = check || skip;
+  assign sync_now  = in_sync && !restart && !(pilot && !live);
+  assign dropped   = pilot && (!live || (!sync_now && !qualified));
   assign tracking  = check && sync_now;
   assign residual  = quadrant_of(sign_i, sign_q) - correction - prediction_of(lfsr);
   assign failing   = tracking && residual != 2'd0;
   assign corrected = correction + residual;
 
-  // results of the last two checks of the current sync, and whether it has passed eight in a row
+  // checks of the current sync: the last one failed, the last pilot was a failed check, the
+  // last pilot passed right after one, and eight passed in a row
   logic last_failed;
+  logic just_failed;
   logic recovery;
   logic [3:0] run;
   logic confirmed;
@@ -70,12 +75,17 @@ module mh_slice_pilot_formal
   always_ff @(posedge clk) begin
     if (!rst_n || !sync_now) begin
       last_failed <= 1'b0;
+      just_failed <= 1'b0;
       recovery <= 1'b0;
       run <= '0;
     end else if (tracking) begin
       last_failed <= failing;
-      recovery <= !failing && last_failed;
+      just_failed <= failing;
+      recovery <= !failing && just_failed;
       if (!confirmed) run <= failing ? 4'd0 : run + 4'd1;
+    end else if (skip) begin
+      just_failed <= 1'b0;
+      recovery <= 1'b0;
     end
   end
 
@@ -131,7 +141,7 @@ module mh_slice_pilot_formal
   // in sync every pilot, checked or skipped, moves the sequence on by one pilot
   assign sequence_ok = !past_valid || !past_pilot_in_sync || lfsr == past_stepped;
 
-  // a pilot without signal leaves sync and keeps the correction
+  // a pilot that is not live, or without signal out of sync, leaves sync and keeps the correction
   assign drop_ok = !past_valid || !past_dropped || (!in_sync && correction == past_correction);
 
   // before confirmation, a failure after a single pass that followed a failure ends sync
@@ -196,6 +206,7 @@ bind mh_slice_pilot mh_slice_pilot_formal u_mh_slice_pilot_formal (
     .check     (check),
     .skip      (skip),
     .restart   (restart),
+    .live      (live),
     .qualified (qualified),
     .sign_i    (sign_i),
     .sign_q    (sign_q),

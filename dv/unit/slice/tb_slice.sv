@@ -57,6 +57,7 @@ module tb_slice
   logic [NUM_SC-1:0][NUM_POL-1:0][NUM_LANES-1:0][HARD_W-1:0] out_hard;
   logic [NUM_SC-1:0][NUM_POL-1:0][1:0] correction;
   logic [NUM_SC-1:0][NUM_POL-1:0] in_sync;
+  logic [NUM_SC-1:0] pilot_live;
   logic [NUM_SC-1:0] pilot_qualified;
 
   mh_slice #(
@@ -68,6 +69,7 @@ module tb_slice
       .phase_if       (phase_bus.sink),
       .cfg_if         (cfg_bus.sink),
       .status_if      (status_bus.slice),
+      .pilot_live     (pilot_live),
       .pilot_qualified(pilot_qualified),
       .out_valid      (out_valid),
       .out_pilot      (out_pilot),
@@ -250,6 +252,7 @@ module tb_slice
       data_bus.pilot[sc] = 4'(lane_pilot[sc]);
       phase_bus.lane_valid[sc] = 4'(lane_valid[sc]);
       phase_bus.restart[sc] = restart[sc][0];
+      pilot_live[sc] = 1'b1;
       pilot_qualified[sc] = 1'b1;
       phase_bus.pilot[sc] = 4'(lane_pilot[sc]);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -366,6 +369,7 @@ module tb_slice
     phase_bus.lane_valid = '0;
     phase_bus.restart = '0;
     phase_bus.pilot = '0;
+    pilot_live = '0;
     pilot_qualified = '0;
     repeat (4) @(negedge clk);
     for (word = 0; word < WORDS; word++) begin
