@@ -284,6 +284,23 @@ t_pilot_pause_acquire  a skew change restarts pilot acquisition on subcarrier 1 
                        collected, and from NUM_SC = 3 on subcarrier 2, whose source loses the
                        20 words that hold its tenth pilot; each polarization syncs at the
                        eleventh checked pilot after the restart, no slip counted
+t_pilot_noise_return   at 30 dB with a 150 kHz transmit laser and a clean local oscillator, a
+                       subcarrier other than the reference carries noise with its valid and
+                       pilot strobes kept for 800 to 1,600 words, once at the reset PILOT_CFG
+                       and three times after PILOT_CFG 0xF1 is committed (minimum 2, the
+                       subcarrier and lengths drawn from the seed). For 1,500 words from each
+                       return it is back in sync, each polarization in sync gets at most 64
+                       wrong decisions and no run longer than 64 symbols, and no slip is
+                       counted from 8 words after the return, nor for a sync declared on the
+                       noise. The other subcarriers are held to the same limits and count no
+                       slip
+t_pilot_pullin         the channel of t_pilot_noise_return with one offset of each sign between
+                       50 and 100 MHz drawn from the seed, each pulled in from a datapath reset
+                       of 3 clocks whose commit takes PILOT_CFG 0xF1 (and FO_LOCK_CFG
+                       0x03E81000 at NUM_SC = 1). From 1,500 words after lock for 6,500 words
+                       every polarization is in sync for at least half the window, gets at
+                       most 64 wrong decisions and no run longer than 64 symbols while in
+                       sync, and no slip is counted
 t_restore_pi4          the reference and another subcarrier restored with a channel phase step
                        that puts their deviation at pi/4 less 0, 8, 32 and 64 LSB (minimum 2),
                        the common phase as a 64-word mean against the channel moves at most
@@ -307,6 +324,17 @@ t_restore_burst        a load of subcarrier 1 after a channel phase step of 128,
                        the four windows after it
 model_selftest         the model's own checks, run as one more result of ``make test``
 =====================  ===========================================================================
+
+The two pilot tests judge a polarization's decisions while the model's
+pilot state has it in sync both before and after the word's pilot. The
+model's state is known for every output word, while a status read returns
+SYNC_X and SYNC_Y of one subcarrier at a time, and the RTL's sync flags and every
+SYNC_X, SYNC_Y and SC_SLIPS read are compared with the model in every test.
+The slips are the model's slip pulses for the same reason. At 30 dB with
+one 150 kHz laser the phase estimate turns by a few hundredths of a radian
+per window against the pi/4 of a slip, so the channel makes no slip and
+every slip counted is wrong. One slip costs at most the 64 symbols up to
+the next pilot, which sets both limits on the wrong decisions.
 
 Checks in every test
 --------------------

@@ -2381,6 +2381,319 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  // Decisions of the polarizations in pilot sync, judged against the transmitted symbols. The
+  // sync state is the model's, because it is known for every output word, and the RTL's sync
+  // flags and every SYNC_X, SYNC_Y and SC_SLIPS read are compared with it. A word is judged when
+  // its polarization is in sync both before and after the word's pilot.
+  class mh_pilot_sync_test extends mh_test;
+    localparam int RUN_LIMIT = 4 * PILOT_PERIOD_WORDS;
+
+    longint judged[8][NUM_POL];
+    longint wrong[8][NUM_POL];
+    int run[8][NUM_POL];
+    int longest[8][NUM_POL];
+
+    function new(mh_env env, string name);
+      super.new(env, name);
+    endfunction
+
+    function void clear(int sc);
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        judged[sc][pol] = 0;
+        wrong[sc][pol] = 0;
+        run[sc][pol] = 0;
+        longest[sc][pol] = 0;
+      end
+    endfunction
+
+    function bit in_sync(int out_word, int sc, int pol);
+      return out_word >= 0 && mh_model_probe("sync", out_word, sc, pol, 0) != 0;
+    endfunction
+
+    function bit slip(int out_word, int sc);
+      return out_word >= 0 && mh_model_probe("slip", out_word, sc, 0, 0) != 0;
+    endfunction
+
+    function void judge(int out_word, bit [7:0] skip);
+      int symbol;
+      int tx_i;
+      int tx_q;
+      int index;
+      bit right;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        for (int pol = 0; pol < NUM_POL; pol++) begin
+          if (skip[sc] || !in_sync(out_word - 1, sc, pol) || !in_sync(out_word, sc, pol)) begin
+            run[sc][pol] = 0;
+            continue;
+          end
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            if (!env.seen.valid[sc][lane]) continue;
+            symbol = env.predictor.source_symbol(out_word, sc, lane);
+            if (symbol < 0 || mh_chan_tx_symbol(sc, pol, symbol + 4 * env.source.chan_base[sc], tx_i, tx_q) == 0)
+              continue;
+            index = sc * 8 + pol * 4 + lane;
+            right = gray_level(env.seen.hard[index][3:2]) == tx_i && gray_level(env.seen.hard[index][1:0]) == tx_q;
+            judged[sc][pol]++;
+            if (right) begin
+              run[sc][pol] = 0;
+            end else begin
+              wrong[sc][pol]++;
+              if (++run[sc][pol] > longest[sc][pol]) longest[sc][pol] = run[sc][pol];
+            end
+          end
+        end
+      end
+    endfunction
+
+    // A corrected slip costs at most the symbols up to the next pilot, so one run of 64 is the
+    // most that a polarization in sync may get wrong in a stretch without a slip in the channel.
+    function void check_decisions(int sc, string what);
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        if (longest[sc][pol] > RUN_LIMIT)
+          env.error($sformatf("sc %0d pol %0d: %0d wrong decisions in a row in sync %s, at most %0d", sc, pol,
+                              longest[sc][pol], what, RUN_LIMIT));
+        if (wrong[sc][pol] > RUN_LIMIT)
+          env.error($sformatf("sc %0d pol %0d: %0d of %0d decisions in sync wrong %s, at most %0d", sc, pol,
+                              wrong[sc][pol], judged[sc][pol], what, RUN_LIMIT));
+      end
+    endfunction
+
+    function string figures(int sc);
+      return $sformatf("%0d and %0d of %0d and %0d decisions in sync wrong, longest runs %0d and %0d symbols",
+                       wrong[sc][0], wrong[sc][1], judged[sc][0], judged[sc][1], longest[sc][0], longest[sc][1]);
+    endfunction
+  endclass
+
+  class t_pilot_noise_return extends mh_pilot_sync_test;
+    localparam int EPISODES = 4;
+    localparam int AFTER_WORDS = 1500;
+    localparam int GAP_WORDS = 100;
+    localparam int WINDOW_WORDS = 8;
+
+    int victim;
+    int noise_first;
+    int noise_back;
+    int noise_last;
+    bit started;
+    bit false_sync[NUM_POL];
+    int false_declared;
+    int false_slips;
+    int return_slips;
+
+    function new(mh_env env);
+      super.new(env, "t_pilot_noise_return");
+      min_sc = 2;
+    endfunction
+
+    // Subcarrier k carries noise with its valid and pilot strobes kept, once at the reset
+    // PILOT_CFG and three times at SYNC_COUNT 1 and LOSS_COUNT 15.
+    task body();
+      mh_rng draw = new(seed + 100);
+      int noise_words[EPISODES];
+      int none[8] = '{default: 0};
+      int planned;
+      victim = draw.range(1, env.num_sc - 1);
+      foreach (noise_words[e]) noise_words[e] = draw.range(800, 1600);
+      planned = SETTLE_WORDS + 2 * SUPERFRAME_CLOCKS + EPISODES * (GAP_WORDS + AFTER_WORDS);
+      foreach (noise_words[e]) planned += noise_words[e];
+      if (planned > words) words = planned;
+      mh_chan_set("tx_linewidth_hz", 150e3);
+      mh_chan_set("snr_db", 30.0);
+      noise_first = -1;
+      for (int sc = 0; sc < env.num_sc; sc++) clear(sc);
+      power_up();
+      release_datapath();
+      acquire();
+      if (int'(env.vif.reference_sc) == victim) env.error($sformatf("sc %0d is the reference", victim));
+      for (int e = 0; e < EPISODES; e++) begin
+        if (e == 1) begin
+          follow_item(post(1, ADDR_PILOT_CFG, 32'hF1));
+          follow_item(post(1, ADDR_COMMIT, 32'h1));
+          while (env.pending) follow(1);
+        end
+        noise_first = env.word + GAP_WORDS;
+        noise_back = noise_first + noise_words[e];
+        noise_last = noise_back + AFTER_WORDS;
+        mh_chan_schedule(victim, "noise_only", noise_first, 1.0);
+        mh_chan_schedule(victim, "noise_only", noise_back, 0.0);
+        env.symbols.ignore(victim, noise_first, noise_last);
+        started = 0;
+        while (env.word - LAT_TOTAL < noise_last) follow(1);
+        end_episode(e, noise_words[e]);
+      end
+      while (env.word < words) follow(1);
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        check_decisions(sc, sc == victim ? "after the last episode" : "after acquisition");
+        if (sc != victim) env.note($sformatf("sc %0d: %s", sc, figures(sc)));
+      end
+      check_slips(none, "with no slip in the channel", 8'(1 << victim));
+    endtask
+
+    task follow(int count);
+      repeat (count) begin
+        watch(1);
+        observe(env.word - LAT_TOTAL);
+      end
+    endtask
+
+    task follow_item(mh_apb_item item);
+      while (!item.done) follow(1);
+    endtask
+
+    function void observe(int out_word);
+      bit noise = noise_first >= 0 && out_word >= noise_first && out_word < noise_back;
+      bit [7:0] skip = noise ? 8'(1 << victim) : 8'h0;
+      if (out_word < 1) return;
+      if (noise && !started) begin
+        started = 1;
+        check_decisions(victim, "before the noise");
+        clear(victim);
+        false_sync = '{default: 0};
+        false_declared = 0;
+        false_slips = 0;
+        return_slips = 0;
+      end
+      judge(out_word, skip);
+      if (!started || out_word >= noise_last) return;
+
+      // slips of a sync taken on noise, then every slip from the return on
+      if (slip(out_word, victim)) begin
+        if (out_word >= noise_back + WINDOW_WORDS) return_slips++;
+        else
+          for (int pol = 0; pol < NUM_POL; pol++)
+            if (false_sync[pol] && in_sync(out_word - 1, victim, pol)) begin
+              false_slips++;
+              break;
+            end
+      end
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        if (!in_sync(out_word, victim, pol)) false_sync[pol] = 0;
+        else if (noise && !in_sync(out_word - 1, victim, pol)) begin
+          false_sync[pol] = 1;
+          false_declared++;
+        end
+      end
+    endfunction
+
+    function void end_episode(int e, int length);
+      string what = $sformatf("after the return of episode %0d", e);
+      env.note($sformatf("episode %0d, PILOT_CFG 0x%02x, sc %0d carries noise on words %0d to %0d (%0d words)", e,
+                         env.regs.get(ADDR_PILOT_CFG), victim, noise_first, noise_back - 1, length));
+      env.note($sformatf("episode %0d: %0d syncs declared on noise, %0d slips counted for them, %0d slips counted from word %0d",
+                         e, false_declared, false_slips, return_slips, noise_back + WINDOW_WORDS));
+      env.note($sformatf("episode %0d, %0d words from the return: %s", e, AFTER_WORDS, figures(victim)));
+      check_decisions(victim, what);
+      if (false_slips != 0)
+        env.error($sformatf("sc %0d: %0d slips counted for a sync declared on noise in episode %0d", victim, false_slips, e));
+      if (return_slips != 0)
+        env.error($sformatf("sc %0d: %0d slips counted %s, none in the channel", victim, return_slips, what));
+      for (int pol = 0; pol < NUM_POL; pol++)
+        if (!in_sync(noise_last - 1, victim, pol))
+          env.error($sformatf("sc %0d pol %0d: not in pilot sync %0d words after the return of episode %0d", victim,
+                              pol, AFTER_WORDS, e));
+      clear(victim);
+      started = 0;
+      noise_first = -1;
+    endfunction
+  endclass
+
+  class t_pilot_pullin extends mh_pilot_sync_test;
+    localparam int JUDGE_DELAY = 1500;
+    localparam int JUDGE_WORDS = 6500;
+    localparam int LOCK_LIMIT = 9000;
+
+    int declared[8][NUM_POL];
+    int early_slips;
+    int window_slips[8];
+
+    function new(mh_env env);
+      super.new(env, "t_pilot_pullin");
+    endfunction
+
+    // One offset of each sign, each pulled in from a datapath reset whose commit takes
+    // SYNC_COUNT 1 and LOSS_COUNT 15.
+    task body();
+      mh_rng draw = new(seed + 100);
+      real offsets[2];
+      offsets[0] = 1e6 * draw.range(50, 100);
+      offsets[1] = -1e6 * draw.range(50, 100);
+      min_compared = longint'(2 * (JUDGE_DELAY + JUDGE_WORDS)) * NUM_LANES * NUM_POL * env.num_sc * 8 / 10;
+      power_up();
+      foreach (offsets[k]) begin
+        env.source.new_channel(seed + k);
+        mh_chan_set("tx_linewidth_hz", 150e3);
+        mh_chan_set("snr_db", 30.0);
+        mh_chan_set("freq_offset_hz", offsets[k]);
+        if (k == 0) release_datapath();
+        write(ADDR_PILOT_CFG, 32'hF1);
+        if (env.num_sc == 1) write(ADDR_FO_LOCK_CFG, 32'h03E8_1000);
+        datapath_reset(3);
+        env.clear_lock_tracking();
+        pull_in(offsets[k]);
+      end
+    endtask
+
+    task pull_in(real offset);
+      int out_word;
+      int first;
+      int early = 0;
+      longint wrong_sum = 0;
+      longint judged_sum = 0;
+      int longest_run = 0;
+      int slips_sum = 0;
+      string what = $sformatf("from %0d words after lock at %0.0f MHz", JUDGE_DELAY, offset / 1e6);
+      early_slips = 0;
+      window_slips = '{default: 0};
+      foreach (declared[sc, pol]) declared[sc][pol] = -1;
+      for (int sc = 0; sc < env.num_sc; sc++) clear(sc);
+      while (env.first_lock_word < 0 && env.word < LOCK_LIMIT) begin
+        poll(1);
+        observe(env.word - LAT_TOTAL, -1);
+      end
+      if (env.first_lock_word < 0) begin
+        env.error($sformatf("offset %0.0f MHz: no lock within %0d words", offset / 1e6, LOCK_LIMIT));
+        return;
+      end
+      first = env.first_lock_word + JUDGE_DELAY;
+      do begin
+        watch(1);
+        out_word = env.word - LAT_TOTAL;
+        observe(out_word, first);
+      end while (out_word < first + JUDGE_WORDS - 1);
+
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        for (int pol = 0; pol < NUM_POL; pol++) begin
+          if (declared[sc][pol] >= 0 && declared[sc][pol] < env.first_lock_word) early++;
+          wrong_sum += wrong[sc][pol];
+          judged_sum += judged[sc][pol];
+          if (longest[sc][pol] > longest_run) longest_run = longest[sc][pol];
+          if (judged[sc][pol] < JUDGE_WORDS * NUM_LANES / 2)
+            env.error($sformatf("sc %0d pol %0d: only %0d decisions in sync %s", sc, pol, judged[sc][pol], what));
+        end
+        slips_sum += window_slips[sc];
+        if (window_slips[sc] != 0)
+          env.error($sformatf("sc %0d: %0d slips counted %s, none in the channel", sc, window_slips[sc], what));
+        check_decisions(sc, what);
+      end
+      env.note($sformatf("offset %0.0f MHz: lock at word %0d, %0d of %0d polarizations in sync before lock, %0d slips counted before word %0d",
+                         offset / 1e6, env.first_lock_word, early, NUM_POL * env.num_sc, early_slips, first));
+      env.note($sformatf("offset %0.0f MHz, words %0d to %0d: %0d slips, %0d of %0d decisions in sync wrong, longest run %0d symbols",
+                         offset / 1e6, first, first + JUDGE_WORDS - 1, slips_sum, wrong_sum, judged_sum, longest_run));
+    endtask
+
+    function void observe(int out_word, int first);
+      if (out_word < 1) return;
+      for (int sc = 0; sc < env.num_sc; sc++) begin
+        for (int pol = 0; pol < NUM_POL; pol++)
+          if (declared[sc][pol] < 0 && in_sync(out_word, sc, pol)) declared[sc][pol] = out_word;
+        if (!slip(out_word, sc)) continue;
+        if (first >= 0 && out_word >= first) window_slips[sc]++;
+        else early_slips++;
+      end
+      if (first >= 0 && out_word >= first) judge(out_word, 8'h0);
+    endfunction
+  endclass
+
   class t_fo_wander extends mh_test;
     // The limit was set from the aim of bringing the wander of 1 to 2 MHz rms well below 1 MHz.
     // With one or two subcarriers the detector slope is lower, and the error at lock has not
@@ -2489,6 +2802,8 @@ package mh_tb_tests_pkg;
     t_mass_skew mass_skew;
     t_mass_skew_fail mass_skew_fail;
     t_pilot_pause_acquire pilot_pause_acquire;
+    t_pilot_noise_return pilot_noise_return;
+    t_pilot_pullin pilot_pullin;
     case (name)
       "t_smoke": begin smoke = new(env); return smoke; end
       "t_ports": begin ports = new(env); return ports; end
@@ -2527,6 +2842,8 @@ package mh_tb_tests_pkg;
       "t_mass_skew": begin mass_skew = new(env); return mass_skew; end
       "t_mass_skew_fail": begin mass_skew_fail = new(env); return mass_skew_fail; end
       "t_pilot_pause_acquire": begin pilot_pause_acquire = new(env); return pilot_pause_acquire; end
+      "t_pilot_noise_return": begin pilot_noise_return = new(env); return pilot_noise_return; end
+      "t_pilot_pullin": begin pilot_pullin = new(env); return pilot_pullin; end
       default: return null;
     endcase
   endfunction

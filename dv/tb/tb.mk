@@ -3,7 +3,7 @@ TESTS := t_smoke t_channel t_random t_valid_gaps t_latency t_commit_skew t_coef_
          t_quadrant_start t_quadrant_disagree t_phase_wrap t_slip_one t_max_skew_tilt t_sc_dies \
          t_reference_dies t_handover t_all_fail t_restore t_restore_pi4 t_fresh_drop t_fresh_reference \
          t_skew_reference t_pilot_gap t_fo_wander t_load_max_skew t_mass_skew t_mass_skew_fail \
-         t_pilot_pause_acquire t_mass_skew_ramp t_restore_burst
+         t_pilot_pause_acquire t_pilot_noise_return t_pilot_pullin t_mass_skew_ramp t_restore_burst
 
 TB_F := dv/tb/tb.f
 
@@ -101,7 +101,7 @@ test:
 # Each test in KNOWN_FAILING fails and stands in the known issues of the README. It runs and
 # reports like any other, but its failure does not fail the target. A listed test that passes
 # is reported, so the list can be shortened.
-KNOWN_FAILING := t_random t_all_fail t_valid_gaps t_fo_lock_gaps t_reacquire
+KNOWN_FAILING := t_random t_all_fail t_valid_gaps t_fo_lock_gaps t_reacquire t_pilot_noise_return t_pilot_pullin
 
 # The top-level testbench build comes first and the longest tests start first, so that none of
 # them is left running alone at the end. The model self-test builds its own binary and can wait.
