@@ -279,7 +279,9 @@ static void slice_word(int word, int *out_valid, int *out_pilot, int *out_i, int
 
     for (int pol = 0; pol < MH_NUM_POL; pol++) {
       kc_before[pol] = pilots[sc][pol].kc;
-      if (pilot_lane >= 0 && ((out_valid[sc] >> pilot_lane) & 1)) {
+      if (pilot_lane >= 0 && !aw->qualified[sc]) {
+        mh_pilot_drop(&pilots[sc][pol]);
+      } else if (pilot_lane >= 0 && ((out_valid[sc] >> pilot_lane) & 1)) {
         double complex p = v[pol][pilot_lane];
         int g = creal(p) >= 0.0 ? (cimag(p) >= 0.0 ? 0 : 3) : (cimag(p) >= 0.0 ? 1 : 2);
         mh_pilot_check(&pilots[sc][pol], g, cfg.sync_count, cfg.loss_count);

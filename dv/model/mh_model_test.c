@@ -294,6 +294,93 @@ static void test_pilot_tracker(void)
   }
 }
 
+static uint32_t test_random(uint32_t *state)
+{
+  *state ^= *state << 13;
+  *state ^= *state >> 17;
+  *state ^= *state << 5;
+  return *state;
+}
+
+/*
+ * Recovery flag and dropped pilots. Two slips two checked pilots apart end a real sync with the
+ * second slip corrected, slips three apart do not, and a false sequence leaves sync after the
+ * mean number of pilots that the specification gives for each LOSS_COUNT. A dropped pilot takes
+ * the polarization out of sync with k_c kept and no failed check, and acquisition starts again.
+ */
+static void test_pilot_recovery(void)
+{
+  static const int loss[4] = {2, 4, 8, 15};
+  static const double mean_expect[4] = {2.8, 4.9, 7.2, 8.3};
+  static const int within_expect[4] = {7, 13, 21, 27};
+  int quadrant[200];
+  uint32_t state = 0x9E3779B9u;
+
+  pilot_quadrants(0x3A17, 200, quadrant);
+  for (int apart = 2; apart <= 3; apart++) {
+    mh_pilot_t p;
+    int offset = 0, fails = 0, left_at = -1, sync_again = -1;
+    mh_pilot_reset(&p);
+    for (int k = 0; k < 60; k++) {
+      if (k == 20 || k == 20 + apart)
+        offset++;
+      fails += mh_pilot_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+      if (k > 11 && !p.sync && left_at < 0)
+        left_at = k;
+      if (left_at >= 0 && p.sync && sync_again < 0)
+        sync_again = k;
+    }
+    if (apart == 2)
+      CHECK(fails == 2 && left_at == 22 && sync_again == 33 && p.kc == 2,
+            "slips 2 apart: %d failed checks, left sync at %d (22), sync again at %d (33), k_c %d (2)", fails,
+            left_at, sync_again, p.kc);
+    else
+      CHECK(fails == 2 && left_at < 0 && p.kc == 2, "slips 3 apart: %d failed checks, left sync at %d, k_c %d", fails,
+            left_at, p.kc);
+  }
+
+  for (int l = 0; l < 4; l++) {
+    enum { TRIALS = 20000 };
+    static int length[TRIALS];
+    int beyond = 0;
+    double mean = 0.0;
+    for (int t = 0; t < TRIALS; t++) {
+      mh_pilot_t p;
+      int k;
+      mh_pilot_reset(&p);
+      for (k = 0; k < 11; k++)
+        mh_pilot_check(&p, quadrant[k], 1, loss[l]);
+      CHECK(p.sync, "no sync before the false sequence");
+      for (length[t] = 0; p.sync && length[t] < 1000; length[t]++)
+        mh_pilot_check(&p, (int)(test_random(&state) >> 30), 1, loss[l]);
+      mean += length[t];
+      if (length[t] > within_expect[l])
+        beyond++;
+    }
+    mean /= TRIALS;
+    CHECK(fabs(mean - mean_expect[l]) < 0.2 && beyond <= TRIALS / 100,
+          "LOSS_COUNT %d: false sequence in sync for %.2f checked pilots (%.1f), %d of %d beyond %d", loss[l], mean,
+          mean_expect[l], beyond, TRIALS, within_expect[l]);
+  }
+
+  {
+    mh_pilot_t p;
+    int fails = 0, sync_again = -1, k;
+    mh_pilot_reset(&p);
+    for (k = 0; k < 14; k++)
+      fails += mh_pilot_check(&p, (quadrant[k] + 3) & 3, 3, 4);
+    mh_pilot_drop(&p);
+    CHECK(!p.sync && p.kc == 3 && p.fill == 0, "dropped pilot: sync %d, k_c %d, fill %d", p.sync, p.kc, p.fill);
+    for (k++; k < 40; k++) {
+      fails += mh_pilot_check(&p, (quadrant[k] + 3) & 3, 3, 4);
+      if (p.sync && sync_again < 0)
+        sync_again = k;
+    }
+    CHECK(fails == 0 && sync_again == 25 && p.kc == 3, "after a dropped pilot: %d failed checks, sync at %d (25), k_c %d",
+          fails, sync_again, p.kc);
+  }
+}
+
 /* reciprocal unit, raw weights and the new vector of one boundary */
 static void test_weights(void)
 {
@@ -556,6 +643,7 @@ static void test_sc_dies(void)
   enum { WORDS = 8000, BEHIND = 30, DROP = 3000, BACK = 5000 };
   io_t io;
   int bad_sums = 0, failed_at[NUM_SC], restored_at = -1, weight_while_failed = 0;
+  int noise_syncs = 0, noise_slips = 0;
 
   mh_chan_init(NUM_SC, 23);
   mh_chan_set("snr_db", 30.0);
@@ -588,6 +676,12 @@ static void test_sc_dies(void)
     }
     if (m < 2000)
       continue;
+
+    /* no pilot sync taken on the noise of sc 3, and no slip once its pilots are dropped */
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      noise_syncs += m > DROP && mh_model_probe("sync", m, 3, pol, 0) && !mh_model_probe("sync", m - 1, 3, pol, 0);
+    noise_slips += m > DROP + 64 && mh_model_probe("slip", m, 3, 0, 0);
+
     for (int sc = 0; sc < NUM_SC; sc++) {
       int weight = mh_model_probe("weight_raw", m, sc, 0, 0), failed = mh_model_probe("failed", m, sc, 0, 0);
       sum += weight;
@@ -604,6 +698,8 @@ static void test_sc_dies(void)
   CHECK(failed_at[3] > DROP && failed_at[3] < DROP + 200, "noisy sc 3 failed at word %d", failed_at[3]);
   CHECK(failed_at[5] > DROP && failed_at[5] < DROP + 200, "silent sc 5 failed at word %d", failed_at[5]);
   CHECK(restored_at > BACK && restored_at < BACK + 200, "sc 5 restored at word %d", restored_at);
+  CHECK(noise_syncs == 0 && noise_slips == 0, "noisy sc 3: %d syncs declared and %d slips counted on noise",
+        noise_syncs, noise_slips);
   for (int sc = 0; sc < NUM_SC; sc++) {
     double symbols, errors, bits;
     mh_score_result(0, sc, &symbols, &errors, &bits);
@@ -915,6 +1011,7 @@ int main(int argc, char **argv)
     test_lfsr();
     test_pilot_tracker();
     test_pilot_gaps();
+    test_pilot_recovery();
     test_weights();
     test_registers();
     test_equalizer();

@@ -22,6 +22,7 @@ void mh_pilot_restart(mh_pilot_t *p)
 {
   p->sync = 0;
   p->fails = 0;
+  p->recovery = 0;
   p->fill = 0;
   memset(p->hits, 0, sizeof p->hits);
 }
@@ -39,6 +40,7 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
   if (p->sync) {
     int residual = (int)mh_mod(g - p->kc - quadrant_of(p->s), 4);
     int absorbed = (int)mh_mod(g - quadrant_of(p->s), 4);
+    int fails_before = p->fails, recovery_before = p->recovery;
 
     p->s = step(p->s);
     if (residual) {
@@ -47,7 +49,8 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
     } else {
       p->fails = 0;
     }
-    if (p->fails >= loss_need)
+    p->recovery = !residual && fails_before != 0;
+    if (residual && (p->fails >= loss_need || recovery_before))
       mh_pilot_restart(p);
     return residual != 0;
   }
@@ -78,6 +81,8 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
       p->kc = found;
       p->s = p->history[found];
       p->sync = 1;
+      p->fails = 0;
+      p->recovery = 0;
     }
   }
   return 0;
@@ -96,6 +101,8 @@ void mh_pilot_skip(mh_pilot_t *p)
     p->fill = 0;
 }
 
+void mh_pilot_drop(mh_pilot_t *p) { mh_pilot_restart(p); }
+
 void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im)
 {
   switch (kc & 3) {
@@ -106,7 +113,7 @@ void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im)
   }
 }
 
-int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pilot, const int *sym_re,
+int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int lane_valid, int lane_pilot, const int *sym_re,
                 const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
                 int *out_q, int *out_hard)
 {
@@ -128,7 +135,9 @@ int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pil
 
   for (int pol = 0; pol < MH_NUM_POL; pol++) {
     kc_before[pol] = pol_state[pol].kc;
-    if (pilot_lane >= 0 && ((lane_valid >> pilot_lane) & 1)) {
+    if (pilot_lane >= 0 && !qualified) {
+      mh_pilot_drop(&pol_state[pol]);
+    } else if (pilot_lane >= 0 && ((lane_valid >> pilot_lane) & 1)) {
       int k = pol * MH_NUM_LANES + pilot_lane;
       slip |= mh_pilot_check(&pol_state[pol], mh_pilot_quadrant(rot_re[k], rot_im[k]), sync_count, loss_count);
     } else if (pilot_lane >= 0) {

@@ -369,6 +369,18 @@ static void boundary_work(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_w
   }
 }
 
+/* pilot qualifier of word n from the flags of clock t = n + 28 */
+static void qualify(mh_wavg_t *a, int n, int t, const mh_wavg_io_t *io)
+{
+  int locked = io->locked(io->context, t);
+
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
+                   t <= a->settle_end[sc];
+    word_at(a, n)->qualified[sc] = locked && a->live[sc] && !a->noisy[sc] && !excluded && !a->settle[sc] && !a->high[sc];
+  }
+}
+
 static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
 {
   int requests[MH_NUM_SC];
@@ -455,8 +467,10 @@ static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)
     average(a, n);
 
   n = t - 28;
-  if (n >= 0)
+  if (n >= 0) {
+    qualify(a, n, t, io);
     interval_stage(a, n, t);
+  }
 
   for (int k = 0; k < 4; k++)
     if (a->boundaries[k].in_use)

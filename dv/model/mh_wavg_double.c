@@ -235,6 +235,18 @@ static void start_ramp(mh_dwavg_t *a, mh_dwavg_boundary_t *b)
   a->ramp_left = 16;
 }
 
+/* pilot qualifier of word n from the flags of clock t = n + 28 */
+static void qualify(mh_dwavg_t *a, int n, int t, const mh_wavg_io_t *io)
+{
+  int locked = io->locked(io->context, t);
+
+  for (int sc = 0; sc < a->num_sc; sc++) {
+    int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
+                   t <= a->settle_end[sc];
+    word_at(a, n)->qualified[sc] = locked && a->live[sc] && !a->noisy[sc] && !excluded && !a->settle[sc] && !a->high[sc];
+  }
+}
+
 static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
 {
   int n;
@@ -295,8 +307,10 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
     average(a, n);
 
   n = t - 28;
-  if (n >= 0)
+  if (n >= 0) {
+    qualify(a, n, t, io);
     interval_stage(a, n, t);
+  }
 
   for (int k = 0; k < 4; k++) {
     mh_dwavg_boundary_t *b = &a->boundaries[k];
