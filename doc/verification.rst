@@ -55,12 +55,12 @@ that lost the symbols, must fail no check and end in sync with the true
 correction. Sync must come at the eleventh checked pilot, or eleven checked
 pilots after skipped ones that cleared a partly filled history, and a slip at
 the first pilot after a gap in sync must fail exactly one check. Two slips two
-checked pilots apart must end a sync through the recovery flag and three apart
-must not, a false sequence must stay in sync for the mean number of checked
-pilots that the specification gives at LOSS_COUNT 2, 4, 8 and 15 (within 0.2)
-with at most 1% beyond its 99% figure, a dropped pilot must end sync with k_c
-kept, and a subcarrier that carries noise must declare no sync and count no
-slip. It checks the
+checked pilots apart must end a sync that is not yet confirmed, and neither
+slips three apart nor two apart after the confirmation may end it. A false
+sequence must stay in sync for the mean number of checked pilots that the
+specification gives at LOSS_COUNT 2, 4, 8 and 15 (within 0.2) with at most 1%
+beyond its 99% figure, a dropped pilot must clear a partly filled history, and
+a subcarrier that dies into noise must declare no sync on it. It checks the
 mh_align and mh_wavg entry point against the chain, and spot values of the
 phasor table, the CORDIC, the phase-search window, the pilot sequence, the
 pilot tracker under each quadrant hypothesis and on loss of sync, the

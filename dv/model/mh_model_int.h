@@ -40,6 +40,7 @@ typedef struct {
   int hits[4];
   int fails;
   int recovery;
+  int confirm;
 } mh_pilot_t;
 
 int mh_pilot_quadrant(int re, int im);
@@ -49,7 +50,7 @@ void mh_pilot_restart(mh_pilot_t *p);
 int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count);
 /* pilot strobe on a lane that is not valid at the output */
 void mh_pilot_skip(mh_pilot_t *p);
-/* pilot of a word without the qualifier of mh_wavg */
+/* pilot of a word without the qualifier of mh_wavg, out of sync */
 void mh_pilot_drop(mh_pilot_t *p);
 void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im);
 
@@ -148,7 +149,7 @@ typedef struct {
   int reference, ref_live;
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC];
   int live[MH_NUM_SC], noisy[MH_NUM_SC], noisy_set[MH_NUM_SC], noisy_clear[MH_NUM_SC];
-  int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
+  int noisy_clock[MH_NUM_SC], high[MH_NUM_SC], settled[MH_NUM_SC];
   int restore_pending[MH_NUM_SC], restore_wait[MH_NUM_SC];
   int settle[MH_NUM_SC]; /* settle count, fresh while not zero */
   int unjudged_windows[MH_NUM_SC];
@@ -219,7 +220,7 @@ typedef struct {
   int state[MH_NUM_SC], fail_count[MH_NUM_SC], restore_count[MH_NUM_SC], restore_pending[MH_NUM_SC];
   int live[MH_NUM_SC], restore_wait[MH_NUM_SC], settle[MH_NUM_SC];
   int noisy[MH_NUM_SC], noisy_set[MH_NUM_SC], noisy_clear[MH_NUM_SC];
-  int noisy_clock[MH_NUM_SC], high[MH_NUM_SC];
+  int noisy_clock[MH_NUM_SC], high[MH_NUM_SC], settled[MH_NUM_SC];
   int settle_end[MH_NUM_SC];
   int position, rephased;
   int count[MH_NUM_SC];

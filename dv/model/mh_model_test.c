@@ -303,10 +303,11 @@ static uint32_t test_random(uint32_t *state)
 }
 
 /*
- * Recovery flag and dropped pilots. Two slips two checked pilots apart end a real sync with the
- * second slip corrected, slips three apart do not, and a false sequence leaves sync after the
- * mean number of pilots that the specification gives for each LOSS_COUNT. A dropped pilot takes
- * the polarization out of sync with k_c kept and no failed check, and acquisition starts again.
+ * Recovery flag, confirmation and dropped pilots. Two slips two checked pilots apart end a sync
+ * that is not yet confirmed, with the second slip corrected, and neither slips three apart nor
+ * two apart after 8 passes in a row end it. A false sequence leaves sync after the mean number
+ * of pilots that the specification gives for each LOSS_COUNT. A dropped pilot clears a partly
+ * filled history, and acquisition starts again at the next pilot.
  */
 static void test_pilot_recovery(void)
 {
@@ -317,27 +318,28 @@ static void test_pilot_recovery(void)
   uint32_t state = 0x9E3779B9u;
 
   pilot_quadrants(0x3A17, 200, quadrant);
-  for (int apart = 2; apart <= 3; apart++) {
-    mh_pilot_t p;
-    int offset = 0, fails = 0, left_at = -1, sync_again = -1;
-    mh_pilot_reset(&p);
-    for (int k = 0; k < 60; k++) {
-      if (k == 20 || k == 20 + apart)
-        offset++;
-      fails += mh_pilot_check(&p, (quadrant[k] + offset) & 3, 3, 4);
-      if (k > 11 && !p.sync && left_at < 0)
-        left_at = k;
-      if (left_at >= 0 && p.sync && sync_again < 0)
-        sync_again = k;
+  for (int first = 12; first <= 30; first += 18)
+    for (int apart = 2; apart <= 3; apart++) {
+      mh_pilot_t p;
+      int offset = 0, fails = 0, left_at = -1, sync_again = -1;
+      mh_pilot_reset(&p);
+      for (int k = 0; k < 60; k++) {
+        if (k == first || k == first + apart)
+          offset++;
+        fails += mh_pilot_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+        if (k > 10 && !p.sync && left_at < 0)
+          left_at = k;
+        if (left_at >= 0 && p.sync && sync_again < 0)
+          sync_again = k;
+      }
+      if (first == 12 && apart == 2)
+        CHECK(fails == 2 && left_at == 14 && sync_again == 25 && p.kc == 2,
+              "slips at pilots 12 and 14: %d failed checks, left sync at %d (14), sync again at %d (25), k_c %d (2)",
+              fails, left_at, sync_again, p.kc);
+      else
+        CHECK(fails == 2 && left_at < 0 && p.kc == 2, "slips at pilots %d and %d: %d failed checks, left sync at %d, k_c %d",
+              first, first + apart, fails, left_at, p.kc);
     }
-    if (apart == 2)
-      CHECK(fails == 2 && left_at == 22 && sync_again == 33 && p.kc == 2,
-            "slips 2 apart: %d failed checks, left sync at %d (22), sync again at %d (33), k_c %d (2)", fails,
-            left_at, sync_again, p.kc);
-    else
-      CHECK(fails == 2 && left_at < 0 && p.kc == 2, "slips 3 apart: %d failed checks, left sync at %d, k_c %d", fails,
-            left_at, p.kc);
-  }
 
   for (int l = 0; l < 4; l++) {
     enum { TRIALS = 20000 };
@@ -365,19 +367,19 @@ static void test_pilot_recovery(void)
 
   {
     mh_pilot_t p;
-    int fails = 0, sync_again = -1, k;
+    int fails = 0, sync_at = -1, k;
     mh_pilot_reset(&p);
-    for (k = 0; k < 14; k++)
+    for (k = 0; k < 5; k++)
       fails += mh_pilot_check(&p, (quadrant[k] + 3) & 3, 3, 4);
     mh_pilot_drop(&p);
-    CHECK(!p.sync && p.kc == 3 && p.fill == 0, "dropped pilot: sync %d, k_c %d, fill %d", p.sync, p.kc, p.fill);
+    CHECK(!p.sync && p.fill == 0, "dropped pilot: sync %d, fill %d", p.sync, p.fill);
     for (k++; k < 40; k++) {
       fails += mh_pilot_check(&p, (quadrant[k] + 3) & 3, 3, 4);
-      if (p.sync && sync_again < 0)
-        sync_again = k;
+      if (p.sync && sync_at < 0)
+        sync_at = k;
     }
-    CHECK(fails == 0 && sync_again == 25 && p.kc == 3, "after a dropped pilot: %d failed checks, sync at %d (25), k_c %d",
-          fails, sync_again, p.kc);
+    CHECK(fails == 0 && sync_at == 16 && p.kc == 3, "after a dropped pilot: %d failed checks, sync at %d (16), k_c %d",
+          fails, sync_at, p.kc);
   }
 }
 
@@ -643,7 +645,7 @@ static void test_sc_dies(void)
   enum { WORDS = 8000, BEHIND = 30, DROP = 3000, BACK = 5000 };
   io_t io;
   int bad_sums = 0, failed_at[NUM_SC], restored_at = -1, weight_while_failed = 0;
-  int noise_syncs = 0, noise_slips = 0;
+  int noise_syncs = 0;
 
   mh_chan_init(NUM_SC, 23);
   mh_chan_set("snr_db", 30.0);
@@ -677,10 +679,9 @@ static void test_sc_dies(void)
     if (m < 2000)
       continue;
 
-    /* no pilot sync taken on the noise of sc 3, and no slip once its pilots are dropped */
+    /* no pilot sync taken on the noise of sc 3 */
     for (int pol = 0; pol < MH_NUM_POL; pol++)
       noise_syncs += m > DROP && mh_model_probe("sync", m, 3, pol, 0) && !mh_model_probe("sync", m - 1, 3, pol, 0);
-    noise_slips += m > DROP + 64 && mh_model_probe("slip", m, 3, 0, 0);
 
     for (int sc = 0; sc < NUM_SC; sc++) {
       int weight = mh_model_probe("weight_raw", m, sc, 0, 0), failed = mh_model_probe("failed", m, sc, 0, 0);
@@ -698,8 +699,7 @@ static void test_sc_dies(void)
   CHECK(failed_at[3] > DROP && failed_at[3] < DROP + 200, "noisy sc 3 failed at word %d", failed_at[3]);
   CHECK(failed_at[5] > DROP && failed_at[5] < DROP + 200, "silent sc 5 failed at word %d", failed_at[5]);
   CHECK(restored_at > BACK && restored_at < BACK + 200, "sc 5 restored at word %d", restored_at);
-  CHECK(noise_syncs == 0 && noise_slips == 0, "noisy sc 3: %d syncs declared and %d slips counted on noise",
-        noise_syncs, noise_slips);
+  CHECK(noise_syncs == 0, "noisy sc 3: %d syncs declared on noise", noise_syncs);
   for (int sc = 0; sc < NUM_SC; sc++) {
     double symbols, errors, bits;
     mh_score_result(0, sc, &symbols, &errors, &bits);

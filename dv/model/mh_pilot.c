@@ -23,6 +23,7 @@ void mh_pilot_restart(mh_pilot_t *p)
   p->sync = 0;
   p->fails = 0;
   p->recovery = 0;
+  p->confirm = 0;
   p->fill = 0;
   memset(p->hits, 0, sizeof p->hits);
 }
@@ -40,7 +41,7 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
   if (p->sync) {
     int residual = (int)mh_mod(g - p->kc - quadrant_of(p->s), 4);
     int absorbed = (int)mh_mod(g - quadrant_of(p->s), 4);
-    int fails_before = p->fails, recovery_before = p->recovery;
+    int fails_before = p->fails, recovery_before = p->recovery, confirm_before = p->confirm;
 
     p->s = step(p->s);
     if (residual) {
@@ -50,7 +51,9 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
       p->fails = 0;
     }
     p->recovery = !residual && fails_before != 0;
-    if (residual && (p->fails >= loss_need || recovery_before))
+    if (p->confirm < 8)
+      p->confirm = residual ? 0 : p->confirm + 1;
+    if (residual && (p->fails >= loss_need || (recovery_before && confirm_before < 8)))
       mh_pilot_restart(p);
     return residual != 0;
   }
@@ -83,6 +86,7 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
       p->sync = 1;
       p->fails = 0;
       p->recovery = 0;
+      p->confirm = 0;
     }
   }
   return 0;
@@ -101,7 +105,11 @@ void mh_pilot_skip(mh_pilot_t *p)
     p->fill = 0;
 }
 
-void mh_pilot_drop(mh_pilot_t *p) { mh_pilot_restart(p); }
+void mh_pilot_drop(mh_pilot_t *p)
+{
+  p->fill = 0;
+  memset(p->hits, 0, sizeof p->hits);
+}
 
 void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im)
 {
@@ -135,7 +143,7 @@ int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int lane_vali
 
   for (int pol = 0; pol < MH_NUM_POL; pol++) {
     kc_before[pol] = pol_state[pol].kc;
-    if (pilot_lane >= 0 && !qualified) {
+    if (pilot_lane >= 0 && !qualified && !pol_state[pol].sync) {
       mh_pilot_drop(&pol_state[pol]);
     } else if (pilot_lane >= 0 && ((lane_valid >> pilot_lane) & 1)) {
       int k = pol * MH_NUM_LANES + pilot_lane;

@@ -173,6 +173,7 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     b->settled[sc] = b->healthy[sc] && !a->settle[sc];
     b->active[sc] = b->settled[sc] && !low;
     a->live[sc] = b->live[sc];
+    a->settled[sc] = b->settled[sc];
     a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
     if (a->fail_count[sc] == 0)
       a->high[sc] = 0;
@@ -235,16 +236,13 @@ static void start_ramp(mh_dwavg_t *a, mh_dwavg_boundary_t *b)
   a->ramp_left = 16;
 }
 
-/* pilot qualifier of word n from the flags of clock t = n + 28 */
+/* pilot qualifier of word n, lock and settled as they stand in clock t = n + 28 */
 static void qualify(mh_dwavg_t *a, int n, int t, const mh_wavg_io_t *io)
 {
   int locked = io->locked(io->context, t);
 
-  for (int sc = 0; sc < a->num_sc; sc++) {
-    int excluded = io->acquiring(io->context, t, sc) || a->state[sc] == RESTORING || a->restore_pending[sc] ||
-                   t <= a->settle_end[sc];
-    word_at(a, n)->qualified[sc] = locked && a->live[sc] && !a->noisy[sc] && !excluded && !a->settle[sc] && !a->high[sc];
-  }
+  for (int sc = 0; sc < a->num_sc; sc++)
+    word_at(a, n)->qualified[sc] = locked && a->settled[sc];
 }
 
 static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
