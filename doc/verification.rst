@@ -296,10 +296,10 @@ t_pilot_noise_return   at 30 dB with a 150 kHz transmit laser and a clean local 
                        and three times after PILOT_CFG 0xF1 is committed (minimum 2, the
                        subcarrier and lengths drawn from the seed). For 1,500 words from each
                        return it is back in sync, each polarization in sync gets at most 64
-                       wrong decisions and no run longer than 64 symbols, and no slip is
-                       counted from 8 words after the return, nor for a sync declared on the
-                       noise. The other subcarriers are held to the same limits and count no
-                       slip
+                       wrong decisions and no run longer than 64 symbols, no slip is counted
+                       for a sync that may rest on pilots of the noise, and any other sync
+                       fails at most one check from 8 words after the return. The other
+                       subcarriers are held to the same limits and count no slip
 t_pilot_pullin         the channel of t_pilot_noise_return with one offset of each sign between
                        50 and 100 MHz drawn from the seed, each pulled in from a datapath reset
                        of 3 clocks whose commit takes PILOT_CFG 0xF1 (and FO_LOCK_CFG
@@ -336,11 +336,18 @@ pilot state has it in sync both before and after the word's pilot. The
 model's state is known for every output word, while a status read returns
 SYNC_X and SYNC_Y of one subcarrier at a time, and the RTL's sync flags and every
 SYNC_X, SYNC_Y and SC_SLIPS read are compared with the model in every test.
-The slips are the model's slip pulses for the same reason. At 30 dB with
-one 150 kHz laser the phase estimate turns by a few hundredths of a radian
-per window against the pi/4 of a slip, so the channel makes no slip and
-every slip counted is wrong. One slip costs at most the 64 symbols up to
-the next pilot, which sets both limits on the wrong decisions.
+The slips are the model's slip pulses for the same reason, and a check of a
+polarization in sync failed where its k_c changed. At 30 dB with one 150 kHz
+laser the phase estimate turns by a few hundredths of a radian per window
+against the pi/4 of a slip, so the channel makes no slip. A sync declared
+from the start of the noise until 8 + SYNC_COUNT pilots after its end may
+rest on pilots of the noise, and no slip may be counted for it. A sync from
+before the noise steps on through it, so its first check after the return
+may fail once to set the k_c that the noise left, which the specification
+prescribes. That is why the check starts 8 words (the phase search window)
+after the return and allows one failed check per polarization. One slip
+costs at most the 64 symbols up to the next pilot, which sets both limits
+on the wrong decisions.
 
 Checks in every test
 --------------------

@@ -2414,6 +2414,12 @@ package mh_tb_tests_pkg;
       return out_word >= 0 && mh_model_probe("slip", out_word, sc, 0, 0) != 0;
     endfunction
 
+    // k_c changes in sync only at a failed check
+    function bit failed_check(int out_word, int sc, int pol);
+      return in_sync(out_word - 1, sc, pol) &&
+             mh_model_probe("kc", out_word, sc, pol, 0) != mh_model_probe("kc", out_word - 1, sc, pol, 0);
+    endfunction
+
     function void judge(int out_word, bit [7:0] skip);
       int symbol;
       int tx_i;
@@ -2470,15 +2476,23 @@ package mh_tb_tests_pkg;
     localparam int GAP_WORDS = 100;
     localparam int WINDOW_WORDS = 8;
 
+    typedef enum {
+      OUT_OF_SYNC,
+      REAL_SYNC,
+      NOISE_SYNC
+    } origin_e;
+
     int victim;
     int noise_first;
     int noise_back;
     int noise_last;
+    int noise_reach;
     bit started;
-    bit false_sync[NUM_POL];
-    int false_declared;
-    int false_slips;
+    origin_e origin[NUM_POL];
+    int noise_declared;
+    int noise_slips;
     int return_slips;
+    int return_fails[NUM_POL];
 
     function new(mh_env env);
       super.new(env, "t_pilot_noise_return");
@@ -2540,53 +2554,72 @@ package mh_tb_tests_pkg;
       while (!item.done) follow(1);
     endtask
 
+    // A sync declared from the start of the noise until 8 + SYNC_COUNT pilots after its end may
+    // rest on pilots of the noise and is counted as never real. Each of its failed checks is a
+    // slip counted for a sync that was never real. A sync from before the noise steps on through
+    // it, so its first check after the return may fail once to set the k_c that the noise left.
     function void observe(int out_word);
       bit noise = noise_first >= 0 && out_word >= noise_first && out_word < noise_back;
       bit [7:0] skip = noise ? 8'(1 << victim) : 8'h0;
+      bit failed[NUM_POL];
+      bit returned;
       if (out_word < 1) return;
       if (noise && !started) begin
         started = 1;
         check_decisions(victim, "before the noise");
         clear(victim);
-        false_sync = '{default: 0};
-        false_declared = 0;
-        false_slips = 0;
+        foreach (origin[pol]) origin[pol] = in_sync(out_word - 1, victim, pol) ? REAL_SYNC : OUT_OF_SYNC;
+        noise_reach = noise_back + PILOT_PERIOD_WORDS * (8 + sync_need()) + WINDOW_WORDS;
+        noise_declared = 0;
+        noise_slips = 0;
         return_slips = 0;
+        return_fails = '{default: 0};
       end
       judge(out_word, skip);
       if (!started || out_word >= noise_last) return;
 
-      // slips of a sync taken on noise, then every slip from the return on
+      returned = out_word >= noise_back + WINDOW_WORDS;
+      foreach (failed[pol]) failed[pol] = failed_check(out_word, victim, pol);
       if (slip(out_word, victim)) begin
-        if (out_word >= noise_back + WINDOW_WORDS) return_slips++;
-        else
-          for (int pol = 0; pol < NUM_POL; pol++)
-            if (false_sync[pol] && in_sync(out_word - 1, victim, pol)) begin
-              false_slips++;
-              break;
-            end
+        if (returned) return_slips++;
+        foreach (failed[pol])
+          if (failed[pol] && origin[pol] == NOISE_SYNC) begin
+            noise_slips++;
+            break;
+          end
       end
+      foreach (failed[pol]) if (failed[pol] && origin[pol] == REAL_SYNC && returned) return_fails[pol]++;
+
       for (int pol = 0; pol < NUM_POL; pol++) begin
-        if (!in_sync(out_word, victim, pol)) false_sync[pol] = 0;
-        else if (noise && !in_sync(out_word - 1, victim, pol)) begin
-          false_sync[pol] = 1;
-          false_declared++;
+        if (!in_sync(out_word, victim, pol)) begin
+          origin[pol] = OUT_OF_SYNC;
+        end else if (!in_sync(out_word - 1, victim, pol)) begin
+          origin[pol] = out_word < noise_reach ? NOISE_SYNC : REAL_SYNC;
+          if (origin[pol] == NOISE_SYNC) noise_declared++;
         end
       end
+    endfunction
+
+    function int sync_need();
+      int count = int'(env.regs.get(ADDR_PILOT_CFG) & 32'hF);
+      return count > 1 ? count : 1;
     endfunction
 
     function void end_episode(int e, int length);
       string what = $sformatf("after the return of episode %0d", e);
       env.note($sformatf("episode %0d, PILOT_CFG 0x%02x, sc %0d carries noise on words %0d to %0d (%0d words)", e,
                          env.regs.get(ADDR_PILOT_CFG), victim, noise_first, noise_back - 1, length));
-      env.note($sformatf("episode %0d: %0d syncs declared on noise, %0d slips counted for them, %0d slips counted from word %0d",
-                         e, false_declared, false_slips, return_slips, noise_back + WINDOW_WORDS));
+      env.note($sformatf("episode %0d: %0d syncs that may rest on noise, %0d slips counted for them, %0d slips counted from word %0d, failed checks of other syncs %0d and %0d",
+                         e, noise_declared, noise_slips, return_slips, noise_back + WINDOW_WORDS, return_fails[0],
+                         return_fails[1]));
       env.note($sformatf("episode %0d, %0d words from the return: %s", e, AFTER_WORDS, figures(victim)));
       check_decisions(victim, what);
-      if (false_slips != 0)
-        env.error($sformatf("sc %0d: %0d slips counted for a sync declared on noise in episode %0d", victim, false_slips, e));
-      if (return_slips != 0)
-        env.error($sformatf("sc %0d: %0d slips counted %s, none in the channel", victim, return_slips, what));
+      if (noise_slips != 0)
+        env.error($sformatf("sc %0d: %0d slips counted for syncs declared on noise in episode %0d", victim, noise_slips, e));
+      for (int pol = 0; pol < NUM_POL; pol++)
+        if (return_fails[pol] > 1)
+          env.error($sformatf("sc %0d pol %0d: a sync not declared on noise failed %0d checks %s, at most 1 with no slip in the channel",
+                              victim, pol, return_fails[pol], what));
       for (int pol = 0; pol < NUM_POL; pol++)
         if (!in_sync(noise_last - 1, victim, pol))
           env.error($sformatf("sc %0d pol %0d: not in pilot sync %0d words after the return of episode %0d", victim,
