@@ -173,6 +173,7 @@ static void decide(mh_dwavg_t *a, mh_dwavg_boundary_t *b, int t, const mh_wavg_i
     b->settled[sc] = b->healthy[sc] && !a->settle[sc];
     b->active[sc] = b->settled[sc] && !low;
     a->live[sc] = b->live[sc];
+    a->settled[sc] = b->settled[sc];
     a->noisy_clear[sc] = !high && a->noisy_clock[sc] < t - 8;
     if (a->fail_count[sc] == 0)
       a->high[sc] = 0;
@@ -235,6 +236,15 @@ static void start_ramp(mh_dwavg_t *a, mh_dwavg_boundary_t *b)
   a->ramp_left = 16;
 }
 
+/* pilot qualifier of word n, lock and settled as they stand in clock t = n + 28 */
+static void qualify(mh_dwavg_t *a, int n, int t, const mh_wavg_io_t *io)
+{
+  int locked = io->locked(io->context, t);
+
+  for (int sc = 0; sc < a->num_sc; sc++)
+    word_at(a, n)->qualified[sc] = locked && a->settled[sc];
+}
+
 static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
 {
   int n;
@@ -295,8 +305,10 @@ static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)
     average(a, n);
 
   n = t - 28;
-  if (n >= 0)
+  if (n >= 0) {
+    qualify(a, n, t, io);
     interval_stage(a, n, t);
+  }
 
   for (int k = 0; k < 4; k++) {
     mh_dwavg_boundary_t *b = &a->boundaries[k];
