@@ -1857,9 +1857,10 @@ shifted out, 8 pilots later, every hypothesis matches about one pilot in
 four. The accuracy runs of the fixed-point model see up to 48 slips of the
 phase estimate over 16 streams of 2^22 symbols at 12.78 dB, about 4.6e-5 per
 pilot of one polarization, so a slip falls into the 8 + SYNC_COUNT pilots of
-an acquisition with a probability of ``4.6e-5 (8 + SYNC_COUNT)``. Running the acquisition rules
-over the pilot sequence with one quarter-turn slip at a uniformly drawn
-pilot of that window gives the chance that the sync is false.
+an acquisition with a probability of ``4.6e-5 (8 + SYNC_COUNT)``. Running
+the acquisition rules over the pilot sequence with one quarter-turn slip at
+a uniformly drawn pilot of that window gives the chance that the sync is
+false.
 
 ==========  =====================  ==========================
 SYNC_COUNT  False sync after a     False sync per acquisition
