@@ -56,7 +56,8 @@ correction. Sync must come at the eleventh checked pilot, or eleven checked
 pilots after skipped ones that cleared a partly filled history, and a slip at
 the first pilot after a gap in sync must fail exactly one check. Two slips two
 checked pilots apart must end a sync that is not yet confirmed, and neither
-slips three apart nor two apart after the confirmation may end it. A false
+slips three apart, nor two apart after the confirmation, nor two failures with
+a skipped pilot and a pass between them may end it. A false
 sequence must stay in sync for the mean number of checked pilots that the
 specification gives at LOSS_COUNT 2, 4, 8 and 15 (within 0.2) with at most 1%
 beyond its 99% figure, a dropped pilot must clear a partly filled history, and

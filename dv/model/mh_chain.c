@@ -432,7 +432,7 @@ static void slice_word(int w, int *out_valid, int *out_pilot, int *out_i, int *o
         sym_im[pol * MH_NUM_LANES + lane] = symbol >= 0 ? src->z_im[sc][pol][symbol & 3] : 0;
       }
     }
-    slip = mh_slice_sc(pilots[sc], ow->out_restart[sc], aw->qualified[sc], out_valid[sc], out_pilot[sc], sym_re, sym_im, aw->phase[sc],
+    slip = mh_slice_sc(pilots[sc], ow->out_restart[sc], aw->qualified[sc], aw->pilot_live[sc], out_valid[sc], out_pilot[sc], sym_re, sym_im, aw->phase[sc],
                        ow->cfg.soft_scale[sc], ow->cfg.sync_count, ow->cfg.loss_count, out_i + sc * 8, out_q + sc * 8,
                        out_hard + sc * 8);
     if (slip && slip_count[sc] < 65535)

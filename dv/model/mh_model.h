@@ -111,16 +111,18 @@ void mh_model_slice_decide(int re, int im, int soft_scale, int *soft_re, int *so
 void mh_model_slice_symbol(int re, int im, int phase, int soft_scale, int *soft_re, int *soft_im, int *hard);
 
 /*
- * mh_slice alone, one word per call, results of the word given. Arrays are indexed
+ * mh_slice alone, one word per call, results of the word given, with the word's pilot
+ * qualifier and live flag as mh_wavg sends them. Arrays are indexed
  * sc * 8 + pol * 4 + lane for symbols (12-bit z) and outputs, sc * 4 + lane for
  * phases, sc * 2 + pol for kc and sync, and by sc for the rest. In the RTL the
  * outputs reach the ports 15 clocks after the word enters mh_slice, and kc, sync
  * and the slip pulse are new 4 clocks after it.
  */
 void mh_unit_slice_init(int num_sc);
-void mh_unit_slice_step(const int *lane_valid, const int *lane_pilot, const int *restart, const int *sym_re,
-                        const int *sym_im, const int *phase, const int *soft_scale, int sync_count, int loss_count,
-                        int *out_i, int *out_q, int *out_hard, int *kc, int *sync, int *slip);
+void mh_unit_slice_step(const int *lane_valid, const int *lane_pilot, const int *restart, const int *qualified,
+                        const int *live, const int *sym_re, const int *sym_im, const int *phase, const int *soft_scale,
+                        int sync_count, int loss_count, int *out_i, int *out_q, int *out_hard, int *kc, int *sync,
+                        int *slip);
 
 /*
  * mh_align and mh_wavg alone. Call n gives the phase-search block of word n (valid,

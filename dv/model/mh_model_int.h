@@ -39,6 +39,7 @@ typedef struct {
   uint32_t history[4];
   int hits[4];
   int fails;
+  int failure;
   int recovery;
   int confirm;
 } mh_pilot_t;
@@ -55,7 +56,7 @@ void mh_pilot_drop(mh_pilot_t *p);
 void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im);
 
 /* one output word of one subcarrier, symbols and outputs indexed pol * 4 + lane; returns the slip pulse */
-int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int lane_valid, int lane_pilot, const int *sym_re,
+int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int live, int lane_valid, int lane_pilot, const int *sym_re,
                 const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
                 int *out_q, int *out_hard);
 
@@ -77,6 +78,7 @@ typedef struct {
   int restart[MH_NUM_SC];
   int quiet[MH_NUM_SC]; /* restart flag that set no request */
   int qualified[MH_NUM_SC];
+  int pilot_live[MH_NUM_SC];
   int u[MH_NUM_SC][MH_NUM_LANES];
   int quality[MH_NUM_SC][MH_NUM_LANES];
 
@@ -182,6 +184,7 @@ typedef struct {
   int lane_valid[MH_NUM_SC];
   int pilot[MH_NUM_SC];
   int qualified[MH_NUM_SC];
+  int pilot_live[MH_NUM_SC];
   double u[MH_NUM_SC][MH_NUM_LANES];
   double quality[MH_NUM_SC][MH_NUM_LANES];
   double v[MH_NUM_SC][MH_NUM_LANES];

@@ -305,7 +305,8 @@ static uint32_t test_random(uint32_t *state)
 /*
  * Recovery flag, confirmation and dropped pilots. Two slips two checked pilots apart end a sync
  * that is not yet confirmed, with the second slip corrected, and neither slips three apart nor
- * two apart after 8 passes in a row end it. A false sequence leaves sync after the mean number
+ * two apart after 8 passes in a row end it, nor do two failures with a skipped pilot and a pass
+ * between them. A false sequence leaves sync after the mean number
  * of pilots that the specification gives for each LOSS_COUNT. A dropped pilot clears a partly
  * filled history, and acquisition starts again at the next pilot.
  */
@@ -340,6 +341,21 @@ static void test_pilot_recovery(void)
         CHECK(fails == 2 && left_at < 0 && p.kc == 2, "slips at pilots %d and %d: %d failed checks, left sync at %d, k_c %d",
               first, first + apart, fails, left_at, p.kc);
     }
+
+  {
+    mh_pilot_t p;
+    int fails = 0, k;
+    mh_pilot_reset(&p);
+    for (k = 0; k < 16; k++) {
+      int offset = k >= 15 ? 2 : (k >= 12 ? 1 : 0);
+      if (k == 13)
+        mh_pilot_skip(&p);
+      else
+        fails += mh_pilot_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+    }
+    CHECK(fails == 2 && p.sync && p.kc == 2, "failures around a skipped pilot: %d failed checks, sync %d, k_c %d",
+          fails, p.sync, p.kc);
+  }
 
   for (int l = 0; l < 4; l++) {
     enum { TRIALS = 20000 };

@@ -22,6 +22,7 @@ void mh_pilot_restart(mh_pilot_t *p)
 {
   p->sync = 0;
   p->fails = 0;
+  p->failure = 0;
   p->recovery = 0;
   p->confirm = 0;
   p->fill = 0;
@@ -41,7 +42,7 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
   if (p->sync) {
     int residual = (int)mh_mod(g - p->kc - quadrant_of(p->s), 4);
     int absorbed = (int)mh_mod(g - quadrant_of(p->s), 4);
-    int fails_before = p->fails, recovery_before = p->recovery, confirm_before = p->confirm;
+    int failure_before = p->failure, recovery_before = p->recovery, confirm_before = p->confirm;
 
     p->s = step(p->s);
     if (residual) {
@@ -50,7 +51,8 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
     } else {
       p->fails = 0;
     }
-    p->recovery = !residual && fails_before != 0;
+    p->failure = residual != 0;
+    p->recovery = !residual && failure_before;
     if (p->confirm < 8)
       p->confirm = residual ? 0 : p->confirm + 1;
     if (residual && (p->fails >= loss_need || (recovery_before && confirm_before < 8)))
@@ -85,6 +87,7 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
       p->s = p->history[found];
       p->sync = 1;
       p->fails = 0;
+      p->failure = 0;
       p->recovery = 0;
       p->confirm = 0;
     }
@@ -96,6 +99,8 @@ void mh_pilot_skip(mh_pilot_t *p)
 {
   if (p->sync) {
     p->s = step(p->s);
+    p->failure = 0;
+    p->recovery = 0;
     return;
   }
   if (p->fill == 8)
@@ -121,7 +126,7 @@ void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im)
   }
 }
 
-int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int lane_valid, int lane_pilot, const int *sym_re,
+int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int live, int lane_valid, int lane_pilot, const int *sym_re,
                 const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
                 int *out_q, int *out_hard)
 {
@@ -143,6 +148,8 @@ int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int lane_vali
 
   for (int pol = 0; pol < MH_NUM_POL; pol++) {
     kc_before[pol] = pol_state[pol].kc;
+    if (pilot_lane >= 0 && !live)
+      mh_pilot_restart(&pol_state[pol]);
     if (pilot_lane >= 0 && !qualified && !pol_state[pol].sync) {
       mh_pilot_drop(&pol_state[pol]);
     } else if (pilot_lane >= 0 && ((lane_valid >> pilot_lane) & 1)) {

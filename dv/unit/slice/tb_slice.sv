@@ -7,10 +7,11 @@ module tb_slice
 
   import "DPI-C" function void mh_unit_slice_init(input int num_sc);
   import "DPI-C" function void mh_unit_slice_step(
-    input int lane_valid[8], input int lane_pilot[8], input int restart[8], input int sym_re[64],
-    input int sym_im[64], input int phase[32], input int soft_scale[8], input int sync_count,
-    input int loss_count, output int out_i[64], output int out_q[64], output int out_hard[64],
-    output int kc[16], output int sync[16], output int slip[8]);
+    input int lane_valid[8], input int lane_pilot[8], input int restart[8], input int qualified[8],
+    input int live[8], input int sym_re[64], input int sym_im[64], input int phase[32],
+    input int soft_scale[8], input int sync_count, input int loss_count, output int out_i[64],
+    output int out_q[64], output int out_hard[64], output int kc[16], output int sync[16],
+    output int slip[8]);
 
   localparam int WORDS = 16_384;
   localparam int RING = 64;
@@ -109,6 +110,7 @@ module tb_slice
   int lane_valid[8];
   int lane_pilot[8];
   int restart[8];
+  int qualified[8] = '{default: 1};
   int sym_re[64];
   int sym_im[64];
   int phases[32];
@@ -267,9 +269,9 @@ module tb_slice
       end
     end
 
-    mh_unit_slice_step(lane_valid, lane_pilot, restart, sym_re, sym_im, phases, soft_scale, SYNC_COUNT,
-                       LOSS_COUNT, i_ring[slot], q_ring[slot], hard_ring[slot], kc_ring[slot],
-                       sync_ring[slot], slip_ring[slot]);
+    mh_unit_slice_step(lane_valid, lane_pilot, restart, qualified, qualified, sym_re, sym_im, phases,
+                       soft_scale, SYNC_COUNT, LOSS_COUNT, i_ring[slot], q_ring[slot], hard_ring[slot],
+                       kc_ring[slot], sync_ring[slot], slip_ring[slot]);
     valid_ring[slot] = lane_valid;
     pilot_ring[slot] = lane_pilot;
   endtask
