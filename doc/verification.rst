@@ -698,6 +698,41 @@ ACQ_KP that the update loads, and both seeds are now bit exact.
 
 The smaller sizes are covered in `Small sizes`_.
 
+Pilot sync results
+------------------
+
+The table gives seed 1 of the two pilot tests, each run as its own result
+target (``make build/tb/t_pilot_pullin.result``, with ``NUM_SC`` and
+``BUILD`` set for the smaller sizes). Every run was bit exact with the model.
+
+=====================  ======  ==============================================================
+Test                   NUM_SC  Result
+=====================  ======  ==============================================================
+t_pilot_noise_return   8       passes. Subcarrier 4 carries noise for 832, 1,158, 1,576 and
+                               1,161 words. No sync is declared on the noise, no slip is
+                               counted from 8 words after a return, and no decision in sync
+                               is wrong in the 1,500 words after each return
+t_pilot_noise_return   2       passes, the same figures on subcarrier 1
+t_pilot_pullin         8       passes. Lock at words 642 (+67 MHz) and 668 (-58 MHz), no
+                               polarization in sync before lock, and no slip and none of
+                               416,000 decisions in sync wrong in either window
+t_pilot_pullin         2       passes. Lock at words 600 and 1,594, no slip and no wrong
+                               decision in sync in either window. 37 slips are counted
+                               between lock and the window at -58 MHz
+t_pilot_pullin         1       fails. At +67 MHz (lock at word 1,000) 14 slips and 1,038 of
+                               51,076 decisions in sync wrong with a run of 511 symbols, at
+                               -58 MHz (lock at word 3,494) 2 slips and 245 of 51,120 wrong
+                               with runs of up to 51 symbols
+=====================  ======  ==============================================================
+
+Both tests were also run on the design and model before the pilot
+qualifier, to see that they can fail. At NUM_SC = 8 t_pilot_noise_return
+counted 8, 90, 0 and 122 slips for syncs that may rest on the noise, and up
+to 4,724 of 6,004 decisions in sync were wrong after a return, with runs of
+up to 768 symbols. t_pilot_pullin counted 447 and 819 slips in its windows
+with runs of up to 1,216 symbols at NUM_SC = 8, and 193 and 128 slips with
+runs of up to 1,024 symbols at NUM_SC = 1.
+
 Continuity, gap and frequency results
 -------------------------------------
 
