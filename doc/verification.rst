@@ -113,15 +113,17 @@ polarization stream and summed over the 16 streams.
 finds. Seeds 22 and 23 ran at the Es/N0 of seed 21, for example
 ``make accuracy ACCURACY_ARGS="1048576 14.58 22"`` for both parts of seed 22
 and ``make accuracy ACCURACY_ARGS="1048576 12.78 22 0 2"`` for its adaptation
-part at the Es/N0 of that part. Every run below was made on the final model.
+part at the Es/N0 of that part. The runs in the tables below were made on the
+model with the pilot qualifier of mh_slice. The runs of the adaptation at
+14.58 dB in the paragraph after them were made before it and not repeated.
 
 =============================================  ======================  =============================================
 Fixed taps                                     Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
 Es/N0 for double-precision BER 1e-2            set by the search       14.58 dB (seed 21)
-BER, fixed point against double precision      within 10 %             1.0088e-2 / 1.0061e-2, 1.0046e-2 /
-                                                                       1.0019e-2, 1.0042e-2 / 1.0022e-2
-                                                                       (+0.27 %, +0.27 %, +0.19 %)
+BER, fixed point against double precision      within 10 %             1.0087e-2 / 1.0060e-2, 1.0046e-2 /
+                                                                       1.0018e-2, 1.0042e-2 / 1.0022e-2
+                                                                       (+0.27 %, +0.28 %, +0.19 %)
 Slips of the phase estimate                    none given              16, 32, 0
 Output slips corrected                                                 16, 32, 0
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
@@ -132,9 +134,9 @@ Longest correction                             64 symbols              46, 57, 0
 Adaptation from identity taps                  Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
 Es/N0 for double-precision BER 1e-2            set by the search       12.78 dB (seed 21)
-BER, fixed point against double precision      within 10 %             9.6684e-3 / 9.6910e-3, 9.6538e-3 /
-                                                                       9.6809e-3, 9.6363e-3 / 9.6691e-3
-                                                                       (-0.23 %, -0.28 %, -0.34 %)
+BER, fixed point against double precision      within 10 %             9.6660e-3 / 9.6896e-3, 9.6523e-3 /
+                                                                       9.6796e-3, 9.6362e-3 / 9.6684e-3
+                                                                       (-0.24 %, -0.28 %, -0.33 %)
 Slips of the phase estimate                    none given              48, 32, 16
 Output slips corrected                                                 41, 32, 20
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run

@@ -83,12 +83,13 @@ in every clock.
 | Row alignment after a re-seed in configured CMA at +100 MHz | aligned rows at DD-LMS, BER of the subcarrier like the others' | alignment from the first two locked boundaries (lock at word 831), rows within 1.0 degree, BER 3.1e-4 to 4.4e-4 on every subcarrier | `make test` (t_reseed_unlocked) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
 | Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every passing test, 477 LSB in t_random before lock, 183, 259, 166 and 70 LSB in t_all_fail, t_fo_lock_gaps, t_reacquire and t_valid_gaps (known issues) | `make test` |
+| Decisions in pilot sync once the signal is back on a subcarrier that carried noise, and from 1,500 words after lock after a pull-in from +67 and -58 MHz (30 dB, 150 kHz transmit laser, SYNC_COUNT 1 and LOSS_COUNT 15) | no run of wrong decisions longer than 64 symbols, no slip counted for a sync that was never real | no wrong decision in sync and no such slip at NUM_SC = 8 and 2 (seed 1). At NUM_SC = 1 a run of 511 symbols and 14 slips after lock at +67 MHz (known issue) | `make test` (t_pilot_noise_return, t_pilot_pullin) |
 | Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB (seed 21) | `make accuracy` |
-| Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.27 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
+| Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.28 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
 | Uncorrected cycle slips per 2^22 symbols per subcarrier, fixed taps | at most 1 | 0 in each of the three runs (16, 32 and 0 output slips, all corrected) | `make accuracy` |
 | Longest slip correction, fixed taps | within 64 symbols | 46, 57 and 0 symbols | `make accuracy` |
 | Es/N0 for a double-precision BER of 1e-2 with adaptation from identity taps (automatic mode on every subcarrier, both models adapting, 65,536 warm-up words) | set by the search | 12.78 dB (seed 21) | `make accuracy` |
-| Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.24 % (seed 21 on the final model), -0.28 % and -0.34 % (seeds 22 and 23 on the model before the restore and re-seed rules of this release) at 12.78 dB | `make accuracy` |
+| Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.24 %, -0.28 % and -0.33 % (seeds 21, 22, 23 at 12.78 dB) | `make accuracy` |
 | Uncorrected cycle slips with adaptation | at most 1 | 0 in each of the three runs (41, 32 and 20 output slips, all corrected) | `make accuracy` |
 | Longest slip correction with adaptation | within 64 symbols | 62, 63 and 59 symbols | `make accuracy` |
 | Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 629 s of `make ci` | `make mutants` |
@@ -97,11 +98,10 @@ in every clock.
 
 `make accuracy` runs the C model alone, the fixed-tap and the adaptation
 parts after each other, for about 15 minutes on one core, and is not part of
-CI. Seed 21 was rerun on the final model (+0.27 % with fixed taps, -0.24 %
-with adaptation). The slip figures with adaptation for seed 21 are from the
-model with the restore rules before the last three review fixes, and seeds
-22 and 23 were not rerun in this release. Seeds 22 and 23 were run with `ACCURACY_ARGS="1048576 14.58 22"` and,
-for the adaptation part alone, `ACCURACY_ARGS="1048576 12.78 22 0 2"`.
+CI. Its figures above are from the model with the pilot qualifier of
+mh_slice. Seeds 22 and 23 were run with `ACCURACY_ARGS="1048576 14.58 22 0 1"`
+for the fixed-tap part and `ACCURACY_ARGS="1048576 12.78 22 0 2"` for the
+adaptation part.
 
 ### Synthesis
 
