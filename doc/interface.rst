@@ -207,14 +207,14 @@ A skew change restarts that subcarrier's delay line as the specification
 describes under mh_align: no symbol is delivered twice, the lanes of the gap
 are invalid, and pilot sync restarts.
 
-Pilot sync is acquired only on qualified pilots, as the specification
-describes under mh_slice. SYNC_X and SYNC_Y therefore stay clear while the
-frequency loop is unlocked or the subcarrier is not settled, and set no
-earlier than 8 + SYNC_COUNT checked pilots after both hold. They clear,
-without a slip count, at the first pilot after the loop loses lock or the
-subcarrier fails, is disabled or starts acquiring. Otherwise a polarization
-in sync keeps checking its pilots, so its slips are corrected and counted as
-before.
+Pilot sync is acquired only on qualified pilots and reported only once it
+is confirmed, as the specification describes under mh_slice. SYNC_X and
+SYNC_Y therefore stay clear while the frequency loop is unlocked or the
+subcarrier is not settled, and set no earlier than 16 + SYNC_COUNT checked
+pilots after both hold. They clear, without a slip count, at the first pilot
+after the loop loses lock or the subcarrier fails, is disabled or starts
+acquiring. Otherwise a polarization in sync keeps checking its pilots, so
+its slips are corrected, and SC_SLIPS counts those of confirmed syncs.
 
 Meeting points
 --------------

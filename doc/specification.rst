@@ -1467,6 +1467,11 @@ C taken before the pilot:
    and acquisition starts with the next pilot.
 
 A sync declared at an acquisition pilot starts with E, D, R and C cleared.
+The polarization reports sync, and its failed checks count as slips, only
+while the sync is confirmed. A young sync corrects k_c at every failed check
+like a confirmed one, but it is not reported and counts no slip, so a
+sequence that was never real, which is ended long before it can be
+confirmed, is never seen in SYNC_X, SYNC_Y or SC_SLIPS.
 
 Step 2 gives the new k_c that is in force from the pilot's own lane. Because
 every residual is absorbed into k_c, r also equals the quadrant step from the
@@ -1517,8 +1522,8 @@ Subcarrier disabled and enabled again           Its pilots are skipped until the
 ==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
-checked pilot at which at least one polarization is in sync and its check
-fails. A slip that hits both polarizations therefore counts once. SC_SLIPS
+checked pilot at which at least one polarization is in a confirmed sync (C
+at 8 before the pilot) and its check fails. A slip that hits both polarizations therefore counts once. SC_SLIPS
 counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
@@ -1534,8 +1539,8 @@ change acquires again at once.
 Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots taken in output
 word M onward when a commit has its marker on word M, as for the soft scale.
 
-Status and timing. SYNC_X and SYNC_Y show the sync state of the two
-polarizations. A pilot is checked or skipped in the fourth clock after its
+Status and timing. SYNC_X and SYNC_Y are set while the two polarizations
+are in a confirmed sync. A pilot is checked or skipped in the fourth clock after its
 word enters mh_slice. With T the clock in which that word is at the
 output ports and B the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the
 pilot is taken in clock T - B - 3, and the state after it, the sync flags and
@@ -1845,8 +1850,8 @@ of about Q(192 / 33) = 3e-9 per component at 12.78 dB, so the true hypothesis
 is ready at every qualified pilot once the history is full. A hypothesis a
 quarter turn off matches about one pilot in four and delays sync only
 through a tie, with a probability of about ``2 (1/4)^SYNC_COUNT`` per pilot.
-Sync comes 8 + SYNC_COUNT checked pilots after a restart or after the first
-qualified pilot (16 words each). Every subcarrier acquires its own k_c, so
+Sync is declared 8 + SYNC_COUNT checked pilots after a restart or after the
+first qualified pilot (16 words each), and reported 8 checked pilots later. Every subcarrier acquires its own k_c, so
 subcarriers that start in different quadrants from the reference each sync
 on their own quadrant.
 
@@ -1886,11 +1891,13 @@ above, and that false sync ends as below. Acquisition rarely meets the death
 of its own subcarrier, because it lasts 8 + SYNC_COUNT pilots.
 
 A sequence that was never real fails three checks in four at random, and
-each failure turns k_c and counts a slip. With the recovery flag it leaves
+each failure turns k_c. With the recovery flag it leaves
 sync after a mean of 2.8, 4.9, 7.2 and 8.3 checked pilots at LOSS_COUNT 2,
 4, 8 and 15, and in 99% of cases within 7, 13, 21 and 27, counting 2.1 to
-6.2 slips on average. Its k_c is then random, so decisions can stay a
-quarter or half turn off until the next sync, 8 + SYNC_COUNT pilots later.
+6.2 failed checks on average. It is not reported and counts no slip, because
+it passes 8 checks in a row with a probability of only 4^-8. Its k_c is then
+random, so decisions can stay a quarter or half turn off until the next
+sync, 8 + SYNC_COUNT pilots later.
 Every value of SYNC_COUNT from 1 to 15 is legal.
 
 A single slip fails one check, so it is corrected in sync only when
