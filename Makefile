@@ -65,7 +65,7 @@ mutants:
 FORMAL_PROPERTIES := align:skew wavg_weights:sum wavg_weights:zero latency:lanes latency:start \
                      latency:allowed csr:idle csr:wait csr:marker wavg:interval slice_pilot:residual \
                      slice_pilot:slip slice_pilot:hold slice_pilot:sequence slice_pilot:drop \
-                     slice_pilot:exit slice_pilot:keep
+                     slice_pilot:exit slice_pilot:keep slice_pilot:report
 
 formal:
 	@JOBS=$(JOBS) sh dv/formal/run.sh $(BUILD)/formal $(FORMAL_PROPERTIES)

@@ -17,6 +17,7 @@ module mh_slice_pilot
     output logic [QUADRANT_W-1:0] correction,
     output logic [QUADRANT_W-1:0] next_correction,
     output logic                  in_sync,
+    output logic                  reported,
     output logic                  slip
 );
 
@@ -132,12 +133,14 @@ module mh_slice_pilot
   assign predicted = predict(lfsr);
   assign tracked = quadrant - to_quadrant(predicted);
   assign failed = check && sync_now && tracked != correction;
-  assign slip = failed;
 
-  // before confirmation, a failure right after a recovery marks a sequence that was never real
+  // only a confirmed sync is reported and counts slips, and before confirmation a failure right
+  // after a recovery marks a sequence that was never real
   logic confirmed;
 
   assign confirmed = passes_now == passes_t'(CONFIRM_PASSES);
+  assign reported = in_sync && passes == passes_t'(CONFIRM_PASSES);
+  assign slip = failed && confirmed;
   assign lost = failed && ((recovered_now && !confirmed) || reaches(failures_now, loss_count));
 
   always_comb begin

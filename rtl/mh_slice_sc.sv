@@ -234,6 +234,10 @@ module mh_slice_sc
   // acquisition and slip tracking per polarization
   logic [NUM_POL-1:0][QUADRANT_W-1:0] correction;
   logic [NUM_POL-1:0][QUADRANT_W-1:0] next_correction;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the declared sync, ahead of its confirmation, is read only by the bound checker
+  logic [NUM_POL-1:0] declared;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_POL-1:0] pol_slip;
 
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
@@ -251,7 +255,8 @@ module mh_slice_sc
         .loss_count     (loss_count_now),
         .correction     (correction[pol]),
         .next_correction(next_correction[pol]),
-        .in_sync        (pilot_sync[pol]),
+        .in_sync        (declared[pol]),
+        .reported       (pilot_sync[pol]),
         .slip           (pol_slip[pol])
     );
   end

@@ -19,6 +19,7 @@ module mh_slice_pilot_harness
   logic [QUADRANT_W-1:0] correction;
   logic [QUADRANT_W-1:0] next_correction;
   logic in_sync;
+  logic reported;
   logic slip;
 
   // first clock is the reset clock
@@ -43,6 +44,7 @@ module mh_slice_pilot_harness
       .correction     (correction),
       .next_correction(next_correction),
       .in_sync        (in_sync),
+      .reported       (reported),
       .slip           (slip)
   );
 

@@ -6,6 +6,7 @@ sequence
 drop
 exit
 keep
+report
 
 [options]
 mode prove
@@ -21,6 +22,7 @@ sequence: read_slang -D FORMAL -D FORMAL_PILOT_SEQUENCE --top mh_slice_pilot_har
 drop: read_slang -D FORMAL -D FORMAL_PILOT_DROP --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
 exit: read_slang -D FORMAL -D FORMAL_PILOT_EXIT --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
 keep: read_slang -D FORMAL -D FORMAL_PILOT_KEEP --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
+report: read_slang -D FORMAL -D FORMAL_PILOT_REPORT --top mh_slice_pilot_harness mh_pkg.sv mh_slice_pilot.sv mh_slice_pilot_formal.sv mh_slice_pilot_harness.sv
 prep -top mh_slice_pilot_harness
 
 [files]

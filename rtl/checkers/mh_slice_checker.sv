@@ -21,6 +21,7 @@ module mh_slice_checker
     input logic                               qualified,
     input logic [NUM_POL-1:0][QUADRANT_W-1:0] correction,
     input logic [NUM_POL-1:0][QUADRANT_W-1:0] next_correction,
+    input logic [NUM_POL-1:0]                 declared,
     input logic [NUM_POL-1:0]                 pilot_sync,
     input logic [NUM_POL-1:0]                 pol_slip,
     input logic                               slip
@@ -96,16 +97,20 @@ module mh_slice_checker
   a_not_live_ends_sync :
   assert property (@(posedge clk) disable iff (!rst_n) pilot && !live |-> changing == '0 ##1 pilot_sync == '0 && !slip);
 
+  // a sync is reported only once declared
+  a_reported_declared :
+  assert property (@(posedge clk) disable iff (!rst_n) (pilot_sync & ~declared) == '0);
+
   // out of sync, the correction moves only where sync is declared
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
     a_acquired_on_change :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !pilot_sync[pol] && changing[pol] |=> pilot_sync[pol]);
+        !declared[pol] && changing[pol] |=> declared[pol]);
 
     // out of sync, a pilot without signal neither declares sync nor moves the correction
     a_unqualified_no_sync :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !pilot_sync[pol] && pilot && !qualified |-> !changing[pol] ##1 !pilot_sync[pol]);
+        !declared[pol] && pilot && !qualified |-> !changing[pol] ##1 !declared[pol]);
   end
 
 endmodule
@@ -127,6 +132,7 @@ bind mh_slice_sc mh_slice_checker u_slice_checker (
     .qualified           (qualified_pipe[CHECK_STAGE-1]),
     .correction          (correction),
     .next_correction     (next_correction),
+    .declared            (declared),
     .pilot_sync          (pilot_sync),
     .pol_slip            (pol_slip),
     .slip                (slip)

@@ -16,6 +16,7 @@ module mh_slice_pilot_formal
     input logic [    LFSR_W-1:0] lfsr,
     input logic [QUADRANT_W-1:0] correction,
     input logic                  in_sync,
+    input logic                  reported,
     input logic                  slip
 );
 
@@ -128,12 +129,13 @@ module mh_slice_pilot_formal
   logic drop_ok;
   logic exit_ok;
   logic keep_ok;
+  logic report_ok;
 
   // a pilot checked in sync adds its residual modulo 4
   assign residual_ok = !past_valid || !past_tracking || correction == past_sum;
 
   // one slip pulse for each pilot checked in sync with a residual, and none otherwise
-  assign slip_ok = slip == (tracking && residual != 2'd0);
+  assign slip_ok = slip == (failing && confirmed);
 
   // the correction moves only at a pilot checked in sync or at the pilot that declares sync
   assign hold_ok = !past_valid || correction == past_correction || (past_check && (past_sync_now || in_sync));
@@ -149,6 +151,9 @@ module mh_slice_pilot_formal
 
   // a failure after a pass keeps sync when LOSS_COUNT is 2 or more, unless it ends a young recovery
   assign keep_ok = !past_valid || !past_isolated || in_sync;
+
+  // only a sync that has passed eight checks in a row is reported
+  assign report_ok = reported == (in_sync && confirmed);
 `endif
 
 `ifdef FORMAL_PILOT_RESIDUAL
@@ -165,6 +170,8 @@ module mh_slice_pilot_formal
   assert property (@(posedge clk) !rst_n || exit_ok);
 `elsif FORMAL_PILOT_KEEP
   assert property (@(posedge clk) !rst_n || keep_ok);
+`elsif FORMAL_PILOT_REPORT
+  assert property (@(posedge clk) !rst_n || report_ok);
 `elsif FORMAL
 `else
   pilot_residual :
@@ -172,7 +179,7 @@ module mh_slice_pilot_formal
   else $error("correction %0d after a pilot in sync, expected %0d", correction, past_sum);
 
   pilot_slip_once :
-  assert property (@(posedge clk) disable iff (!rst_n) slip == (tracking && residual != 2'd0))
+  assert property (@(posedge clk) disable iff (!rst_n) slip == (failing && confirmed))
   else $error("slip pulse %0b at a pilot with residual %0d", slip, residual);
 
   pilot_correction_hold :
@@ -196,6 +203,10 @@ module mh_slice_pilot_formal
   pilot_isolated_keep :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && past_isolated |-> in_sync)
   else $error("sync lost at an isolated failure");
+
+  pilot_report :
+  assert property (@(posedge clk) disable iff (!rst_n) reported == (in_sync && confirmed))
+  else $error("sync reported %0b, confirmed %0b", reported, in_sync && confirmed);
 `endif
 
 endmodule
@@ -214,5 +225,6 @@ bind mh_slice_pilot mh_slice_pilot_formal u_mh_slice_pilot_formal (
     .lfsr      (lfsr),
     .correction(correction),
     .in_sync   (in_sync),
+    .reported  (reported),
     .slip      (slip)
 );
