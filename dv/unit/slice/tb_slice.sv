@@ -30,6 +30,14 @@ module tb_slice
   localparam int CORRUPT_LAST = 10_000;
   localparam int RESTART_WORD = 11_000;
 
+  // words without qualified pilots: every subcarrier before lock, and sc 1 after it dies, with the
+  // health delays of mh_wavg (three intervals to fail, three to restore, two more to settle)
+  localparam int LOCK_WORD = 400;
+  localparam int DEAD_FIRST = 10_400;
+  localparam int DEAD_LAST = 10_700;
+  localparam int HEALTH_WORDS = 48;
+  localparam int SETTLE_WORDS = 32;
+
   localparam string NAME = GAP_SLIP_CASE ? "unit_slice_gap" : "unit_slice";
 
   // valid gaps on sc 0, over which its source runs on or pauses, and in the gap-slip case four more
@@ -104,13 +112,16 @@ module tb_slice
   int startup_pulses[NUM_SC];
   bit lost_sync;
   bit restart_seen;
+  int return_slips;
+  int dead_correction[NUM_POL];
   longint compared;
 
   // model inputs and results, by word
   int lane_valid[8];
   int lane_pilot[8];
   int restart[8];
-  int qualified[8] = '{default: 1};
+  int qualified[8];
+  int live[8];
   int sym_re[64];
   int sym_im[64];
   int phases[32];
@@ -189,6 +200,8 @@ module tb_slice
       lane_valid[sc] = 0;
       lane_pilot[sc] = 0;
       restart[sc] = 0;
+      live[sc] = word >= LOCK_WORD;
+      qualified[sc] = word >= LOCK_WORD;
       soft_scale[sc] = sc == 0 ? 'h20 : 'h45;
     end
 
@@ -200,6 +213,9 @@ module tb_slice
       end
     end
     if (word == RESTART_WORD) restart[0] = 1;
+    if (NUM_SC > 1 && word >= DEAD_FIRST + HEALTH_WORDS && word < DEAD_LAST + HEALTH_WORDS) live[1] = 0;
+    if (NUM_SC > 1 && word >= DEAD_FIRST + HEALTH_WORDS && word < DEAD_LAST + HEALTH_WORDS + SETTLE_WORDS)
+      qualified[1] = 0;
     gap = 0;
     run_on = 0;
     for (int k = 0; k < NUM_GAPS; k++) begin
@@ -241,6 +257,10 @@ module tb_slice
             im = qam_component();
           end
           make_symbol(sc, pol, re, im, sym_re[index], sym_im[index]);
+          if (sc == 1 && word >= DEAD_FIRST && word < DEAD_LAST) begin
+            sym_re[index] = random_range(-400, 400);
+            sym_im[index] = random_range(-400, 400);
+          end
         end
       end
       if (lane_valid[sc] != 0 || (sc == 0 && run_on)) stream[sc] += NUM_LANES;
@@ -254,8 +274,8 @@ module tb_slice
       data_bus.pilot[sc] = 4'(lane_pilot[sc]);
       phase_bus.lane_valid[sc] = 4'(lane_valid[sc]);
       phase_bus.restart[sc] = restart[sc][0];
-      pilot_live[sc] = 1'b1;
-      pilot_qualified[sc] = 1'b1;
+      pilot_live[sc] = live[sc][0];
+      pilot_qualified[sc] = qualified[sc][0];
       phase_bus.pilot[sc] = 4'(lane_pilot[sc]);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         data_bus.tag[sc][lane] = TAG_W'(word);
@@ -269,7 +289,7 @@ module tb_slice
       end
     end
 
-    mh_unit_slice_step(lane_valid, lane_pilot, restart, qualified, qualified, sym_re, sym_im, phases,
+    mh_unit_slice_step(lane_valid, lane_pilot, restart, qualified, live, sym_re, sym_im, phases,
                        soft_scale, SYNC_COUNT, LOSS_COUNT, i_ring[slot], q_ring[slot], hard_ring[slot],
                        kc_ring[slot], sync_ring[slot], slip_ring[slot]);
     valid_ring[slot] = lane_valid;
@@ -305,6 +325,13 @@ module tb_slice
       end
       if (state_word > CORRUPT_FIRST && state_word < CORRUPT_LAST && NUM_SC > 1 && in_sync[1] == '0) lost_sync = 1;
       if (state_word >= RESTART_WORD && state_word < RESTART_WORD + 4 && in_sync[0] == '0) restart_seen = 1;
+      if (state_word < LOCK_WORD && in_sync != '0) error("sync declared on pilots without signal");
+      if (NUM_SC > 1 && state_word == DEAD_FIRST - 1)
+        for (int pol = 0; pol < NUM_POL; pol++) dead_correction[pol] = int'(correction[1][pol]);
+      if (NUM_SC > 1 && state_word >= DEAD_FIRST + HEALTH_WORDS + 16 &&
+          state_word < DEAD_LAST + HEALTH_WORDS + SETTLE_WORDS && in_sync[1] != '0)
+        error("sc 1 in sync while it is not live or has not settled again");
+      if (NUM_SC > 1 && state_word >= DEAD_LAST) return_slips += int'(status_bus.slip[1]);
     end
     if (out_word < 0) return;
 
@@ -390,6 +417,12 @@ module tb_slice
         error($sformatf("sc %0d counted %0d slips before word %0d, none injected", sc, startup_pulses[sc], SETTLE_WORD));
     if (NUM_SC > 1 && !lost_sync) error("corrupted pilots on sc 1 never took it out of sync");
     if (!restart_seen) error("the restart on sc 0 did not take it out of sync");
+    if (NUM_SC > 1 && return_slips != 0)
+      error($sformatf("sc 1 counted %0d slips after its signal returned, none injected", return_slips));
+    for (int pol = 0; pol < NUM_POL && NUM_SC > 1; pol++)
+      if (int'(correction[1][pol]) != dead_correction[pol])
+        error($sformatf("sc 1 pol %0d: correction %0d at the end, %0d before it died", pol, correction[1][pol],
+                        dead_correction[pol]));
     for (int sc = 0; sc < NUM_SC; sc++)
       if (in_sync[sc] != '1) error($sformatf("sc %0d not in sync at the end", sc));
     if (compared < longint'(WORDS) * NUM_SC * NUM_LANES * NUM_POL * 9 / 10)
