@@ -1383,9 +1383,10 @@ re-initialized offset has been refined. Pilots of such words can decode at
 random, and a hypothesis would then be ready alone by chance. The noisy flag
 of mh_wavg is left out, because blocks of a healthy subcarrier at the low
 end of the channel cross VAR_THRESHOLD often enough to keep acquisition from
-ever collecting 8 + SYNC_COUNT pilots in a row. Tracking ends only on the
-long conditions (unlocked, FAILED, disabled or acquiring), so a slip, or a
-quarter turn that a restore brings, is still corrected at its own pilot.
+ever collecting 8 + SYNC_COUNT pilots in a row. Of the conditions that
+clear the qualifier, only those that clear the live flag (unlocked, FAILED,
+disabled or acquiring) end tracking, so a slip, or a quarter turn that a
+restore brings, is still corrected at its own pilot.
 
 Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
 symbol w, before any correction. The bit pair of a quadrant is its pair of
