@@ -211,10 +211,9 @@ Pilot sync is acquired only on qualified pilots and reported only once it
 is confirmed, as the specification describes under mh_slice. SYNC_X and
 SYNC_Y therefore stay clear while the frequency loop is unlocked or the
 subcarrier is not settled, and set no earlier than 16 + SYNC_COUNT checked
-pilots after both hold. They clear, without a slip count, at the first pilot
-after the loop loses lock or the subcarrier fails, is disabled or starts
-acquiring. Otherwise a polarization in sync keeps checking its pilots, so
-its slips are corrected, and SC_SLIPS counts those of confirmed syncs.
+pilots after both hold. A polarization in sync keeps checking its pilots
+whatever the qualifier, so its slips are corrected, and SC_SLIPS counts
+those of confirmed syncs.
 
 Meeting points
 --------------

@@ -1308,7 +1308,6 @@ Output             Value
 =================  ==========================================================================
 failed (mh_fo)     the subcarrier is FAILED, changing at the end of a decision clock
 qualified          the pilot qualifier for mh_slice, settled and locked in clock n + 28
-live (mh_slice)    live and locked in clock n + 28
 offset (mh_align)  c_k
 PHASE_VALID        some weight in use is not zero
 REFERENCE          the reference number
@@ -1359,22 +1358,16 @@ keeps one sequence state per polarization and does not count words between
 pilots. The pilot of a word is taken with the state left by the previous
 word, so pilots in consecutive words are each taken in order.
 
-Pilot qualifier. mh_wavg sends two flags with every word of each
-subcarrier, both formed from the lock flag of mh_fo and the subcarrier's
-flags (see `Health`_) as they stand in clock n + 28 for word n, and they
-reach mh_slice with the word's phase. The word is live when the lock flag is
-set and the subcarrier is live, and it is qualified when the lock flag is
-set and the subcarrier is settled. A qualified word is therefore live.
-
-A pilot of a word that is not live takes a polarization in sync out of sync
-as a restart of its own word does (see Restart below). A pilot of an
-unqualified word that finds the polarization out of sync, after any restart
-of its own word, is then dropped instead of being checked or skipped. A
-dropped pilot clears F and every N_h and is not collected, so acquisition
-makes no progress and no sync is declared until the first pilot of a
-qualified word. k_c is kept and no slip is counted in either case. A
-polarization in sync checks and skips the pilots of live words whatever the
-qualifier.
+Pilot qualifier. mh_wavg sends a qualifier with every word of each
+subcarrier. It is set when the lock flag of mh_fo is set and the subcarrier
+is settled (see `Health`_), both as they stand in clock n + 28 for word n,
+and it reaches mh_slice with the word's phase. A pilot of an unqualified
+word that finds the polarization out of sync, after any restart of its own
+word, is dropped instead of being checked or skipped. A dropped pilot clears
+F and every N_h and is not collected, so acquisition makes no progress and
+no sync is declared until the first pilot of a qualified word. k_c is kept
+and no slip is counted. A polarization in sync checks and skips its pilots
+whatever the qualifier.
 
 The qualifier is low while the frequency loop is unlocked, when the pilots
 turn with the residual offset, while the subcarrier is FAILED, disabled or
@@ -1383,10 +1376,10 @@ re-initialized offset has been refined. Pilots of such words can decode at
 random, and a hypothesis would then be ready alone by chance. The noisy flag
 of mh_wavg is left out, because blocks of a healthy subcarrier at the low
 end of the channel cross VAR_THRESHOLD often enough to keep acquisition from
-ever collecting 8 + SYNC_COUNT pilots in a row. Of the conditions that
-clear the qualifier, only those that clear the live flag (unlocked, FAILED,
-disabled or acquiring) end tracking, so a slip, or a quarter turn that a
-restore brings, is still corrected at its own pilot.
+ever collecting 8 + SYNC_COUNT pilots in a row. Tracking ignores the
+qualifier, so a slip, or a quarter turn that a restore brings, is corrected
+at its own pilot, and a sync carried through noise or a gap steps s at every
+pilot and corrects k_c at the first pilot after it.
 
 Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
 symbol w, before any correction. The bit pair of a quadrant is its pair of
@@ -1511,15 +1504,11 @@ Gap with skipped pilots while acquiring         With F of 8 the histories step a
                                                 on. With F below 8 the fill restarts
 Slip at the first pilot after a gap             An ordinary slip, corrected at that pilot and
                                                 counted once
-Gap long enough to fail the subcarrier          Once the subcarrier is FAILED its words are not
-                                                live, so its next pilot ends sync with k_c kept.
-                                                Sync is acquired again once it is restored and
-                                                settled
-Subcarrier disabled and enabled again           Its pilots are skipped until the next decision,
-                                                from which it is not live, and its first pilot
-                                                after that ends sync with k_c kept. After
-                                                re-enabling it restores, and sync is acquired
-                                                again once it is settled
+Subcarrier disabled and enabled again           Its pilots are skipped while it is disabled, so s
+                                                steps on and the first pilot after re-enabling is
+                                                checked against its own bits. A polarization that
+                                                is not in sync drops them until the subcarrier is
+                                                settled again
 ==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
@@ -1528,10 +1517,10 @@ at 8 before the pilot) and its check fails. A slip that hits both polarizations 
 counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
-reaches mh_slice with that word's phase. It, and a pilot of a word that is
-not live, takes both polarizations of the subcarrier out of sync and clears
-F, every N_h, E, D, R and C before the pilot of that word is taken, so that
-pilot is the first one collected if its word is qualified. k_c is kept, and
+reaches mh_slice with that word's phase. It takes both polarizations of the
+subcarrier out of sync and clears F, every N_h, E, D, R and C before the
+pilot of that word is taken, so that pilot is the first one collected if its
+word is qualified. k_c is kept, and
 a restart counts no slip. A restart that sets a restore request makes the
 subcarrier RESTORING at the next decision, and its pilots are dropped from
 then until the offset is refined, so only the quiet restart of a mass skew
@@ -1585,8 +1574,8 @@ Weight update and ramp            new vector complete at the end of B + 32, weig
                                   the end of B + 33 to B + 48, read for word n in clock n + 23
 Quadrant correction               a pilot's check uses the state after the previous word, and the
                                   new k_c is in force from the pilot's own lane
-Pilot qualifier                   the live and qualified flags of word n, formed in clock n + 28 with
-                                  its phase and taken with the word's pilot in mh_slice
+Pilot qualifier                   formed for word n in clock n + 28 with its phase, taken with the
+                                  word's pilot in mh_slice
 Commit                            the marker enters with the input word of the boundary clock, and
                                   every unit switches on the word that carries it
 ================================  ==================================================================
@@ -1903,11 +1892,12 @@ Every value of SYNC_COUNT from 1 to 15 is legal.
 
 A single slip fails one check, so it is corrected in sync only when
 LOSS_COUNT is at least 2. A confirmed sync leaves only after LOSS_COUNT
-failures in a row or at a pilot of a word that is not live. A real sync
-that meets noise, as when its subcarrier dies, counts its failed checks as
-slips until one of these ends it, at the latest when the subcarrier is
-FAILED, FAIL_COUNT intervals after the noise starts. LOSS_COUNT is legal
-from 2 to 15.
+failures in a row. A confirmed sync that meets noise, as when its
+subcarrier dies, counts its failed checks as slips until then. Its s steps
+on at every pilot, so if the sync outlasts the noise, the first checked
+pilot after the signal returns corrects k_c, and if it does not, no new
+sync is declared before the subcarrier is settled again. LOSS_COUNT is
+legal from 2 to 15.
 
 The soft output is ``v SOFT_SCALE / 128``. At 12.78 dB the outer level plus
 three standard deviations of noise reaches 192 + 3 x 33 = 291, which stays
