@@ -1308,7 +1308,6 @@ Output             Value
 =================  ==========================================================================
 failed (mh_fo)     the subcarrier is FAILED, changing at the end of a decision clock
 qualified          the pilot qualifier for mh_slice, settled and locked in clock n + 28
-live (mh_slice)    live and locked in clock n + 28
 offset (mh_align)  c_k
 PHASE_VALID        some weight in use is not zero
 REFERENCE          the reference number
@@ -1359,22 +1358,16 @@ keeps one sequence state per polarization and does not count words between
 pilots. The pilot of a word is taken with the state left by the previous
 word, so pilots in consecutive words are each taken in order.
 
-Pilot qualifier. mh_wavg sends two flags with every word of each
-subcarrier, both formed from the lock flag of mh_fo and the subcarrier's
-flags (see `Health`_) as they stand in clock n + 28 for word n, and they
-reach mh_slice with the word's phase. The word is live when the lock flag is
-set and the subcarrier is live, and it is qualified when the lock flag is
-set and the subcarrier is settled. A qualified word is therefore live.
-
-A pilot of a word that is not live takes a polarization in sync out of sync
-as a restart of its own word does (see Restart below). A pilot of an
-unqualified word that finds the polarization out of sync, after any restart
-of its own word, is then dropped instead of being checked or skipped. A
-dropped pilot clears F and every N_h and is not collected, so acquisition
-makes no progress and no sync is declared until the first pilot of a
-qualified word. k_c is kept and no slip is counted in either case. A
-polarization in sync checks and skips the pilots of live words whatever the
-qualifier.
+Pilot qualifier. mh_wavg sends a qualifier with every word of each
+subcarrier. It is set when the lock flag of mh_fo is set and the subcarrier
+is settled (see `Health`_), both as they stand in clock n + 28 for word n,
+and it reaches mh_slice with the word's phase. A pilot of an unqualified
+word that finds the polarization out of sync, after any restart of its own
+word, is dropped instead of being checked or skipped. A dropped pilot clears
+F and every N_h and is not collected, so acquisition makes no progress and
+no sync is declared until the first pilot of a qualified word. k_c is kept
+and no slip is counted. A polarization in sync checks and skips its pilots
+whatever the qualifier.
 
 The qualifier is low while the frequency loop is unlocked, when the pilots
 turn with the residual offset, while the subcarrier is FAILED, disabled or
@@ -1383,9 +1376,10 @@ re-initialized offset has been refined. Pilots of such words can decode at
 random, and a hypothesis would then be ready alone by chance. The noisy flag
 of mh_wavg is left out, because blocks of a healthy subcarrier at the low
 end of the channel cross VAR_THRESHOLD often enough to keep acquisition from
-ever collecting 8 + SYNC_COUNT pilots in a row. Tracking ends only on the
-long conditions (unlocked, FAILED, disabled or acquiring), so a slip, or a
-quarter turn that a restore brings, is still corrected at its own pilot.
+ever collecting 8 + SYNC_COUNT pilots in a row. Tracking ignores the
+qualifier, so a slip, or a quarter turn that a restore brings, is corrected
+at its own pilot, and a sync carried through noise or a gap steps s at every
+pilot and corrects k_c at the first pilot after it.
 
 Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
 symbol w, before any correction. The bit pair of a quadrant is its pair of
@@ -1467,6 +1461,11 @@ C taken before the pilot:
    and acquisition starts with the next pilot.
 
 A sync declared at an acquisition pilot starts with E, D, R and C cleared.
+The polarization reports sync, and its failed checks count as slips, only
+while the sync is confirmed. A young sync corrects k_c at every failed check
+like a confirmed one, but it is not reported and counts no slip, so a
+sequence that was never real, which is ended long before it can be
+confirmed, is never seen in SYNC_X, SYNC_Y or SC_SLIPS.
 
 Step 2 gives the new k_c that is in force from the pilot's own lane. Because
 every residual is absorbed into k_c, r also equals the quadrant step from the
@@ -1505,27 +1504,23 @@ Gap with skipped pilots while acquiring         With F of 8 the histories step a
                                                 on. With F below 8 the fill restarts
 Slip at the first pilot after a gap             An ordinary slip, corrected at that pilot and
                                                 counted once
-Gap long enough to fail the subcarrier          Once the subcarrier is FAILED its words are not
-                                                live, so its next pilot ends sync with k_c kept.
-                                                Sync is acquired again once it is restored and
-                                                settled
-Subcarrier disabled and enabled again           Its pilots are skipped until the next decision,
-                                                from which it is not live, and its first pilot
-                                                after that ends sync with k_c kept. After
-                                                re-enabling it restores, and sync is acquired
-                                                again once it is settled
+Subcarrier disabled and enabled again           Its pilots are skipped while it is disabled, so s
+                                                steps on and the first pilot after re-enabling is
+                                                checked against its own bits. A polarization that
+                                                is not in sync drops them until the subcarrier is
+                                                settled again
 ==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
-checked pilot at which at least one polarization is in sync and its check
-fails. A slip that hits both polarizations therefore counts once. SC_SLIPS
+checked pilot at which at least one polarization is in a confirmed sync (C
+at 8 before the pilot) and its check fails. A slip that hits both polarizations therefore counts once. SC_SLIPS
 counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
-reaches mh_slice with that word's phase. It, and a pilot of a word that is
-not live, takes both polarizations of the subcarrier out of sync and clears
-F, every N_h, E, D, R and C before the pilot of that word is taken, so that
-pilot is the first one collected if its word is qualified. k_c is kept, and
+reaches mh_slice with that word's phase. It takes both polarizations of the
+subcarrier out of sync and clears F, every N_h, E, D, R and C before the
+pilot of that word is taken, so that pilot is the first one collected if its
+word is qualified. k_c is kept, and
 a restart counts no slip. A restart that sets a restore request makes the
 subcarrier RESTORING at the next decision, and its pilots are dropped from
 then until the offset is refined, so only the quiet restart of a mass skew
@@ -1534,8 +1529,8 @@ change acquires again at once.
 Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots taken in output
 word M onward when a commit has its marker on word M, as for the soft scale.
 
-Status and timing. SYNC_X and SYNC_Y show the sync state of the two
-polarizations. A pilot is checked or skipped in the fourth clock after its
+Status and timing. SYNC_X and SYNC_Y are set while the two polarizations
+are in a confirmed sync. A pilot is checked or skipped in the fourth clock after its
 word enters mh_slice. With T the clock in which that word is at the
 output ports and B the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the
 pilot is taken in clock T - B - 3, and the state after it, the sync flags and
@@ -1579,8 +1574,8 @@ Weight update and ramp            new vector complete at the end of B + 32, weig
                                   the end of B + 33 to B + 48, read for word n in clock n + 23
 Quadrant correction               a pilot's check uses the state after the previous word, and the
                                   new k_c is in force from the pilot's own lane
-Pilot qualifier                   the live and qualified flags of word n, formed in clock n + 28 with
-                                  its phase and taken with the word's pilot in mh_slice
+Pilot qualifier                   formed for word n in clock n + 28 with its phase, taken with the
+                                  word's pilot in mh_slice
 Commit                            the marker enters with the input word of the boundary clock, and
                                   every unit switches on the word that carries it
 ================================  ==================================================================
@@ -1845,8 +1840,8 @@ of about Q(192 / 33) = 3e-9 per component at 12.78 dB, so the true hypothesis
 is ready at every qualified pilot once the history is full. A hypothesis a
 quarter turn off matches about one pilot in four and delays sync only
 through a tie, with a probability of about ``2 (1/4)^SYNC_COUNT`` per pilot.
-Sync comes 8 + SYNC_COUNT checked pilots after a restart or after the first
-qualified pilot (16 words each). Every subcarrier acquires its own k_c, so
+Sync is declared 8 + SYNC_COUNT checked pilots after a restart or after the
+first qualified pilot (16 words each), and reported 8 checked pilots later. Every subcarrier acquires its own k_c, so
 subcarriers that start in different quadrants from the reference each sync
 on their own quadrant.
 
@@ -1886,20 +1881,23 @@ above, and that false sync ends as below. Acquisition rarely meets the death
 of its own subcarrier, because it lasts 8 + SYNC_COUNT pilots.
 
 A sequence that was never real fails three checks in four at random, and
-each failure turns k_c and counts a slip. With the recovery flag it leaves
+each failure turns k_c. With the recovery flag it leaves
 sync after a mean of 2.8, 4.9, 7.2 and 8.3 checked pilots at LOSS_COUNT 2,
 4, 8 and 15, and in 99% of cases within 7, 13, 21 and 27, counting 2.1 to
-6.2 slips on average. Its k_c is then random, so decisions can stay a
-quarter or half turn off until the next sync, 8 + SYNC_COUNT pilots later.
+6.2 failed checks on average. It is not reported and counts no slip, because
+it passes 8 checks in a row with a probability of only 4^-8. Its k_c is then
+random, so decisions can stay a quarter or half turn off until the next
+sync, 8 + SYNC_COUNT pilots later.
 Every value of SYNC_COUNT from 1 to 15 is legal.
 
 A single slip fails one check, so it is corrected in sync only when
 LOSS_COUNT is at least 2. A confirmed sync leaves only after LOSS_COUNT
-failures in a row or at a pilot of a word that is not live. A real sync
-that meets noise, as when its subcarrier dies, counts its failed checks as
-slips until one of these ends it, at the latest when the subcarrier is
-FAILED, FAIL_COUNT intervals after the noise starts. LOSS_COUNT is legal
-from 2 to 15.
+failures in a row. A confirmed sync that meets noise, as when its
+subcarrier dies, counts its failed checks as slips until then. Its s steps
+on at every pilot, so if the sync outlasts the noise, the first checked
+pilot after the signal returns corrects k_c, and if it does not, no new
+sync is declared before the subcarrier is settled again. LOSS_COUNT is
+legal from 2 to 15.
 
 The soft output is ``v SOFT_SCALE / 128``. At 12.78 dB the outer level plus
 three standard deviations of noise reaches 192 + 3 x 33 = 291, which stays
