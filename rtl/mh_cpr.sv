@@ -45,7 +45,6 @@ module mh_cpr
   mh_adapt_if #(.NUM_SC(NUM_SC)) adapt_state_bus ();
 
   logic commit_marker;
-  logic [NUM_SC-1:0] pilot_live;
   logic [NUM_SC-1:0] pilot_qualified;
 
   // input words
@@ -137,7 +136,6 @@ module mh_cpr
       .clk            (clk),
       .rst_n          (rst_n),
       .fo_locked      (status_bus.fo_locked),
-      .pilot_live     (pilot_live),
       .pilot_qualified(pilot_qualified),
       .in_if          (align_phase_bus),
       .cfg_if         (cfg_bus),
@@ -157,7 +155,6 @@ module mh_cpr
       .phase_if       (slice_phase_bus),
       .cfg_if         (cfg_bus),
       .status_if      (status_bus),
-      .pilot_live     (pilot_live),
       .pilot_qualified(pilot_qualified),
       .out_valid      (out_valid),
       .out_pilot      (out_pilot),

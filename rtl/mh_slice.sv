@@ -11,7 +11,6 @@ module mh_slice
     mh_cfg_if.sink     cfg_if,
     mh_status_if.slice status_if,
 
-    input logic [NUM_SC-1:0] pilot_live,
     input logic [NUM_SC-1:0] pilot_qualified,
 
     output logic [NUM_SC-1:0][NUM_LANES-1:0] out_valid,
@@ -38,7 +37,6 @@ module mh_slice
         .phase          (phase_if.phase[sc]),
         .phase_tag      (phase_if.tag[sc]),
         .phase_restart  (phase_if.restart[sc]),
-        .phase_live     (pilot_live[sc]),
         .phase_qualified(pilot_qualified[sc]),
         .out_valid      (out_valid[sc]),
         .out_pilot      (out_pilot[sc]),

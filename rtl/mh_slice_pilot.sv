@@ -7,7 +7,6 @@ module mh_slice_pilot
     input logic                     check,
     input logic                     skip,
     input logic                     restart,
-    input logic                     live,
     input logic                     qualified,
     input logic                     sign_i,
     input logic                     sign_q,
@@ -70,8 +69,7 @@ module mh_slice_pilot
   passes_t passes;
   sequence_t lfsr;
 
-  // a restart, or a pilot of a word that is not live, clears acquisition ahead of that pilot
-  logic restart_now;
+  // a restart clears acquisition ahead of the pilot of its own word
   logic sync_now;
   logic dropped;
   fill_t fill_now;
@@ -81,16 +79,15 @@ module mh_slice_pilot
   passes_t passes_now;
   logic fill_done;
 
-  assign restart_now = restart || ((check || skip) && !live);
-  assign sync_now = in_sync && !restart_now;
-  assign failures_now = restart_now ? '0 : failures;
-  assign failed_last_now = failed_last && !restart_now;
-  assign recovered_now = recovered && !restart_now;
-  assign passes_now = restart_now ? '0 : passes;
+  assign sync_now = in_sync && !restart;
+  assign failures_now = restart ? '0 : failures;
+  assign failed_last_now = failed_last && !restart;
+  assign recovered_now = recovered && !restart;
+  assign passes_now = restart ? '0 : passes;
 
   // out of sync, a pilot without signal is dropped and collects nothing
   assign dropped = (check || skip) && !sync_now && !qualified;
-  assign fill_now = restart_now || dropped ? '0 : fill;
+  assign fill_now = restart || dropped ? '0 : fill;
   assign fill_done = fill_now == fill_t'(PILOT_FILL);
 
   // decode and predict under each hypothesis

@@ -19,7 +19,6 @@ module mh_slice_sc
     input lane_phase_t                            phase,
     input logic        [NUM_LANES-1:0][TAG_W-1:0] phase_tag,
     input logic                                   phase_restart,
-    input logic                                   phase_live,
     input logic                                   phase_qualified,
 
     output logic [NUM_LANES-1:0] out_valid,
@@ -81,7 +80,6 @@ module mh_slice_sc
   logic [CHECK_STAGE-1:0][NUM_LANES-1:0] pilot_pipe;
   logic [CHECK_STAGE-1:0] marker_pipe;
   logic [CHECK_STAGE-1:0] restart_pipe;
-  logic [CHECK_STAGE-1:0] live_pipe;
   logic [CHECK_STAGE-1:0] qualified_pipe;
 
   always_ff @(posedge clk) begin
@@ -90,14 +88,12 @@ module mh_slice_sc
       pilot_pipe     <= '0;
       marker_pipe    <= '0;
       restart_pipe   <= '0;
-      live_pipe      <= '0;
       qualified_pipe <= '0;
     end else begin
       valid_pipe     <= {valid_pipe[CHECK_STAGE-2:0], data_valid};
       pilot_pipe     <= {pilot_pipe[CHECK_STAGE-2:0], data_pilot};
       marker_pipe    <= {marker_pipe[CHECK_STAGE-2:0], marker};
       restart_pipe   <= {restart_pipe[CHECK_STAGE-2:0], phase_restart};
-      live_pipe      <= {live_pipe[CHECK_STAGE-2:0], phase_live};
       qualified_pipe <= {qualified_pipe[CHECK_STAGE-2:0], phase_qualified};
     end
   end
@@ -247,7 +243,6 @@ module mh_slice_sc
         .check          (checked),
         .skip           (skipped),
         .restart        (restart_pipe[CHECK_STAGE-1]),
-        .live           (live_pipe[CHECK_STAGE-1]),
         .qualified      (qualified_pipe[CHECK_STAGE-1]),
         .sign_i         (pilot_sign_i[pol]),
         .sign_q         (pilot_sign_q[pol]),

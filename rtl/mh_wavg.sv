@@ -6,7 +6,6 @@ module mh_wavg
     input logic clk,
     input logic rst_n,
     input logic fo_locked,
-    output logic [NUM_SC-1:0] pilot_live,
     output logic [NUM_SC-1:0] pilot_qualified,
 
     mh_phase_if.sink    in_if,
@@ -180,15 +179,10 @@ module mh_wavg
     );
   end
 
-  // pilot flags, registered with the phase to mh_slice
+  // pilot qualifier, registered with the phase to mh_slice
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pilot_live <= '0;
-      pilot_qualified <= '0;
-    end else begin
-      pilot_live <= live & {NUM_SC{fo_locked}};
-      pilot_qualified <= settled & {NUM_SC{fo_locked}};
-    end
+    if (!rst_n) pilot_qualified <= '0;
+    else pilot_qualified <= settled & {NUM_SC{fo_locked}};
   end
 
   // anchor of each lane: the weighted reference, else the lowest weighted settled subcarrier, else the

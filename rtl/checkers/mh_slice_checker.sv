@@ -17,7 +17,6 @@ module mh_slice_checker
 
     input logic                               check,
     input logic                               pilot,
-    input logic                               live,
     input logic                               qualified,
     input logic [NUM_POL-1:0][QUADRANT_W-1:0] correction,
     input logic [NUM_POL-1:0][QUADRANT_W-1:0] next_correction,
@@ -93,10 +92,6 @@ module mh_slice_checker
   a_slip_pulse_with_change :
   assert property (@(posedge clk) disable iff (!rst_n) !slip || changed);
 
-  // a pilot of a word that is not live ends sync without a slip and keeps the correction
-  a_not_live_ends_sync :
-  assert property (@(posedge clk) disable iff (!rst_n) pilot && !live |-> changing == '0 ##1 pilot_sync == '0 && !slip);
-
   // a sync is reported only once declared
   a_reported_declared :
   assert property (@(posedge clk) disable iff (!rst_n) (pilot_sync & ~declared) == '0);
@@ -128,7 +123,6 @@ bind mh_slice_sc mh_slice_checker u_slice_checker (
     .out_valid           (out_valid),
     .check               (checked),
     .pilot               (|strobe_lanes),
-    .live                (live_pipe[CHECK_STAGE-1]),
     .qualified           (qualified_pipe[CHECK_STAGE-1]),
     .correction          (correction),
     .next_correction     (next_correction),

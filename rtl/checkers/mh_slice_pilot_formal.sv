@@ -7,7 +7,6 @@ module mh_slice_pilot_formal
     input logic check,
     input logic skip,
     input logic restart,
-    input logic live,
     input logic qualified,
     input logic sign_i,
     input logic sign_q,
@@ -56,8 +55,8 @@ module mh_slice_pilot_formal
   logic [1:0] corrected;
 
   assign pilot     = check || skip;
-  assign sync_now  = in_sync && !restart && !(pilot && !live);
-  assign dropped   = pilot && (!live || (!sync_now && !qualified));
+  assign sync_now  = in_sync && !restart;
+  assign dropped   = pilot && !sync_now && !qualified;
   assign tracking  = check && sync_now;
   assign residual  = quadrant_of(sign_i, sign_q) - correction - prediction_of(lfsr);
   assign failing   = tracking && residual != 2'd0;
@@ -143,7 +142,7 @@ module mh_slice_pilot_formal
   // in sync every pilot, checked or skipped, moves the sequence on by one pilot
   assign sequence_ok = !past_valid || !past_pilot_in_sync || lfsr == past_stepped;
 
-  // a pilot that is not live, or without signal out of sync, leaves sync and keeps the correction
+  // out of sync, a pilot without signal declares no sync and keeps the correction
   assign drop_ok = !past_valid || !past_dropped || (!in_sync && correction == past_correction);
 
   // before confirmation, a failure after a single pass that followed a failure ends sync
@@ -217,7 +216,6 @@ bind mh_slice_pilot mh_slice_pilot_formal u_mh_slice_pilot_formal (
     .check     (check),
     .skip      (skip),
     .restart   (restart),
-    .live      (live),
     .qualified (qualified),
     .sign_i    (sign_i),
     .sign_q    (sign_q),

@@ -66,7 +66,6 @@ module tb_slice
   logic [NUM_SC-1:0][NUM_POL-1:0][NUM_LANES-1:0][HARD_W-1:0] out_hard;
   logic [NUM_SC-1:0][NUM_POL-1:0][1:0] correction;
   logic [NUM_SC-1:0][NUM_POL-1:0] in_sync;
-  logic [NUM_SC-1:0] pilot_live;
   logic [NUM_SC-1:0] pilot_qualified;
 
   mh_slice #(
@@ -78,7 +77,6 @@ module tb_slice
       .phase_if       (phase_bus.sink),
       .cfg_if         (cfg_bus.sink),
       .status_if      (status_bus.slice),
-      .pilot_live     (pilot_live),
       .pilot_qualified(pilot_qualified),
       .out_valid      (out_valid),
       .out_pilot      (out_pilot),
@@ -114,6 +112,7 @@ module tb_slice
   bit restart_seen;
   int return_slips;
   int dead_correction[NUM_POL];
+  bit [NUM_SC-1:0][NUM_POL-1:0] was_in_sync;
   longint compared;
 
   // model inputs and results, by word
@@ -121,7 +120,6 @@ module tb_slice
   int lane_pilot[8];
   int restart[8];
   int qualified[8];
-  int live[8];
   int sym_re[64];
   int sym_im[64];
   int phases[32];
@@ -200,7 +198,6 @@ module tb_slice
       lane_valid[sc] = 0;
       lane_pilot[sc] = 0;
       restart[sc] = 0;
-      live[sc] = word >= LOCK_WORD;
       qualified[sc] = word >= LOCK_WORD;
       soft_scale[sc] = sc == 0 ? 'h20 : 'h45;
     end
@@ -213,7 +210,6 @@ module tb_slice
       end
     end
     if (word == RESTART_WORD) restart[0] = 1;
-    if (NUM_SC > 1 && word >= DEAD_FIRST + HEALTH_WORDS && word < DEAD_LAST + HEALTH_WORDS) live[1] = 0;
     if (NUM_SC > 1 && word >= DEAD_FIRST + HEALTH_WORDS && word < DEAD_LAST + HEALTH_WORDS + SETTLE_WORDS)
       qualified[1] = 0;
     gap = 0;
@@ -274,7 +270,6 @@ module tb_slice
       data_bus.pilot[sc] = 4'(lane_pilot[sc]);
       phase_bus.lane_valid[sc] = 4'(lane_valid[sc]);
       phase_bus.restart[sc] = restart[sc][0];
-      pilot_live[sc] = live[sc][0];
       pilot_qualified[sc] = qualified[sc][0];
       phase_bus.pilot[sc] = 4'(lane_pilot[sc]);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -289,7 +284,7 @@ module tb_slice
       end
     end
 
-    mh_unit_slice_step(lane_valid, lane_pilot, restart, qualified, live, sym_re, sym_im, phases,
+    mh_unit_slice_step(lane_valid, lane_pilot, restart, qualified, qualified, sym_re, sym_im, phases,
                        soft_scale, SYNC_COUNT, LOSS_COUNT, i_ring[slot], q_ring[slot], hard_ring[slot],
                        kc_ring[slot], sync_ring[slot], slip_ring[slot]);
     valid_ring[slot] = lane_valid;
@@ -329,8 +324,9 @@ module tb_slice
       if (NUM_SC > 1 && state_word == DEAD_FIRST - 1)
         for (int pol = 0; pol < NUM_POL; pol++) dead_correction[pol] = int'(correction[1][pol]);
       if (NUM_SC > 1 && state_word >= DEAD_FIRST + HEALTH_WORDS + 16 &&
-          state_word < DEAD_LAST + HEALTH_WORDS + SETTLE_WORDS && in_sync[1] != '0)
-        error("sc 1 in sync while it is not live or has not settled again");
+          state_word < DEAD_LAST + HEALTH_WORDS + SETTLE_WORDS && (in_sync[1] & ~was_in_sync[1]) != '0)
+        error("sc 1 declared sync while its pilots were not qualified");
+      was_in_sync = in_sync;
       if (NUM_SC > 1 && state_word >= DEAD_LAST) return_slips += int'(status_bus.slip[1]);
     end
     if (out_word < 0) return;
@@ -398,7 +394,6 @@ module tb_slice
     phase_bus.lane_valid = '0;
     phase_bus.restart = '0;
     phase_bus.pilot = '0;
-    pilot_live = '0;
     pilot_qualified = '0;
     repeat (4) @(negedge clk);
     for (word = 0; word < WORDS; word++) begin
@@ -417,8 +412,9 @@ module tb_slice
         error($sformatf("sc %0d counted %0d slips before word %0d, none injected", sc, startup_pulses[sc], SETTLE_WORD));
     if (NUM_SC > 1 && !lost_sync) error("corrupted pilots on sc 1 never took it out of sync");
     if (!restart_seen) error("the restart on sc 0 did not take it out of sync");
-    if (NUM_SC > 1 && return_slips != 0)
-      error($sformatf("sc 1 counted %0d slips after its signal returned, none injected", return_slips));
+    if (NUM_SC > 1 && return_slips > 1)
+      error($sformatf("sc 1 counted %0d slips after its signal returned, at most the one that sets k_c",
+                      return_slips));
     for (int pol = 0; pol < NUM_POL && NUM_SC > 1; pol++)
       if (int'(correction[1][pol]) != dead_correction[pol])
         error($sformatf("sc 1 pol %0d: correction %0d at the end, %0d before it died", pol, correction[1][pol],
