@@ -289,16 +289,18 @@ t_mass_skew_fail       the first change of t_mass_skew with FAIL_COUNT 1 and oth
                        taking skews between 11 and 61 (minimum 2), the same checks, so the
                        reference's low interval must not take it out of the mass skew change
 t_pilot_pause_acquire  a skew change restarts pilot acquisition on subcarrier 1 (minimum 2),
-                       whose source pauses for 3, 7 and 12 words with 3, 8 and 9 pilots
-                       collected, and from NUM_SC = 3 on subcarrier 2, whose source loses the
-                       20 words that hold its tenth pilot; each polarization syncs at the
-                       eleventh checked pilot after the restart, no slip counted
+                       whose source pauses for 3, 7 and 12 words, and from NUM_SC = 3 on
+                       subcarrier 2, whose source loses the 20 words that hold its tenth
+                       pilot. Each polarization syncs at the eleventh pilot collected since
+                       acquisition last started again, which is the restart, a pilot dropped
+                       because the model's qualifier of its word is low, or a skipped pilot
+                       that cleared a partly filled history. No slip is counted
 t_pilot_noise_return   at 30 dB with a 150 kHz transmit laser and a clean local oscillator, a
                        subcarrier other than the reference carries noise with its valid and
                        pilot strobes kept for 800 to 1,600 words, once at the reset PILOT_CFG
                        and three times after PILOT_CFG 0xF1 is committed (minimum 2, the
                        subcarrier and lengths drawn from the seed). For 1,500 words from each
-                       return it is back in sync, each polarization in sync gets at most 64
+                       return it reports sync again, each polarization in sync gets at most 64
                        wrong decisions and no run longer than 64 symbols, no slip is counted
                        for a sync that may rest on pilots of the noise, and any other sync
                        fails at most one check from 8 words after the return. The other
@@ -307,9 +309,9 @@ t_pilot_pullin         the channel of t_pilot_noise_return with one offset of ea
                        50 and 100 MHz drawn from the seed, each pulled in from a datapath reset
                        of 3 clocks whose commit takes PILOT_CFG 0xF1 (and FO_LOCK_CFG
                        0x03E81000 at NUM_SC = 1). From 1,500 words after lock for 6,500 words
-                       every polarization is in sync for at least half the window, gets at
-                       most 64 wrong decisions and no run longer than 64 symbols while in
-                       sync, and no slip is counted
+                       every polarization reports sync for at least half the window, gets at
+                       most 64 wrong decisions and no run longer than 64 symbols while it
+                       does, and no slip is counted
 t_restore_pi4          the reference and another subcarrier restored with a channel phase step
                        that puts their deviation at pi/4 less 0, 8, 32 and 64 LSB (minimum 2),
                        the common phase as a 64-word mean against the channel moves at most
@@ -335,12 +337,13 @@ model_selftest         the model's own checks, run as one more result of ``make 
 =====================  ===========================================================================
 
 The two pilot tests judge a polarization's decisions while the model's
-pilot state has it in sync both before and after the word's pilot. The
-model's state is known for every output word, while a status read returns
-SYNC_X and SYNC_Y of one subcarrier at a time, and the RTL's sync flags and every
+pilot state has it reporting sync (declared and confirmed, as SYNC_X and
+SYNC_Y show it) both before and after the word's pilot. The model's state
+is known for every output word, while a status read returns SYNC_X and
+SYNC_Y of one subcarrier at a time, and the RTL's sync flags and every
 SYNC_X, SYNC_Y and SC_SLIPS read are compared with the model in every test.
-The slips are the model's slip pulses for the same reason, and a check of a
-polarization in sync failed where its k_c changed. At 30 dB with one 150 kHz
+The slips are the model's slip pulses for the same reason. A check failed
+where the k_c of a declared sync changed, confirmed or not. At 30 dB with one 150 kHz
 laser the phase estimate turns by a few hundredths of a radian per window
 against the pi/4 of a slip, so the channel makes no slip. A sync declared
 from the start of the noise until 8 + SYNC_COUNT pilots after its end may

@@ -39,6 +39,7 @@ typedef struct {
   int out_restart[MH_NUM_SC];
   int out_kc[MH_NUM_SC][MH_NUM_POL];
   int out_sync[MH_NUM_SC][MH_NUM_POL];
+  int out_reported[MH_NUM_SC][MH_NUM_POL];
   int out_slip[MH_NUM_SC];
   int out_slips[MH_NUM_SC];
 } word_state_t;
@@ -432,7 +433,7 @@ static void slice_word(int w, int *out_valid, int *out_pilot, int *out_i, int *o
         sym_im[pol * MH_NUM_LANES + lane] = symbol >= 0 ? src->z_im[sc][pol][symbol & 3] : 0;
       }
     }
-    slip = mh_slice_sc(pilots[sc], ow->out_restart[sc], aw->qualified[sc], aw->pilot_live[sc], out_valid[sc], out_pilot[sc], sym_re, sym_im, aw->phase[sc],
+    slip = mh_slice_sc(pilots[sc], ow->out_restart[sc], aw->qualified[sc], out_valid[sc], out_pilot[sc], sym_re, sym_im, aw->phase[sc],
                        ow->cfg.soft_scale[sc], ow->cfg.sync_count, ow->cfg.loss_count, out_i + sc * 8, out_q + sc * 8,
                        out_hard + sc * 8);
     if (slip && slip_count[sc] < 65535)
@@ -440,6 +441,7 @@ static void slice_word(int w, int *out_valid, int *out_pilot, int *out_i, int *o
     for (int pol = 0; pol < MH_NUM_POL; pol++) {
       ow->out_kc[sc][pol] = pilots[sc][pol].kc;
       ow->out_sync[sc][pol] = pilots[sc][pol].sync;
+      ow->out_reported[sc][pol] = mh_pilot_reported(&pilots[sc][pol]);
     }
     ow->out_slip[sc] = slip;
     ow->out_slips[sc] = slip_count[sc];
@@ -575,7 +577,7 @@ int mh_model_read(int addr, int word)
     value = t >= 19 ? (int)(mh_asr(at(t - 19)->loop_f, 8) & 0xFFFFFF) : 0;
   } else if (addr >= 0x100 && addr < 0x100 + 0x20 * num_sc) {
     int sc = (addr - 0x100) >> 5, reg = addr & 0x1F;
-    int sync_x = o >= 0 ? at(o)->out_sync[sc][0] : 0, sync_y = o >= 0 ? at(o)->out_sync[sc][1] : 0;
+    int sync_x = o >= 0 ? at(o)->out_reported[sc][0] : 0, sync_y = o >= 0 ? at(o)->out_reported[sc][1] : 0;
     switch (reg) {
     case 0x04:
       value = status->failed[sc] << 4 | at(t - 1)->cfg.enable[sc] << 5 | sync_x << 6 | sync_y << 7 |
@@ -643,6 +645,8 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
     if (!strcmp(name, "restart")) return w->out_restart[sc];
     if (!strcmp(name, "kc")) return w->out_kc[sc][pol];
     if (!strcmp(name, "sync")) return w->out_sync[sc][pol];
+    if (!strcmp(name, "sync_reported")) return w->out_reported[sc][pol];
+    if (!strcmp(name, "lane_pilot")) return w->out_lane_pilot[sc];
     if (!strcmp(name, "slip")) return w->out_slip[sc];
     if (!strcmp(name, "slips")) return w->out_slips[sc];
   }
@@ -650,6 +654,7 @@ int mh_model_probe(const char *name, int word, int sc, int pol, int lane)
     mh_wavg_word_t *aw = mh_wavg_word(&wavg, word);
     if (!strcmp(name, "phase")) return aw->phase[sc][lane];
     if (!strcmp(name, "position")) return aw->position;
+    if (!strcmp(name, "qualified")) return aw->qualified[sc];
     if (!strcmp(name, "boundary")) return aw->boundary;
     if (!strcmp(name, "failed")) return mh_wavg_status(&wavg, word + 28)->failed[sc];
     if (!strcmp(name, "offset")) return mh_wavg_status(&wavg, word + 28)->offset[sc];

@@ -279,8 +279,6 @@ static void slice_word(int word, int *out_valid, int *out_pilot, int *out_i, int
 
     for (int pol = 0; pol < MH_NUM_POL; pol++) {
       kc_before[pol] = pilots[sc][pol].kc;
-      if (pilot_lane >= 0 && !aw->pilot_live[sc])
-        mh_pilot_restart(&pilots[sc][pol]);
       if (pilot_lane >= 0 && !aw->qualified[sc] && !pilots[sc][pol].sync) {
         mh_pilot_drop(&pilots[sc][pol]);
       } else if (pilot_lane >= 0 && ((out_valid[sc] >> pilot_lane) & 1)) {

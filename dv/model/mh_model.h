@@ -112,11 +112,12 @@ void mh_model_slice_symbol(int re, int im, int phase, int soft_scale, int *soft_
 
 /*
  * mh_slice alone, one word per call, results of the word given, with the word's pilot
- * qualifier and live flag as mh_wavg sends them. Arrays are indexed
- * sc * 8 + pol * 4 + lane for symbols (12-bit z) and outputs, sc * 4 + lane for
- * phases, sc * 2 + pol for kc and sync, and by sc for the rest. In the RTL the
- * outputs reach the ports 15 clocks after the word enters mh_slice, and kc, sync
- * and the slip pulse are new 4 clocks after it.
+ * qualifier as mh_wavg sends it. The live array of the unit testbench is not used. sync
+ * is the declared sync, and the slip pulse counts failed checks of confirmed syncs.
+ * Arrays are indexed sc * 8 + pol * 4 + lane for symbols (12-bit z) and outputs,
+ * sc * 4 + lane for phases, sc * 2 + pol for kc and sync, and by sc for the rest. In
+ * the RTL the outputs reach the ports 15 clocks after the word enters mh_slice, and kc,
+ * sync and the slip pulse are new 4 clocks after it.
  */
 void mh_unit_slice_init(int num_sc);
 void mh_unit_slice_step(const int *lane_valid, const int *lane_pilot, const int *restart, const int *qualified,

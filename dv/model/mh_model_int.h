@@ -47,7 +47,9 @@ typedef struct {
 int mh_pilot_quadrant(int re, int im);
 void mh_pilot_reset(mh_pilot_t *p);
 void mh_pilot_restart(mh_pilot_t *p);
-/* checked pilot of quadrant g, returns 1 when a polarization in sync fails its check */
+/* sync as SYNC_X and SYNC_Y report it, confirmed syncs only */
+int mh_pilot_reported(const mh_pilot_t *p);
+/* checked pilot of quadrant g, returns 1 when a confirmed sync fails its check */
 int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count);
 /* pilot strobe on a lane that is not valid at the output */
 void mh_pilot_skip(mh_pilot_t *p);
@@ -56,7 +58,7 @@ void mh_pilot_drop(mh_pilot_t *p);
 void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im);
 
 /* one output word of one subcarrier, symbols and outputs indexed pol * 4 + lane; returns the slip pulse */
-int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int live, int lane_valid, int lane_pilot, const int *sym_re,
+int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int lane_valid, int lane_pilot, const int *sym_re,
                 const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
                 int *out_q, int *out_hard);
 
@@ -78,7 +80,6 @@ typedef struct {
   int restart[MH_NUM_SC];
   int quiet[MH_NUM_SC]; /* restart flag that set no request */
   int qualified[MH_NUM_SC];
-  int pilot_live[MH_NUM_SC];
   int u[MH_NUM_SC][MH_NUM_LANES];
   int quality[MH_NUM_SC][MH_NUM_LANES];
 
@@ -184,7 +185,6 @@ typedef struct {
   int lane_valid[MH_NUM_SC];
   int pilot[MH_NUM_SC];
   int qualified[MH_NUM_SC];
-  int pilot_live[MH_NUM_SC];
   double u[MH_NUM_SC][MH_NUM_LANES];
   double quality[MH_NUM_SC][MH_NUM_LANES];
   double v[MH_NUM_SC][MH_NUM_LANES];

@@ -181,6 +181,15 @@ static void test_lfsr(void)
   CHECK(ok, "pilots not at the corner levels");
 }
 
+/* one checked pilot, 1 when a polarization in sync failed it, confirmed or not */
+static int failed_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
+{
+  int was = p->sync, kc = p->kc;
+
+  mh_pilot_check(p, g, sync_count, loss_count);
+  return was && p->kc != kc;
+}
+
 /*
  * Gaps in sync and while acquiring, from a source that lost the symbols of the gap and
  * strobed its pilots there (skipped pilots) and from one that paused (no strobe). No check
@@ -204,7 +213,7 @@ static void test_pilot_gaps(void)
         int expect_sync = lost && gap[k].before < 8 ? gap[k].before + 10 : 10;
         mh_pilot_reset(&p);
         for (next = 0; next < gap[k].before; next++, checked++) {
-          fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
+          fails += failed_check(&p, (quadrant[next] + h) & 3, 3, 4);
           if (p.sync && sync_at < 0)
             sync_at = checked;
         }
@@ -215,7 +224,7 @@ static void test_pilot_gaps(void)
         }
         h = (h + slip) & 3;
         for (int end = next + 30; next < end; next++, checked++) {
-          fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
+          fails += failed_check(&p, (quadrant[next] + h) & 3, 3, 4);
           if (p.sync && sync_at < 0)
             sync_at = checked;
         }
@@ -306,9 +315,10 @@ static uint32_t test_random(uint32_t *state)
  * Recovery flag, confirmation and dropped pilots. Two slips two checked pilots apart end a sync
  * that is not yet confirmed, with the second slip corrected, and neither slips three apart nor
  * two apart after 8 passes in a row end it, nor do two failures with a skipped pilot and a pass
- * between them. A false sequence leaves sync after the mean number
- * of pilots that the specification gives for each LOSS_COUNT. A dropped pilot clears a partly
- * filled history, and acquisition starts again at the next pilot.
+ * between them. A sync is reported, and its failed checks count as slips, only once it is
+ * confirmed. A false sequence leaves sync after the mean number of pilots that the
+ * specification gives for each LOSS_COUNT. A dropped pilot clears a partly filled history, and
+ * acquisition starts again at the next pilot.
  */
 static void test_pilot_recovery(void)
 {
@@ -327,7 +337,7 @@ static void test_pilot_recovery(void)
       for (int k = 0; k < 60; k++) {
         if (k == first || k == first + apart)
           offset++;
-        fails += mh_pilot_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+        fails += failed_check(&p, (quadrant[k] + offset) & 3, 3, 4);
         if (k > 10 && !p.sync && left_at < 0)
           left_at = k;
         if (left_at >= 0 && p.sync && sync_again < 0)
@@ -351,10 +361,25 @@ static void test_pilot_recovery(void)
       if (k == 13)
         mh_pilot_skip(&p);
       else
-        fails += mh_pilot_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+        fails += failed_check(&p, (quadrant[k] + offset) & 3, 3, 4);
     }
     CHECK(fails == 2 && p.sync && p.kc == 2, "failures around a skipped pilot: %d failed checks, sync %d, k_c %d",
           fails, p.sync, p.kc);
+  }
+
+  {
+    mh_pilot_t p;
+    int pulses = 0, reported_at = -1;
+    mh_pilot_reset(&p);
+    for (int k = 0; k < 40; k++) {
+      int offset = k >= 30 ? 2 : (k >= 12 ? 1 : 0);
+      pulses += mh_pilot_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+      if (mh_pilot_reported(&p) && reported_at < 0)
+        reported_at = k;
+    }
+    CHECK(pulses == 1 && reported_at == 20 && p.kc == 2,
+          "young and confirmed slips: %d slip pulses (1), reported from pilot %d (20), k_c %d (2)", pulses,
+          reported_at, p.kc);
   }
 
   for (int l = 0; l < 4; l++) {
@@ -386,11 +411,11 @@ static void test_pilot_recovery(void)
     int fails = 0, sync_at = -1, k;
     mh_pilot_reset(&p);
     for (k = 0; k < 5; k++)
-      fails += mh_pilot_check(&p, (quadrant[k] + 3) & 3, 3, 4);
+      fails += failed_check(&p, (quadrant[k] + 3) & 3, 3, 4);
     mh_pilot_drop(&p);
     CHECK(!p.sync && p.fill == 0, "dropped pilot: sync %d, fill %d", p.sync, p.fill);
     for (k++; k < 40; k++) {
-      fails += mh_pilot_check(&p, (quadrant[k] + 3) & 3, 3, 4);
+      fails += failed_check(&p, (quadrant[k] + 3) & 3, 3, 4);
       if (p.sync && sync_at < 0)
         sync_at = k;
     }

@@ -5,6 +5,8 @@
 static const int quadrant_bits[4] = {0, 2, 3, 1};
 static const int bits_quadrant[4] = {0, 3, 1, 2};
 
+int mh_pilot_reported(const mh_pilot_t *p) { return p->sync && p->confirm == 8; }
+
 int mh_pilot_quadrant(int re, int im)
 {
   if (re >= 0)
@@ -57,7 +59,7 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
       p->confirm = residual ? 0 : p->confirm + 1;
     if (residual && (p->fails >= loss_need || (recovery_before && confirm_before < 8)))
       mh_pilot_restart(p);
-    return residual != 0;
+    return residual && confirm_before == 8;
   }
 
   /* acquisition under the four hypotheses */
@@ -126,7 +128,7 @@ void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im)
   }
 }
 
-int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int live, int lane_valid, int lane_pilot, const int *sym_re,
+int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int lane_valid, int lane_pilot, const int *sym_re,
                 const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
                 int *out_q, int *out_hard)
 {
@@ -148,8 +150,6 @@ int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int live, int
 
   for (int pol = 0; pol < MH_NUM_POL; pol++) {
     kc_before[pol] = pol_state[pol].kc;
-    if (pilot_lane >= 0 && !live)
-      mh_pilot_restart(&pol_state[pol]);
     if (pilot_lane >= 0 && !qualified && !pol_state[pol].sync) {
       mh_pilot_drop(&pol_state[pol]);
     } else if (pilot_lane >= 0 && ((lane_valid >> pilot_lane) & 1)) {

@@ -22,8 +22,9 @@ void mh_unit_slice_step(const int *lane_valid, const int *lane_pilot, const int 
   memset(kc, 0, 16 * sizeof(int));
   memset(sync, 0, 16 * sizeof(int));
   memset(slip, 0, MH_NUM_SC * sizeof(int));
+  (void)live;
   for (int sc = 0; sc < slice_num_sc; sc++) {
-    slip[sc] = mh_slice_sc(slice_pilots[sc], restart[sc] & 1, qualified[sc] & 1, live[sc] & 1, lane_valid[sc] & 0xF,
+    slip[sc] = mh_slice_sc(slice_pilots[sc], restart[sc] & 1, qualified[sc] & 1, lane_valid[sc] & 0xF,
                            lane_pilot[sc] & 0xF, sym_re + sc * 8, sym_im + sc * 8, phase + sc * 4, soft_scale[sc],
                            sync_count, loss_count, out_i + sc * 8, out_q + sc * 8, out_hard + sc * 8);
     for (int pol = 0; pol < MH_NUM_POL; pol++) {

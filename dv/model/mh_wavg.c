@@ -370,15 +370,13 @@ static void boundary_work(mh_wavg_t *a, mh_wavg_boundary_t *b, int t, const mh_w
   }
 }
 
-/* pilot flags of word n, lock, live and settled as they stand in clock t = n + 28 */
+/* pilot qualifier of word n, lock and settled as they stand in clock t = n + 28 */
 static void qualify(mh_wavg_t *a, int n, int t, const mh_wavg_io_t *io)
 {
   int locked = io->locked(io->context, t);
 
-  for (int sc = 0; sc < a->num_sc; sc++) {
+  for (int sc = 0; sc < a->num_sc; sc++)
     word_at(a, n)->qualified[sc] = locked && a->settled[sc];
-    word_at(a, n)->pilot_live[sc] = locked && a->live[sc];
-  }
 }
 
 static void run_clock(mh_wavg_t *a, int t, const mh_wavg_io_t *io)

@@ -236,15 +236,13 @@ static void start_ramp(mh_dwavg_t *a, mh_dwavg_boundary_t *b)
   a->ramp_left = 16;
 }
 
-/* pilot flags of word n, lock, live and settled as they stand in clock t = n + 28 */
+/* pilot qualifier of word n, lock and settled as they stand in clock t = n + 28 */
 static void qualify(mh_dwavg_t *a, int n, int t, const mh_wavg_io_t *io)
 {
   int locked = io->locked(io->context, t);
 
-  for (int sc = 0; sc < a->num_sc; sc++) {
+  for (int sc = 0; sc < a->num_sc; sc++)
     word_at(a, n)->qualified[sc] = locked && a->settled[sc];
-    word_at(a, n)->pilot_live[sc] = locked && a->live[sc];
-  }
 }
 
 static void run_clock(mh_dwavg_t *a, int t, const mh_wavg_io_t *io)

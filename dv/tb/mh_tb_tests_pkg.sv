@@ -2300,17 +2300,23 @@ package mh_tb_tests_pkg;
     endfunction
 
     // A skew change from 12 to 8 symbols restarts pilot acquisition on subcarrier 1 (and 2) in
-    // output word M + 3. The source of subcarrier 1 pauses for 3, 7 and 12 words while it
-    // acquires, with 3, 8 and 9 pilots collected. That of subcarrier 2 loses 20 words that hold
-    // its tenth pilot. Each polarization must sync at the eleventh checked pilot.
+    // output word M + 3. The source of subcarrier 1 pauses for 3, 7 and 12 words, and that of
+    // subcarrier 2 loses 20 words that hold its tenth pilot. Each polarization must sync at the
+    // eleventh pilot collected since acquisition last started again, at the restart, at a pilot
+    // dropped because the model's qualifier of its word is low, or at a skipped pilot that
+    // cleared a partly filled history.
     task body();
       int pause_first[3] = '{40, 125, 150};
       int pause_words[3] = '{3, 7, 12};
       int restart_word;
       int out_word;
       int checked[8];
+      int collected[8];
       int invalid[8];
+      int lane_pilot;
+      int lane;
       int sync_pilot[8][NUM_POL];
+      int sync_collected[8][NUM_POL];
       bit [7:0] acquiring;
       int none[8] = '{default: 0};
       mh_chan_set("linewidth_hz", 150e3);
@@ -2346,8 +2352,10 @@ package mh_tb_tests_pkg;
       acquiring = env.num_sc >= 3 ? 8'h06 : 8'h02;
       foreach (checked[sc]) begin
         checked[sc] = 0;
+        collected[sc] = 0;
         invalid[sc] = 0;
         sync_pilot[sc] = '{-1, -1};
+        sync_collected[sc] = '{-1, -1};
       end
       while (env.word < restart_word + 500) begin
         watch(1);
@@ -2357,34 +2365,48 @@ package mh_tb_tests_pkg;
           if (!acquiring[sc]) continue;
           if ((env.seen.valid[sc] & env.seen.pilot[sc]) != 0) checked[sc]++;
           invalid[sc] += NUM_LANES - $countones(env.seen.valid[sc][NUM_LANES-1:0]);
+
+          // pilots collected, with skipped and dropped ones
+          lane_pilot = mh_model_probe("lane_pilot", out_word, sc, 0, 0);
+          if (lane_pilot != 0) begin
+            lane = 0;
+            while (!lane_pilot[lane]) lane++;
+            if (mh_model_probe("qualified", out_word, sc, 0, 0) == 0) collected[sc] = 0;
+            else if (env.seen.valid[sc][lane]) collected[sc]++;
+            else if (collected[sc] < 8) collected[sc] = 0;
+          end
+
           for (int pol = 0; pol < NUM_POL; pol++) begin
             if (out_word == restart_word && env.invariants.seen_sync[out_word%RING][sc][pol])
               env.error($sformatf("sc %0d pol %0d still in sync after the restart of output word %0d", sc, pol, out_word));
-            if (sync_pilot[sc][pol] < 0 && env.invariants.seen_sync[out_word%RING][sc][pol])
+            if (sync_pilot[sc][pol] < 0 && env.invariants.seen_sync[out_word%RING][sc][pol]) begin
               sync_pilot[sc][pol] = checked[sc];
+              sync_collected[sc][pol] = collected[sc];
+            end
           end
         end
       end
       for (int sc = 1; sc <= 2; sc++) begin
         if (!acquiring[sc]) continue;
-        env.note($sformatf("sc %0d: %0d invalid output lanes during acquisition, sync at checked pilots %0d and %0d",
-                           sc, invalid[sc], sync_pilot[sc][0], sync_pilot[sc][1]));
+        env.note($sformatf("sc %0d: %0d invalid output lanes during acquisition, sync at checked pilots %0d and %0d after the restart, pilots %0d and %0d collected",
+                           sc, invalid[sc], sync_pilot[sc][0], sync_pilot[sc][1], sync_collected[sc][0],
+                           sync_collected[sc][1]));
         if (invalid[sc] < 4 * (sc == 1 ? 3 + 7 + 12 : 20) - 4)
           env.error($sformatf("sc %0d: only %0d invalid output lanes, the gaps did not reach the output", sc, invalid[sc]));
         for (int pol = 0; pol < NUM_POL; pol++)
-          if (sync_pilot[sc][pol] != SYNC_PILOTS)
-            env.error($sformatf("sc %0d pol %0d: sync at checked pilot %0d after the restart, expected %0d", sc, pol,
-                                sync_pilot[sc][pol], SYNC_PILOTS));
+          if (sync_collected[sc][pol] != SYNC_PILOTS)
+            env.error($sformatf("sc %0d pol %0d: sync at collected pilot %0d, checked pilot %0d after the restart, expected at collected pilot %0d",
+                                sc, pol, sync_collected[sc][pol], sync_pilot[sc][pol], SYNC_PILOTS));
       end
       watch_to(words);
       check_slips(none, "across the gaps during acquisition");
     endtask
   endclass
 
-  // Decisions of the polarizations in pilot sync, judged against the transmitted symbols. The
-  // sync state is the model's, because it is known for every output word, and the RTL's sync
-  // flags and every SYNC_X, SYNC_Y and SC_SLIPS read are compared with it. A word is judged when
-  // its polarization is in sync both before and after the word's pilot.
+  // Decisions of the polarizations that report pilot sync, judged against the transmitted
+  // symbols. The sync state is the model's, because it is known for every output word, and the
+  // RTL's sync flags and every SYNC_X, SYNC_Y and SC_SLIPS read are compared with it. A word is
+  // judged when its polarization reports sync both before and after the word's pilot.
   class mh_pilot_sync_test extends mh_test;
     localparam int RUN_LIMIT = 4 * PILOT_PERIOD_WORDS;
 
@@ -2410,6 +2432,11 @@ package mh_tb_tests_pkg;
       return out_word >= 0 && mh_model_probe("sync", out_word, sc, pol, 0) != 0;
     endfunction
 
+    // declared and confirmed, as SYNC_X and SYNC_Y show it
+    function bit reported(int out_word, int sc, int pol);
+      return out_word >= 0 && mh_model_probe("sync_reported", out_word, sc, pol, 0) != 0;
+    endfunction
+
     function bit slip(int out_word, int sc);
       return out_word >= 0 && mh_model_probe("slip", out_word, sc, 0, 0) != 0;
     endfunction
@@ -2428,7 +2455,7 @@ package mh_tb_tests_pkg;
       bit right;
       for (int sc = 0; sc < env.num_sc; sc++) begin
         for (int pol = 0; pol < NUM_POL; pol++) begin
-          if (skip[sc] || !in_sync(out_word - 1, sc, pol) || !in_sync(out_word, sc, pol)) begin
+          if (skip[sc] || !reported(out_word - 1, sc, pol) || !reported(out_word, sc, pol)) begin
             run[sc][pol] = 0;
             continue;
           end
@@ -2621,7 +2648,7 @@ package mh_tb_tests_pkg;
           env.error($sformatf("sc %0d pol %0d: a sync not declared on noise failed %0d checks %s, at most 1 with no slip in the channel",
                               victim, pol, return_fails[pol], what));
       for (int pol = 0; pol < NUM_POL; pol++)
-        if (!in_sync(noise_last - 1, victim, pol))
+        if (!reported(noise_last - 1, victim, pol))
           env.error($sformatf("sc %0d pol %0d: not in pilot sync %0d words after the return of episode %0d", victim,
                               pol, AFTER_WORDS, e));
       clear(victim);
@@ -2708,7 +2735,7 @@ package mh_tb_tests_pkg;
           env.error($sformatf("sc %0d: %0d slips counted %s, none in the channel", sc, window_slips[sc], what));
         check_decisions(sc, what);
       end
-      env.note($sformatf("offset %0.0f MHz: lock at word %0d, %0d of %0d polarizations in sync before lock, %0d slips counted before word %0d",
+      env.note($sformatf("offset %0.0f MHz: lock at word %0d, %0d of %0d polarizations declared sync before lock, %0d slips counted before word %0d",
                          offset / 1e6, env.first_lock_word, early, NUM_POL * env.num_sc, early_slips, first));
       env.note($sformatf("offset %0.0f MHz, words %0d to %0d: %0d slips, %0d of %0d decisions in sync wrong, longest run %0d symbols",
                          offset / 1e6, first, first + JUDGE_WORDS - 1, slips_sum, wrong_sum, judged_sum, longest_run));

@@ -101,7 +101,7 @@ test:
 # Each test in KNOWN_FAILING fails and stands in the known issues of the README. It runs and
 # reports like any other, but its failure does not fail the target. A listed test that passes
 # is reported, so the list can be shortened.
-KNOWN_FAILING := t_random t_all_fail t_valid_gaps t_fo_lock_gaps t_reacquire t_pilot_pause_acquire
+KNOWN_FAILING := t_random t_all_fail t_valid_gaps t_fo_lock_gaps t_reacquire
 
 # The top-level testbench build comes first and the longest tests start first, so that none of
 # them is left running alone at the end. The model self-test builds its own binary and can wait.

@@ -140,7 +140,6 @@ the reset drives and resets are not timed before placement.
 | Item | Reason |
 |---|---|
 | `t_random` fails | With the step measured on the subcarriers left in place, the residual-frequency term and the hold rule, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds`, run on the design before the gear fix of the frequency loop below, passed 8 of 20 seeds at NUM_SC = 8 and 9 of 20 at NUM_SC = 2. Seeds 17 (NUM_SC = 8) and 2 (NUM_SC = 2) failed there on a bit-exact mismatch, which the frequency loop now follows the specification on and which both pass since. The rest of the sweep was not run again. The old figure of 91 LSB split into 14 LSB that the compared subcarrier's own channel phase made at its skew change, and -38 and 12 LSB of the design's derotation through the mass skew change and the handover, each inside the limit, with the loop unlocked because the drawn LOCK_BAND lay below the bound that the specification now gives. |
-| `t_pilot_pause_acquire` fails | A skew change now makes the subcarrier RESTORING at the next decision, and pilots that find a polarization out of sync are dropped until the subcarrier is settled again, as the specification requires. The pauses and the lost pilot of the test therefore fall before acquisition starts, and sync comes at checked pilots 16 and 20 after the restart on subcarriers 1 and 2 (seed 1, NUM_SC = 8) against the 11 that the test expects from the earlier rule. The test is bit exact with the model. |
 | `t_restore` fails | Subcarrier 1 loses valid for 2,000 words, fails, and comes back after a channel phase step of 46.5 degrees, which its re-initialized offset resolves a quarter turn off the truth. By the specification's row for a gap that fails the subcarrier, its first pilot after the gap ends its sync with k_c kept, and the decisions of both polarizations stay a quarter turn off for more than 17 words (to output word 11,092, seed 1, NUM_SC = 8), where the sync carried across the gap used to correct the quarter turn at that pilot. The run is bit exact with the model, and the test passes on the design before the pilot mend. |
 | `t_pilot_pullin` fails at NUM_SC = 1 | Seed 1 counts 14 slips and 1,038 wrong decisions in sync with a run of 511 symbols from 1,500 words after lock at +67 MHz, and 2 slips with 245 wrong decisions (runs up to 51 symbols) at -58 MHz, bit exact with the model. At +67 MHz the loop locks at word 1,000 (LOCK_COUNT 1,000, LOCK_BAND 4,096), and from word 2,425 to 2,873 most qualified pilots fail their check while the phase sent to mh_slice moves by 384 to 2,688 LSB from one pilot to the next. A sync of the X polarization declared at word 2,585 on those pilots lasts to word 2,873 with its k_c turned at nearly every pilot. The cause was not traced further. It passes at NUM_SC = 8. |
 | `t_all_fail`, `t_fo_lock_gaps`, `t_reacquire` and `t_valid_gaps` fail the step check | The common phase step check now applies the hold rule of the specification to every hold and closes long chains of changes, after a review found that holds were skipped and that a chain could go unmeasured. The hold rule fails where the frequency loop pulls in again after a loss of every input, 183 LSB in `t_all_fail`, 259 LSB in `t_fo_lock_gaps` and 166 LSB in `t_reacquire`, and the closed chains of `t_valid_gaps` measure 68 to 70 LSB, against the limit of 64. While the loop pulls in, the channel phase less the NCO phase turns by tens of LSB per word, so a hold window one word off the window that re-initialized the offset moves the figure by that much. Whether the design or the check's windows cause these figures was not settled. These four tests passed with the measure of the previous release. |
