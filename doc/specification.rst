@@ -961,10 +961,11 @@ anchor's phase, as a re-initialized offset does.
 
 The common phase of every lane before word 0 is zero. The phase sent to
 mh_slice for subcarrier k is ``(Phi_L + c_k) mod 4096`` with c_k read in
-clock n + 28. The lane valid, tag, pilot strobe and restart flag of the word
-and the commit marker leave mh_wavg with the phase. The quality field of the
-output is zero. Neither mh_align nor mh_wavg clears a lane valid for a
-disabled subcarrier, because mh_slice applies the enable.
+clock n + 28. The lane valid, tag, pilot strobe and restart flag of the word,
+its pilot qualifier (see `mh_slice`_) and the commit marker leave mh_wavg
+with the phase. The quality field of the output is zero. Neither mh_align
+nor mh_wavg clears a lane valid for a disabled subcarrier, because mh_slice
+applies the enable.
 
 Intervals
 ~~~~~~~~~
@@ -1368,6 +1369,7 @@ Outputs and status
 Output             Value
 =================  ==========================================================================
 failed (mh_fo)     the subcarrier is FAILED, changing at the end of a decision clock
+qualified          the pilot qualifier for mh_slice, settled and locked in clock n + 28
 offset (mh_align)  c_k
 PHASE_VALID        some weight in use is not zero
 REFERENCE          the reference number
@@ -1417,6 +1419,29 @@ pilot, checked or skipped, steps the pilot sequence by one pilot, so the block
 keeps one sequence state per polarization and does not count words between
 pilots. The pilot of a word is taken with the state left by the previous
 word, so pilots in consecutive words are each taken in order.
+
+Pilot qualifier. mh_wavg sends a qualifier with every word of each
+subcarrier. It is set when the lock flag of mh_fo is set and the subcarrier
+is settled (see `Health`_), both as they stand in clock n + 28 for word n,
+and it reaches mh_slice with the word's phase. A pilot of an unqualified
+word that finds the polarization out of sync, after any restart of its own
+word, is dropped instead of being checked or skipped. A dropped pilot clears
+F and every N_h and is not collected, so acquisition makes no progress and
+no sync is declared until the first pilot of a qualified word. k_c is kept
+and no slip is counted. A polarization in sync checks and skips its pilots
+whatever the qualifier.
+
+The qualifier is low while the frequency loop is unlocked, when the pilots
+turn with the residual offset, while the subcarrier is FAILED, disabled or
+acquiring, and from the decision that takes a restore request until its
+re-initialized offset has been refined. Pilots of such words can decode at
+random, and a hypothesis would then be ready alone by chance. The noisy flag
+of mh_wavg is left out, because blocks of a healthy subcarrier at the low
+end of the channel cross VAR_THRESHOLD often enough to keep acquisition from
+ever collecting 8 + SYNC_COUNT pilots in a row. Tracking ignores the
+qualifier, so a slip, or a quarter turn that a restore brings, is corrected
+at its own pilot, and a sync carried through noise or a gap steps s at every
+pilot and corrects k_c at the first pilot after it.
 
 Quadrants. A pilot is reduced to the quadrant g of the signs of its derotated
 symbol w, before any correction. The bit pair of a quadrant is its pair of
@@ -1471,22 +1496,38 @@ in four and would otherwise often win a tie with the true one. A failed
 prediction restarts only that hypothesis's count. Its history keeps shifting,
 so it is reloaded from the 8 most recent pilots. The earliest sync is
 therefore at checked pilot ``8 + max(SYNC_COUNT, 1)`` after a restart, a loss
-of sync or a skipped pilot that cleared F. Acquisition changes k_c only at the
-sync pilot and counts no slip. F restarts from zero when sync ends, so the
+of sync, a dropped pilot or a skipped pilot that cleared F. Acquisition
+changes k_c only at the sync pilot and counts no slip. F restarts from zero when sync ends, so the
 values of F and every H_h in sync do not matter.
 
-Tracking. In sync, a polarization holds the sequence state s and the
-correction k_c. At a skipped pilot, s takes one step and nothing else
-changes. At each checked pilot, with the residual ``r = (g - k_c - q(s)) mod 4``
-taken before the pilot:
+Tracking. In sync, a polarization holds the sequence state s, the
+correction k_c, the failure count E (0 to 15), the failure flag D, the
+recovery flag R and the confirmation count C (0 to 8). At a skipped pilot,
+s takes one step, D and R are cleared and nothing else changes. At each
+checked pilot, with the residual ``r = (g - k_c - q(s)) mod 4``, E, D, R and
+C taken before the pilot:
 
 1. s takes one step, whatever was received.
 2. If r is not zero, the check fails. k_c becomes ``(g - q(s)) mod 4``, with
-   q taken before step 1, so the residual is absorbed, and the failure count
-   E (0 to 15) increments, saturating. Otherwise E is cleared.
-3. When E reaches ``max(LOSS_COUNT, 1)`` the polarization leaves sync at this
-   pilot: F, every N_h and E are cleared, k_c keeps the value from step 2,
+   q taken before step 1, so the residual is absorbed, and E increments,
+   saturating. Otherwise E is cleared.
+3. D is set when the check fails and cleared when it passes. R is set when
+   the check passes and D was set, and cleared otherwise. R is therefore set
+   exactly when the previous pilot was checked and failed and this one
+   passed.
+4. C holds at 8. Below 8 it increments when the check passes and clears when
+   it fails. The sync is confirmed while C is 8.
+5. The polarization leaves sync at this pilot when the check fails and
+   either E reaches ``max(LOSS_COUNT, 1)``, or R was set and C was below 8.
+   F, every N_h, E, D, R and C are cleared, k_c keeps the value from step 2,
    and acquisition starts with the next pilot.
+
+A sync declared at an acquisition pilot starts with E, D, R and C cleared.
+The polarization reports sync, and its failed checks count as slips, only
+while the sync is confirmed. A young sync corrects k_c at every failed check
+like a confirmed one, but it is not reported and counts no slip, so a
+sequence that was never real, which is ended long before it can be
+confirmed, is never seen in SYNC_X, SYNC_Y or SC_SLIPS.
 
 Step 2 gives the new k_c that is in force from the pilot's own lane. Because
 every residual is absorbed into k_c, r also equals the quadrant step from the
@@ -1495,6 +1536,18 @@ quarter-turn rotation of the symbols cannot change. This is the
 quadrant-invariant check of loss of sync. A single slip fails it once, so it
 is corrected without loss of sync when LOSS_COUNT is at least 2, and two slips
 at consecutive pilots are both undone.
+
+A sequence that was never real fails about three checks in four at random,
+with passes in between, so failures in a row alone would end it only after
+about ``4 ((4/3)^LOSS_COUNT - 1)`` pilots. Until it is confirmed, the
+recovery flag ends it at the first failure that follows a single pass after
+a failure. A false sequence passes 8 checks in a row with a probability of
+4^-8, so it is ended long before it can be confirmed. A real sync passes
+every check but those of slips, and once confirmed it leaves sync only after
+LOSS_COUNT failures in a row. Before that, R ends it only when two slips come
+exactly two checked pilots apart within its first checks. The second slip is
+still corrected at its own pilot by step 2, and sync is acquired again with
+k_c kept.
 
 The cases of a gap in valid resolve as follows.
 
@@ -1515,25 +1568,31 @@ Slip at the first pilot after a gap             An ordinary slip, corrected at t
                                                 counted once
 Subcarrier disabled and enabled again           Its pilots are skipped while it is disabled, so s
                                                 steps on and the first pilot after re-enabling is
-                                                checked against its own bits
+                                                checked against its own bits. A polarization that
+                                                is not in sync drops them until the subcarrier is
+                                                settled again
 ==============================================  ==================================================
 
 Slip count. The subcarrier's slip pulse is high for one clock for each
-checked pilot at which at least one polarization is in sync and its check
-fails. A slip that hits both polarizations therefore counts once. SC_SLIPS
+checked pilot at which at least one polarization is in a confirmed sync (C
+at 8 before the pilot) and its check fails. A slip that hits both polarizations therefore counts once. SC_SLIPS
 counts the pulses and saturates at 65535.
 
 Restart. The restart flag that mh_align raises on the word of a skew change
 reaches mh_slice with that word's phase. It takes both polarizations of the
-subcarrier out of sync and clears F, every N_h and E before the pilot of that
-word is taken, so that pilot is the first one collected. k_c is kept, and a
-restart counts no slip.
+subcarrier out of sync and clears F, every N_h, E, D, R and C before the
+pilot of that word is taken, so that pilot is the first one collected if its
+word is qualified. k_c is kept, and
+a restart counts no slip. A restart that sets a restore request makes the
+subcarrier RESTORING at the next decision, and its pilots are dropped from
+then until the offset is refined, so only the quiet restart of a mass skew
+change acquires again at once.
 
 Configuration. SYNC_COUNT and LOSS_COUNT apply to the pilots taken in output
 word M onward when a commit has its marker on word M, as for the soft scale.
 
-Status and timing. SYNC_X and SYNC_Y show the sync state of the two
-polarizations. A pilot is checked or skipped in the fourth clock after its
+Status and timing. SYNC_X and SYNC_Y are set while the two polarizations
+are in a confirmed sync. A pilot is checked or skipped in the fourth clock after its
 word enters mh_slice. With T the clock in which that word is at the
 output ports and B the balance delay (``LAT_BALANCE``, 5 in `Schedule`_), the
 pilot is taken in clock T - B - 3, and the state after it, the sync flags and
@@ -1541,8 +1600,8 @@ the slip pulse are new in clock T - B - 2. Through the status register of
 mh_csr, a read that completes in clock t returns SYNC_X, SYNC_Y and SC_SLIPS
 as they stand after the pilots of output words up to t - 34 (output word o is
 at the output ports in clock o + 40). The datapath reset takes every
-polarization out of sync and clears k_c, s, every H_h, F, every N_h, E and
-the slip pulse.
+polarization out of sync and clears k_c, s, every H_h, F, every N_h, E, D,
+R, C and the slip pulse.
 
 Pilot sequence
 --------------
@@ -1577,6 +1636,8 @@ Weight update and ramp            new vector complete at the end of B + 32, weig
                                   the end of B + 33 to B + 48, read for word n in clock n + 23
 Quadrant correction               a pilot's check uses the state after the previous word, and the
                                   new k_c is in force from the pilot's own lane
+Pilot qualifier                   formed for word n in clock n + 28 with its phase, taken with the
+                                  word's pilot in mh_slice
 Commit                            the marker enters with the input word of the boundary clock, and
                                   every unit switches on the word that carries it
 ================================  ==================================================================
@@ -1841,17 +1902,67 @@ Pilot check and soft output
 
 A pilot at the corner amplitude of 192 is decoded wrongly with a probability
 of about Q(192 / 33) = 3e-9 per component at 12.78 dB, so the true hypothesis
-is ready at every pilot once the history is full. A hypothesis a quarter
-turn off matches about one pilot in four and delays sync only through a tie,
-with a probability of about ``2 (1/4)^SYNC_COUNT`` per pilot. Every value of
-SYNC_COUNT from 1 to 15 is legal, and sync comes 8 + SYNC_COUNT checked
-pilots after a restart (16 words each).
+is ready at every qualified pilot once the history is full. A hypothesis a
+quarter turn off matches about one pilot in four and delays sync only
+through a tie, with a probability of about ``2 (1/4)^SYNC_COUNT`` per pilot.
+Sync is declared 8 + SYNC_COUNT checked pilots after a restart or after the
+first qualified pilot (16 words each), and reported 8 checked pilots later. Every subcarrier acquires its own k_c, so
+subcarriers that start in different quadrants from the reference each sync
+on their own quadrant.
+
+On qualified pilots a wrong hypothesis can be ready alone only after the
+true one has failed, which at 12.78 dB takes a slip during acquisition. A
+slip leaves bits of the old quarter turn in every H_h, and until they have
+shifted out, 8 pilots later, every hypothesis matches about one pilot in
+four. The accuracy runs of the fixed-point model see up to 48 slips of the
+phase estimate over 16 streams of 2^22 symbols at 12.78 dB, about 4.6e-5 per
+pilot of one polarization, so a slip falls into the 8 + SYNC_COUNT pilots of
+an acquisition with a probability of ``4.6e-5 (8 + SYNC_COUNT)``. Running
+the acquisition rules over the pilot sequence with one quarter-turn slip at
+a uniformly drawn pilot of that window gives the chance that the sync is
+false.
+
+==========  =====================  ==========================
+SYNC_COUNT  False sync after a     False sync per acquisition
+            slip in the window     at 12.78 dB
+==========  =====================  ==========================
+1           0.73                   3.0e-4
+2           0.42                   1.9e-4
+3 (reset)   0.20                   1.0e-4
+4           0.085                  4.7e-5
+6           0.013                  8.4e-6
+8           8e-4                   6e-7
+10 to 15    below 2e-4             below 2e-7
+==========  =====================  ==========================
+
+Acquisitions follow a datapath reset, a restart, a restore and every loss
+of sync, so in steady traffic they are rare. A subcarrier that dies stays
+TRACKING, and its pilots qualified, until FAIL_COUNT bad intervals have made
+it FAILED. A polarization that is acquiring then collects about FAIL_COUNT
+pilots of noise before they are dropped. Fewer than 8 + SYNC_COUNT of them
+cannot fill a history and reach a sync, but a history that was already full
+can let a wrong hypothesis be ready alone, with the chances of the table
+above, and that false sync ends as below. Acquisition rarely meets the death
+of its own subcarrier, because it lasts 8 + SYNC_COUNT pilots.
+
+A sequence that was never real fails three checks in four at random, and
+each failure turns k_c. With the recovery flag it leaves
+sync after a mean of 2.8, 4.9, 7.2 and 8.3 checked pilots at LOSS_COUNT 2,
+4, 8 and 15, and in 99% of cases within 7, 13, 21 and 27, counting 2.1 to
+6.2 failed checks on average. It is not reported and counts no slip, because
+it passes 8 checks in a row with a probability of only 4^-8. Its k_c is then
+random, so decisions can stay a quarter or half turn off until the next
+sync, 8 + SYNC_COUNT pilots later.
+Every value of SYNC_COUNT from 1 to 15 is legal.
 
 A single slip fails one check, so it is corrected in sync only when
-LOSS_COUNT is at least 2. A polarization whose sequence is really lost
-fails three checks in four at random and leaves sync after about
-``4 ((4/3)^LOSS_COUNT - 1)`` pilots (9 at LOSS_COUNT 4, 36 at 8), correcting
-every failed pilot in the meantime. LOSS_COUNT is legal from 2 to 15.
+LOSS_COUNT is at least 2. A confirmed sync leaves only after LOSS_COUNT
+failures in a row. A confirmed sync that meets noise, as when its
+subcarrier dies, counts its failed checks as slips until then. Its s steps
+on at every pilot, so if the sync outlasts the noise, the first checked
+pilot after the signal returns corrects k_c, and if it does not, no new
+sync is declared before the subcarrier is settled again. LOSS_COUNT is
+legal from 2 to 15.
 
 The soft output is ``v SOFT_SCALE / 128``. At 12.78 dB the outer level plus
 three standard deviations of noise reaches 192 + 3 x 33 = 291, which stays
@@ -1992,7 +2103,8 @@ FAIL_COUNT        1 to 15                   a bad interval is a real one    0 ac
 RESTORE_COUNT     3 to 15                   false restore of a noise-only   0 acts as 1. Below 3 a dead subcarrier is
                                             subcarrier                      restored now and then
 SYNC_COUNT        1 to 15                   ties of quarter-turn            0 acts as 1
-                                            hypotheses
+                                            hypotheses, false sync after a
+                                            slip during acquisition
 LOSS_COUNT        2 to 15                   a single slip keeps sync        0 acts as 1. At 1 every slip leaves sync,
                                                                             and the subcarrier is corrected only after
                                                                             8 + SYNC_COUNT pilots, later than 64
@@ -2143,11 +2255,13 @@ and 1.0 MHz at NUM_SC 2 (median 0.72 MHz, 90% below 1.6 MHz, 99% below
 1.4 MHz, 90% below 3.3 MHz).
 
 Slips. A slip is corrected at the next checked pilot of its own subcarrier,
-at most 64 symbols later, at every size. The rate of slips, and with it the
-count of uncorrected slips and the BER, rests on the common phase averaged
-over eight subcarriers. Its block noise falls as 1/sqrt(N), from about
-27 LSB for one subcarrier at 12.78 dB to 9.5 LSB over eight, so these figures
-are held at NUM_SC 8 and not claimed at 1 and 2.
+at most 64 symbols later, at every size. Sync is acquired only on qualified
+pilots, so at NUM_SC 1 and 2 it waits for the later lock of those sizes. The
+rate of slips, and with it the count of uncorrected slips and the BER, rests
+on the common phase averaged over eight subcarriers. Its block noise falls
+as 1/sqrt(N), from about 27 LSB for one subcarrier at 12.78 dB to 9.5 LSB
+over eight, so these figures are held at NUM_SC 8 and not claimed at 1 and
+2.
 
 Mass skew change. At NUM_SC 2 the rule applies as at NUM_SC 8. At NUM_SC 1 no
 other subcarrier can carry the common phase, so every skew change of the

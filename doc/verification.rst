@@ -54,7 +54,14 @@ filled histories in acquisition, from a source that paused and from one
 that lost the symbols, must fail no check and end in sync with the true
 correction. Sync must come at the eleventh checked pilot, or eleven checked
 pilots after skipped ones that cleared a partly filled history, and a slip at
-the first pilot after a gap in sync must fail exactly one check. It checks the
+the first pilot after a gap in sync must fail exactly one check. Two slips two
+checked pilots apart must end a sync that is not yet confirmed, and neither
+slips three apart, nor two apart after the confirmation, nor two failures with
+a skipped pilot and a pass between them may end it. A false
+sequence must stay in sync for the mean number of checked pilots that the
+specification gives at LOSS_COUNT 2, 4, 8 and 15 (within 0.2) with at most 1%
+beyond its 99% figure, a dropped pilot must clear a partly filled history, and
+a subcarrier that dies into noise must declare no sync on it. It checks the
 mh_align and mh_wavg entry point against the chain, and spot values of the
 phasor table, the CORDIC, the phase-search window, the pilot sequence, the
 pilot tracker under each quadrant hypothesis and on loss of sync, the
@@ -106,15 +113,17 @@ polarization stream and summed over the 16 streams.
 finds. Seeds 22 and 23 ran at the Es/N0 of seed 21, for example
 ``make accuracy ACCURACY_ARGS="1048576 14.58 22"`` for both parts of seed 22
 and ``make accuracy ACCURACY_ARGS="1048576 12.78 22 0 2"`` for its adaptation
-part at the Es/N0 of that part. Every run below was made on the final model.
+part at the Es/N0 of that part. The runs in the tables below were made on the
+model with the pilot qualifier of mh_slice. The runs of the adaptation at
+14.58 dB in the paragraph after them were made before it and not repeated.
 
 =============================================  ======================  =============================================
 Fixed taps                                     Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
 Es/N0 for double-precision BER 1e-2            set by the search       14.58 dB (seed 21)
-BER, fixed point against double precision      within 10 %             1.0088e-2 / 1.0061e-2, 1.0046e-2 /
-                                                                       1.0019e-2, 1.0042e-2 / 1.0022e-2
-                                                                       (+0.27 %, +0.27 %, +0.19 %)
+BER, fixed point against double precision      within 10 %             1.0087e-2 / 1.0060e-2, 1.0046e-2 /
+                                                                       1.0018e-2, 1.0042e-2 / 1.0022e-2
+                                                                       (+0.27 %, +0.28 %, +0.19 %)
 Slips of the phase estimate                    none given              16, 32, 0
 Output slips corrected                                                 16, 32, 0
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
@@ -125,9 +134,9 @@ Longest correction                             64 symbols              46, 57, 0
 Adaptation from identity taps                  Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
 Es/N0 for double-precision BER 1e-2            set by the search       12.78 dB (seed 21)
-BER, fixed point against double precision      within 10 %             9.6684e-3 / 9.6910e-3, 9.6538e-3 /
-                                                                       9.6809e-3, 9.6363e-3 / 9.6691e-3
-                                                                       (-0.23 %, -0.28 %, -0.34 %)
+BER, fixed point against double precision      within 10 %             9.6660e-3 / 9.6896e-3, 9.6523e-3 /
+                                                                       9.6796e-3, 9.6362e-3 / 9.6684e-3
+                                                                       (-0.24 %, -0.28 %, -0.33 %)
 Slips of the phase estimate                    none given              48, 32, 16
 Output slips corrected                                                 41, 32, 20
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
@@ -290,10 +299,29 @@ t_mass_skew_fail       the first change of t_mass_skew with FAIL_COUNT 1 and oth
                        taking skews between 11 and 61 (minimum 2), the same checks, so the
                        reference's low interval must not take it out of the mass skew change
 t_pilot_pause_acquire  a skew change restarts pilot acquisition on subcarrier 1 (minimum 2),
-                       whose source pauses for 3, 7 and 12 words with 3, 8 and 9 pilots
-                       collected, and from NUM_SC = 3 on subcarrier 2, whose source loses the
-                       20 words that hold its tenth pilot; each polarization syncs at the
-                       eleventh checked pilot after the restart, no slip counted
+                       whose source pauses for 3, 7 and 12 words, and from NUM_SC = 3 on
+                       subcarrier 2, whose source loses the 20 words that hold its tenth
+                       pilot. Each polarization syncs at the eleventh pilot collected since
+                       acquisition last started again, which is the restart, a pilot dropped
+                       because the model's qualifier of its word is low, or a skipped pilot
+                       that cleared a partly filled history. No slip is counted
+t_pilot_noise_return   at 30 dB with a 150 kHz transmit laser and a clean local oscillator, a
+                       subcarrier other than the reference carries noise with its valid and
+                       pilot strobes kept for 800 to 1,600 words, once at the reset PILOT_CFG
+                       and three times after PILOT_CFG 0xF1 is committed (minimum 2, the
+                       subcarrier and lengths drawn from the seed). For 1,500 words from each
+                       return it reports sync again, each polarization in sync gets at most 64
+                       wrong decisions and no run longer than 64 symbols, no slip is counted
+                       for a sync that may rest on pilots of the noise, and any other sync
+                       fails at most one check from 8 words after the return. The other
+                       subcarriers are held to the same limits and count no slip
+t_pilot_pullin         the channel of t_pilot_noise_return with one offset of each sign between
+                       50 and 100 MHz drawn from the seed, each pulled in from a datapath reset
+                       of 3 clocks whose commit takes PILOT_CFG 0xF1 (and FO_LOCK_CFG
+                       0x03E81000 at NUM_SC = 1). From 1,500 words after lock for 6,500 words
+                       every polarization reports sync for at least half the window, gets at
+                       most 64 wrong decisions and no run longer than 64 symbols while it
+                       does, and no slip is counted
 t_restore_pi4          the reference and another subcarrier restored with a channel phase step
                        that puts their deviation at pi/4 less 0, 8, 32 and 64 LSB (minimum 2),
                        the common phase as a 64-word mean against the channel moves at most
@@ -338,6 +366,28 @@ decisions), 6 at NUM_SC = 2 and 15 at NUM_SC = 1. A window of 341 words can
 therefore hold a wrong decision that no load caused. The log gives the
 count from the load word on beside the count of the whole window, so that
 the words before the load can be told apart.
+
+Decisions in pilot sync
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The two pilot tests judge a polarization's decisions while the model's
+pilot state has it reporting sync (declared and confirmed, as SYNC_X and
+SYNC_Y show it) both before and after the word's pilot. The model's state
+is known for every output word, while a status read returns SYNC_X and
+SYNC_Y of one subcarrier at a time, and the RTL's sync flags and every
+SYNC_X, SYNC_Y and SC_SLIPS read are compared with the model in every test.
+The slips are the model's slip pulses for the same reason. A check failed
+where the k_c of a declared sync changed, confirmed or not. At 30 dB with one 150 kHz
+laser the phase estimate turns by a few hundredths of a radian per window
+against the pi/4 of a slip, so the channel makes no slip. A sync declared
+from the start of the noise until 8 + SYNC_COUNT pilots after its end may
+rest on pilots of the noise, and no slip may be counted for it. A sync from
+before the noise steps on through it, so its first check after the return
+may fail once to set the k_c that the noise left, which the specification
+prescribes. That is why the check starts 8 words (the phase search window)
+after the return and allows one failed check per polarization. One slip
+costs at most the 64 symbols up to the next pilot, which sets both limits
+on the wrong decisions.
 
 Checks in every test
 --------------------
@@ -726,6 +776,41 @@ so it took 7 and doubled the step. The RTL was corrected to shift by the
 ACQ_KP that the update loads, and both seeds are now bit exact.
 
 The smaller sizes are covered in `Small sizes`_.
+
+Pilot sync results
+------------------
+
+The table gives seed 1 of the two pilot tests, each run as its own result
+target (``make build/tb/t_pilot_pullin.result``, with ``NUM_SC`` and
+``BUILD`` set for the smaller sizes). Every run was bit exact with the model.
+
+=====================  ======  ==============================================================
+Test                   NUM_SC  Result
+=====================  ======  ==============================================================
+t_pilot_noise_return   8       passes. Subcarrier 4 carries noise for 832, 1,158, 1,576 and
+                               1,161 words. No sync is declared on the noise, no slip is
+                               counted from 8 words after a return, and no decision in sync
+                               is wrong in the 1,500 words after each return
+t_pilot_noise_return   2       passes, the same figures on subcarrier 1
+t_pilot_pullin         8       passes. Lock at words 642 (+67 MHz) and 668 (-58 MHz), no
+                               polarization in sync before lock, and no slip and none of
+                               416,000 decisions in sync wrong in either window
+t_pilot_pullin         2       passes. Lock at words 600 and 1,594, no slip and no wrong
+                               decision in sync in either window. 37 slips are counted
+                               between lock and the window at -58 MHz
+t_pilot_pullin         1       fails. At +67 MHz (lock at word 1,000) 14 slips and 1,038 of
+                               51,076 decisions in sync wrong with a run of 511 symbols, at
+                               -58 MHz (lock at word 3,494) 2 slips and 245 of 51,120 wrong
+                               with runs of up to 51 symbols
+=====================  ======  ==============================================================
+
+Both tests were also run on the design and model before the pilot
+qualifier, to see that they can fail. At NUM_SC = 8 t_pilot_noise_return
+counted 8, 90, 0 and 122 slips for syncs that may rest on the noise, and up
+to 4,724 of 6,004 decisions in sync were wrong after a return, with runs of
+up to 768 symbols. t_pilot_pullin counted 447 and 819 slips in its windows
+with runs of up to 1,216 symbols at NUM_SC = 8, and 193 and 128 slips with
+runs of up to 1,024 symbols at NUM_SC = 1.
 
 Continuity, gap and frequency results
 -------------------------------------
