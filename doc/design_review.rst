@@ -650,3 +650,87 @@ cases below. These rows are faults of the testbench, not of the design.
      - Low
      - None yet. Listed in the known issues of the README.
      - No test.
+
+Review of the signal anchor and the pilot qualifier
+---------------------------------------------------
+
+A load of every subcarrier held the common phase for about 50 words, and
+pilot sync could be declared on pilots that carried no signal. The anchor
+chain of mh_wavg gained rules that keep the common phase on a subcarrier
+that carries signal, and pilot acquisition in mh_slice was limited to
+pilots of locked, settled subcarriers. Both sets of rules were read against
+the requirements by a reviewer who wrote none of them and who worked the
+cases by hand and with a small numerical model of the phase search. The
+rows below were found on the first draft of the rules and fixed before the
+RTL was final, except where the fix says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 48
+     - A healthy block above VAR_THRESHOLD (about 2.3e-4 of the blocks at
+       12.78 dB) made its subcarrier noisy, and the first draft of the
+       qualifier then dropped pilot sync for about 12 pilots. About 4 % of
+       the slips, and 86 % on the weak edge of a 3 dB tilt, would have been
+       corrected later than 64 symbols.
+     - High
+     - The qualifier is the lock flag and the settled flag and gates
+       acquisition only. A polarization in sync checks every pilot.
+     - ``t_pilot_noise_return``, ``t_slip_one``, ``t_restore``,
+       ``make formal`` (slice_pilot.drop and .residual).
+   * - 49
+     - A load of taps turned by 60 degrees left the subcarrier's decisions a
+       quarter turn off for 180 to 200 words after its offset was
+       re-initialized, because its pilots were dropped until the next sync.
+     - High
+     - As row 48. The pilots of a polarization in sync are checked whatever
+       the qualifier, so the quarter turn is taken into k_c at the first
+       pilot.
+     - ``t_restore`` (a quarter turn after a failed subcarrier returns),
+       ``make formal`` (slice_pilot.hold).
+   * - 50
+     - A slip and its reverse two checked pilots apart ended a real sync
+       through the recovery flag, and a third slip during the re-acquisition
+       stayed up to 704 symbols.
+     - Low
+     - The recovery exit acts only until a sync has passed 8 checks in a
+       row, and a skipped pilot clears the failure flag it rests on. An
+       established sync leaves only after LOSS_COUNT failures in a row.
+     - ``make formal`` (slice_pilot.exit and .keep), ``unit_slice``.
+   * - 51
+     - In a load of every subcarrier whose reference cleared its request one
+       boundary after another subcarrier, the reference passed to the fresh
+       subcarrier and back, so the common phase stepped twice by the error of
+       a re-initialized offset (22 to 35 LSB rms).
+     - Medium
+     - The reference anchors by signal alone ahead of rule 4, and a live
+       reference is kept through its own restore. A subcarrier that settles
+       one boundary before the reference still takes the reference with an
+       offset refined against the reference alone, which the table of cases
+       under Restore requests states. Not closed.
+     - ``t_load_all`` (equal skews only), ``unit_align_wavg``, ``make
+       formal`` (wavg.anchor). The staggered case has no test.
+   * - 52
+     - A load of every subcarrier whose taps turn the reference by 30 degrees
+       moves the common phase by 341 LSB, and every other subcarrier is that
+       far off until its offset is re-initialized (25 to 40 words).
+     - Medium
+     - None. Carrying the angle of a load from mh_eq_adapt into the offset
+       would close it and is a new feature. The specification states the
+       step, and it is listed in the known issues of the README.
+     - No test.
+   * - 53
+     - A noisy subcarrier with weight that kept its skew in a mass skew
+       change stopped the signal anchor, so the lanes that the reference left
+       invalid took Psi, six words old.
+     - Low
+     - A subcarrier could contribute only where it also carries signal in
+       the lane.
+     - ``make formal`` (wavg.anchor), the bound assertion of the averaging
+       checker on contributions.
