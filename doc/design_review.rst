@@ -692,8 +692,9 @@ RTL was final, except where the fix says otherwise.
      - As row 48. The pilots of a polarization in sync are checked whatever
        the qualifier, so the quarter turn is taken into k_c at the first
        pilot.
-     - ``t_restore`` (a quarter turn after a failed subcarrier returns),
-       ``make formal`` (slice_pilot.hold).
+     - ``t_restore`` (a quarter turn after a failed subcarrier returns,
+       taken at its first pilot) and ``make formal`` (slice_pilot.hold).
+       The turned load itself has no test.
    * - 50
      - A slip and its reverse two checked pilots apart ended a real sync
        through the recovery flag, and a third slip during the re-acquisition
@@ -702,7 +703,8 @@ RTL was final, except where the fix says otherwise.
      - The recovery exit acts only until a sync has passed 8 checks in a
        row, and a skipped pilot clears the failure flag it rests on. An
        established sync leaves only after LOSS_COUNT failures in a row.
-     - ``make formal`` (slice_pilot.exit and .keep), ``unit_slice``.
+     - ``make formal`` (slice_pilot.exit and .keep). The case of two real
+       slips two pilots apart has no simulation test.
    * - 51
      - In a load of every subcarrier whose reference cleared its request one
        boundary after another subcarrier, the reference passed to the fresh
@@ -732,5 +734,5 @@ RTL was final, except where the fix says otherwise.
      - Low
      - A subcarrier could contribute only where it also carries signal in
        the lane.
-     - ``make formal`` (wavg.anchor), the bound assertion of the averaging
-       checker on contributions.
+     - ``make formal`` (wavg.anchor) and the averaging checker's assertion
+       that a contribution carries signal, in every test.
