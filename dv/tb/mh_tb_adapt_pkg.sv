@@ -468,136 +468,93 @@ package mh_tb_adapt_pkg;
 
   // every register and field through the header
   class t_regs extends mh_adapt_test;
-    // A restore keeps its subcarrier out for at least 50 words (a wait of 31 clocks, then a boundary
-    // to re-initialize), while the common phase of a lone subcarrier keeps its value by chance for up
-    // to about 36 words. A hold of 48 words or more is therefore a restore's, and so is the hold from
-    // word 0 after rst_n.
-    localparam int HOLD_WORDS = 48;
-    localparam int WINDOW_FIRST = 28;
-    localparam int WINDOW_LAST = 13;
-    localparam int AFTER_WORDS = 64;
-
-    int phase_seen[RING];
-    bit phase_seen_valid[RING];
-    int last_phase[NUM_LANES];
+    int load_word;
+    int earlier;
+    int later;
+    bit earlier_valid;
+    bit later_valid;
+    bit load_measured;
+    int load_step;
+    int words_watched;
+    int first_watched;
+    int last_watched;
+    int word_gaps;
     int held_words;
-    int hold_first;
-    int release_first;
-    int release_word;
-    int holds_checked;
-    int last_checked;
-    int largest_move;
-    int anchor_from;
-    int anchor_commit;
-    int anchor_words;
-    int anchor_latest;
+    int signal_holds;
     int psi_lanes;
-    int window_psi;
 
     function new(mh_env env);
       super.new(env, "t_regs");
-      release_word = -1;
-      last_checked = -1;
-      anchor_from = -1;
+      load_word = -1;
+      first_watched = -1;
+      last_watched = -1;
     endfunction
 
-    function void note_anchor();
-      env.note($sformatf("anchor watched from aligned word %0d for %0d words, %0d lanes on psi while the reference could anchor",
-                         anchor_from, anchor_words, window_psi));
-    endfunction
-
-    // From the release of a hold until the next commit, a reference that is live and whose lane
-    // could anchor but for its exclusion must anchor that lane. The commit ends the watch because a
-    // load or skew change it makes excludes the reference from clock M + 3.
-    function void check_anchor(int aligned);
-      if (anchor_from < 0 || aligned < anchor_from) return;
-      if (env.last_commit_word != anchor_commit) begin
-        note_anchor();
-        anchor_from = -1;
+    // same windows and measure as t_load_all
+    function void measure_load();
+      load_measured = 1;
+      if (!earlier_valid || !later_valid) begin
+        env.error($sformatf("load on word %0d: common phase not measured against the channel", load_word));
         return;
       end
-      anchor_words++;
-      for (int l = 0; l < NUM_LANES; l++)
-        if (mh_model_probe("anchor_sc", aligned, 0, 0, l) < 0 && mh_model_probe("ref_ready", aligned, 0, 0, l) != 0) begin
-          psi_lanes++;
-          window_psi++;
-          if (window_psi <= 4)
-            env.error($sformatf("aligned word %0d lane %0d: anchored on psi after the release on word %0d while reference %0d could anchor",
-                                aligned, l, anchor_from, mh_model_probe("reference", aligned, 0, 0, 0)));
-        end
+      load_step = quarter_distance(later - earlier);
+      env.note($sformatf("load of every subcarrier on word %0d: common phase step %0d LSB (%0d to %0d)", load_word,
+                         load_step, earlier, later));
+      if (load_step > PHASE_STEP_LIMIT || load_step < -PHASE_STEP_LIMIT)
+        env.error($sformatf("load on word %0d: common phase moved %0d LSB against the channel", load_word, load_step), 1);
     endfunction
 
-    function bit mean_over(int first, int last, output int mean);
-      int sum = 0;
-      int anchor;
-      if (first < 0 || last - first >= RING) return 0;
-      for (int n = first; n <= last; n++) if (!phase_seen_valid[n%RING]) return 0;
-      anchor = phase_seen[last%RING];
-      for (int n = first; n <= last; n++) sum += quarter_distance(phase_seen[n%RING] - anchor);
-      mean = anchor + sum / (last - first + 1);
-      return 1;
-    endfunction
+    // The model's probes of a word are read once the model has stepped past it, as the step
+    // check reads them, because a probe not yet computed reads zero and would look like an anchor.
+    function void watch_word();
+      int aligned = env.word - PROBE_PHASE_CLOCK;
+      int model_word = env.word - (env.model.lag + 1 > PROBE_PILOT_CLOCK ? env.model.lag + 1 : PROBE_PILOT_CLOCK);
+      bit [7:0] every = 8'((1 << env.num_sc) - 1);
 
-    // While every enabled subcarrier restores the common phase holds. The offset then takes up what
-    // the channel did up to the window of the re-initialization (words R - 28 to R - 13 for the first
-    // word R that moves again), so the common phase against the channel after R must match the held
-    // value against the channel over that window.
-    function void check_hold(int aligned);
-      int value;
-      int window;
-      int after;
-      int move;
-      bit same = 1;
-      phase_seen_valid[aligned%RING] = env.invariants.word_deviation(aligned, value);
-      phase_seen[aligned%RING] = value;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        same &= int'(env.vif.common_phase[l]) == last_phase[l];
-        last_phase[l] = int'(env.vif.common_phase[l]);
+      // load of every subcarrier
+      if (load_word < 0 && env.last_commit_word > 0 && (env.last_commit_load & every) == every)
+        load_word = env.last_commit_word;
+      if (load_word >= 0 && aligned == load_word - t_load_all::BEFORE_LAST)
+        earlier_valid = env.invariants.raw_window_mean(aligned, t_load_all::BEFORE_FIRST - t_load_all::BEFORE_LAST + 1,
+                                                       earlier);
+      if (load_word >= 0 && aligned == load_word + t_load_all::AFTER_LAST) begin
+        later_valid = env.invariants.raw_window_mean(aligned, t_load_all::AFTER_LAST - t_load_all::AFTER_FIRST + 1, later);
+        measure_load();
       end
-      if (same) begin
-        if (held_words == 0) hold_first = aligned - 1;
+
+      // holds on psi
+      if (model_word < 0) return;
+      words_watched++;
+      if (last_watched >= 0 && model_word != last_watched + 1) word_gaps++;
+      if (first_watched < 0) first_watched = model_word;
+      last_watched = model_word;
+      if (env.invariants.phase_held(model_word)) begin
         held_words++;
-      end else begin
-        if (held_words >= HOLD_WORDS || (held_words > 0 && hold_first <= 0)) begin
-          release_first = hold_first;
-          release_word = aligned;
-          if (anchor_from >= 0) note_anchor();
-          anchor_from = aligned;
-          anchor_latest = aligned;
-          anchor_commit = env.last_commit_word;
-          anchor_words = 0;
-          window_psi = 0;
+        if (env.predictor.carries_signal(model_word)) begin
+          signal_holds++;
+          if (signal_holds <= 4)
+            env.error($sformatf("aligned word %0d: common phase held on psi while an enabled subcarrier carries signal", model_word));
         end
-        held_words = 0;
       end
-      if (release_word < 0 || aligned != release_word + AFTER_WORDS - 1) return;
-      if (!mean_over(release_word - WINDOW_FIRST, release_word - WINDOW_LAST, window) ||
-          !mean_over(release_word, aligned, after)) begin
-        env.error($sformatf("aligned word %0d: common phase not measured around the hold", release_word));
-        release_word = -1;
-        return;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        bit contributed = 0;
+        for (int sc = 0; sc < env.num_sc; sc++)
+          contributed |= mh_model_probe("keep", model_word, sc, 0, l) != 0 && mh_model_probe("weight", model_word, sc, 0, 0) != 0;
+        if (!contributed && mh_model_probe("anchor_sc", model_word, 0, 0, l) < 0 &&
+            mh_model_probe("ref_ready", model_word, 0, 0, l) != 0) begin
+          psi_lanes++;
+          if (psi_lanes <= 4)
+            env.error($sformatf("aligned word %0d lane %0d: held on psi while reference %0d could anchor", model_word, l,
+                                mh_model_probe("reference", model_word, 0, 0, 0)));
+        end
       end
-      move = quarter_distance(after - window);
-      holds_checked++;
-      last_checked = release_word;
-      if (move > largest_move || -move > largest_move) largest_move = move < 0 ? -move : move;
-      env.note($sformatf("common phase held from aligned word %0d until %0d, %0d LSB off the held value against the channel",
-                         release_first, release_word, move));
-      if (move > PHASE_STEP_LIMIT || move < -PHASE_STEP_LIMIT)
-        env.error($sformatf("aligned word %0d: common phase %0d LSB off the held value after a restore", release_word, move));
-      release_word = -1;
     endfunction
 
     task watch_holds();
       forever begin
         @(negedge env.vif.clk);
         #0.75;
-        if (env.rst_n_ctl && env.vif.checks_on && env.word - PROBE_PHASE_CLOCK >= 0) begin
-          check_hold(env.word - PROBE_PHASE_CLOCK);
-          check_anchor(env.word - PROBE_PHASE_CLOCK);
-        end else begin
-          anchor_from = -1;
-        end
+        if (env.rst_n_ctl && env.vif.checks_on) watch_word();
       end
     endtask
 
@@ -855,16 +812,15 @@ package mh_tb_adapt_pkg;
     endtask
 
     task body();
-      int load_word;
+      int commit_word;
       mh_chan_set("snr_db", 20.0);
       mh_chan_set("linewidth_hz", 150e3);
       build_instances();
       check_header();
       power_up();
       check_reset_values();
-      // The commit of check_commit_fields loads subcarriers 0 and 1, so at one or two subcarriers
-      // nothing carries the common phase across it. It holds through the restore and then goes on
-      // from the held value, which watch_holds checks against the channel.
+      // At one or two subcarriers the commit of check_commit_fields loads every subcarrier, so the
+      // reference carries the common phase through its own restore and nothing may hold.
       if (env.num_sc <= 2) begin
         fork
           watch_holds();
@@ -875,17 +831,20 @@ package mh_tb_adapt_pkg;
       check_fields();
       check_errors();
       check_commit_fields();
-      load_word = env.last_commit_word;
+      commit_word = env.last_commit_word;
       clocks(words - env.word);
       check_state();
       if (env.num_sc <= 2) begin
-        env.note($sformatf("%0d holds of the common phase checked, largest move %0d LSB", holds_checked, largest_move));
-        if (last_checked <= load_word)
-          env.error($sformatf("no hold of the common phase checked after the load on word %0d", load_word));
-        if (anchor_from >= 0) note_anchor();
-        env.note($sformatf("%0d lanes anchored on psi while the reference could anchor", psi_lanes));
-        if (anchor_latest <= load_word)
-          env.error($sformatf("no release of a hold watched for its anchor after the load on word %0d", load_word));
+        env.note($sformatf("%0d aligned words checked for a hold, %0d held, %0d of them with signal, %0d lanes held while the reference could anchor",
+                           words_watched, held_words, signal_holds, psi_lanes));
+        if (load_word != commit_word)
+          env.error($sformatf("load of every subcarrier seen on word %0d, committed on word %0d", load_word, commit_word));
+        else if (!load_measured)
+          env.error($sformatf("no common phase step measured after the load on word %0d", load_word));
+        if (word_gaps != 0 || first_watched < 0 || first_watched > commit_word - t_load_all::BEFORE_FIRST ||
+            last_watched < commit_word + t_load_all::AFTER_LAST)
+          env.error($sformatf("aligned words %0d to %0d checked for a hold with %0d gaps, words %0d to %0d required", first_watched,
+                              last_watched, word_gaps, commit_word - t_load_all::BEFORE_FIRST, commit_word + t_load_all::AFTER_LAST));
       end
     endtask
   endclass
