@@ -704,7 +704,7 @@ The other tests that hold or hand over the common phase give:
 Test               NUM_SC = 8                              NUM_SC = 2
 =================  ======================================  ======================================
 t_fresh_reference  5 chains measured, largest 13 LSB       4 chains measured, largest 24 LSB
-t_regs             1 chain measured, 2 LSB                 fails, 97 LSB after a hold with signal
+t_regs             1 chain measured, 2 LSB                 1 chain measured, 6 LSB
 t_handover         2 chains measured, largest 3 LSB        2 chains measured, largest 8 LSB
 t_restore          5 chains measured, largest 6 LSB        5 chains measured, largest 11 LSB
 t_mass_skew        1 chain measured, 2 LSB                 1 chain measured, 1 LSB
@@ -867,15 +867,34 @@ slips on the one subcarrier at NUM_SC = 1, none at NUM_SC = 2).
 Holds of the common phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When every subcarrier that carries the common phase restores at once, as
-at NUM_SC = 1 at every load or failure and at NUM_SC = 2 when a commit loads
-both, the common phase holds and then goes on from the held value. Against
-the channel it falls behind by the walk of the lasers over the hold, 233 to
-286 LSB rms by the specification. The subcarriers carry signal over such a
-hold, so the common phase step check measures it against the channel with
-the limit of pi/32, as described under Checks in every test. t_regs checks
-the hold rule at NUM_SC = 1 and 2 on the lane phase it sees frozen for 48
-words or more.
+The common phase holds only where the model's anchor is Psi and no
+subcarrier contributes, and the specification allows that only while no
+enabled subcarrier carries signal, as when every input is lost. A load of
+every subcarrier and the start after ``rst_n`` are carried by the
+reference, or by the lowest-numbered subcarrier that carries signal, so the
+limit of pi/32 applies to them as to any other change. Such a load comes at
+NUM_SC = 1 with every load and at NUM_SC = 2 when a commit loads both
+subcarriers.
+
+t_regs checks this at NUM_SC = 1 and 2, where its commit loads every
+subcarrier. The common phase against the channel is measured over the two
+windows of t_load_all around the commit on word M, and the two means must
+lie within 64 LSB of each other modulo a quarter turn. From the first
+aligned word after ``rst_n`` to the end of the run, no word may be held
+while an enabled subcarrier carries signal, and no lane may be held while
+the reference is live, neither noisy nor high, and its block in that lane is
+valid and within OUTLIER_QUALITY and VAR_THRESHOLD. Held words and
+contributions are read from the model and signal from the stimulus, as in
+the common phase step check. The test fails when the load is not seen,
+either window is less than half valid, or any aligned word from M - 100 to
+M + 240 is not checked. At NUM_SC = 8 the commit loads two of the eight
+subcarriers, the others carry the common phase, and the common phase step
+check measures the change.
+
+Run at NUM_SC = 2 against the averaging of the previous release, which held
+the common phase from ``rst_n`` and across a load of every subcarrier,
+t_regs fails with a step of 96 LSB across its load, 89 words held with
+signal and 256 lanes held while the reference could anchor.
 
 Results
 ~~~~~~~
@@ -885,9 +904,8 @@ other test and unit testbench passes at both sizes. At NUM_SC = 2, 46
 results pass, 4 fail as known issues on step errors alone and 6 fail, four
 of them at once for their minimum of 3. At NUM_SC = 1, 25 pass, 3 fail as
 known issues and 28 fail, 20 of them at once because they need more
-subcarriers. At NUM_SC = 1 every load or failure holds the common phase
-with signal on the one input, so the step check measures it against the
-channel, as described under `Holds of the common phase`_.
+subcarriers. At NUM_SC = 1 a load is carried by the one subcarrier, as
+described under `Holds of the common phase`_.
 
 ========================  ===========================================  ===========================================
 Test                      NUM_SC = 2                                   NUM_SC = 1
@@ -896,10 +914,8 @@ t_fo_wander               passes, 1.386 and 0.472 MHz rms against      passes, 2
                           1.6 MHz                                      3.3 MHz
 t_resets                  passes, reset inside a ramp at word 1,506    passes, weight whole again 122 clocks after
                                                                        the reset
-t_regs                    fails, two holds checked, largest move 4     fails, three holds checked, largest move 23
-                          LSB, the load that empties the average held  LSB, its load held 61 words with signal and
-                          61 words with signal and 97 LSB against the  139 LSB against the channel
-                          channel
+t_regs                    passes, step of 0 LSB across the load on     passes, step of 5 LSB across the load on
+                          word 6,656, no word held                     word 5,632, no word held
 t_commit_skew             passes, no slip                              passes, 3 slips noted and not judged
 t_reference_late          passes                                       fails, the reference held across the load
                                                                        for 686 words with signal, 511 LSB against
@@ -1036,10 +1052,9 @@ t_regs               header against the register map and the model's reset value
                      during ``rst_n``, each field alone, reserved bits, byte strobes, errors on
                      every unmapped and misaligned address, COMMIT request and load mask,
                      COUNT_CLEAR. At one and two subcarriers, where its commit loads every
-                     enabled subcarrier, every hold of the common phase by a restore is
-                     checked against the channel after its release, and from the release to
-                     the next commit no lane may be anchored on Psi while the reference is
-                     live and its lane could anchor but for an exclusion
+                     enabled subcarrier, the common phase step across that load within
+                     64 LSB and no hold while a subcarrier carries signal (see `Holds of
+                     the common phase`_)
 t_cma                CMA from identity taps at 30 MHz under a rotation drawn from the seed,
                      crosstalk below 0.1
 t_auto_switch        automatic mode from identity taps with a 45 degree X/Y phase difference, a
