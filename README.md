@@ -146,7 +146,7 @@ the reset drives and resets are not timed before placement.
 | Small sizes | At NUM_SC = 2 `t_resets_adapt` fails with steps of 84, 300 and 313 LSB when subcarrier 1 enters or leaves the average. The offset of subcarrier 1 swings by up to 250 LSB even with frozen taps, and the cause was not found. At NUM_SC = 1 `t_quadrant_start` leaves decisions two or three quarter turns off with the loop 6 MHz off, which the specification's table of small sizes does not allow, while the test is marked to need two subcarriers. `t_fo_wander` measures 1.386 MHz rms at NUM_SC = 2 and 3.292 MHz at NUM_SC = 1, inside the specification's figures for those sizes (1.6 and 3.3 MHz for 90 % of runs). With the reset LOCK_BAND and LOCK_COUNT, lock within 9,000 clocks is not guaranteed at NUM_SC = 1 and 2, and a lock 112.5 MHz off is not excluded there. CI runs NUM_SC = 8. |
 | Re-seed in configured CMA | A commit of DD-LMS after configured CMA starts no alignment, so where the channel's differential phase between the polarizations moves during CMA the rows stay up to 33 degrees apart (design review 42). Automatic mode aligns at its change to DD-LMS. With CMA_INTERVALS below its legal range two orders of re-seeds, loads and changes leave rows unaligned (design review 40 and 41). A subcarrier in configured CMA that really carries one polarization is re-seeded every 96 clocks. |
 | Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
-| Step check at NUM_SC = 1 and 2 | A load or failure that leaves no subcarrier to carry the common phase holds it while the inputs carry signal, and the step check measures that hold against the channel. At NUM_SC = 2 `t_regs` fails by 97 LSB. At NUM_SC = 1 `t_apb`, `t_coef_load`, `t_coef_load_adapt`, `t_regs`, `t_reference_late`, `t_degenerate`, `t_resets_adapt` and `t_resets_degenerate` fail by 151, 261, 247, 139, 511, 245, 291 and 68 LSB. At NUM_SC = 1 `t_resets_degenerate` also fails its alignment checks (rows YX and YY changed during the alignment, one restore where two were expected), and `t_random` fails with 77 LSB and no chain measured in its second half, both also with the measure before holds with signal were measured against the channel. |
+| Step check at NUM_SC = 1 and 2 | A load or failure that leaves no subcarrier to carry the common phase holds it while the inputs carry signal, and the step check measures that hold against the channel. At NUM_SC = 1 `t_apb`, `t_coef_load`, `t_coef_load_adapt`, `t_reference_late`, `t_degenerate`, `t_resets_adapt` and `t_resets_degenerate` fail by 151, 261, 247, 511, 245, 291 and 68 LSB. At NUM_SC = 1 `t_resets_degenerate` also fails its alignment checks (rows YX and YY changed during the alignment, one restore where two were expected), and `t_random` fails with 77 LSB and no chain measured in its second half, both also with the measure before holds with signal were measured against the channel. |
 | Load of every subcarrier | A probe that added a commit loading every subcarrier to `t_coef_load` at NUM_SC = 8 with 150 kHz per laser held the common phase for 61 words with signal on every input, and the step check measured 185 LSB against the channel, where the hold rule passes the same hold within 23 LSB. The probe is not part of the suite, and no test of `make test` holds the common phase that way at NUM_SC = 8. |
 | Step measure during the reference's gap | The common phase is compared with the reference subcarrier's channel phase, so no step is measured while the reference has its own skew gap (`t_mass_skew_fail` measures none there). The per-word check of the common phase still runs. |
 | Weight-sum proof bounded | `wavg_weights.sum` is bounded at 52 clocks. Unbounded and deeper runs gave no result within 15 minutes. |
