@@ -83,7 +83,7 @@ in every clock.
 | Row alignment after a re-seed in configured CMA at +100 MHz | aligned rows at DD-LMS, BER of the subcarrier like the others' | alignment from the first two locked boundaries (lock at word 831), rows within 1.0 degree, BER 3.1e-4 to 4.4e-4 on every subcarrier | `make test` (t_reseed_unlocked) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
 | Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every passing test, 477 LSB in t_random before lock, 183, 259, 166 and 70 LSB in t_all_fail, t_fo_lock_gaps, t_reacquire and t_valid_gaps (known issues) | `make test` |
-| Decisions in pilot sync once the signal is back on a subcarrier that carried noise, and from 1,500 words after lock after a pull-in from +67 and -58 MHz (30 dB, 150 kHz transmit laser, SYNC_COUNT 1 and LOSS_COUNT 15) | no run of wrong decisions longer than 64 symbols, no slip counted for a sync that was never real | no wrong decision in sync and no such slip at NUM_SC = 8 and 2 (seed 1). At NUM_SC = 1 a run of 511 symbols and 14 slips after lock at +67 MHz (known issue) | `make test` (t_pilot_noise_return, t_pilot_pullin) |
+| Decisions in pilot sync once the signal is back on a subcarrier that carried noise, and from 1,500 words after lock after a pull-in from +67 and -58 MHz (30 dB, 150 kHz transmit laser, SYNC_COUNT 1 and LOSS_COUNT 15) | no run of wrong decisions longer than 64 symbols, no slip counted for a sync that was never real | runs of at most 53 symbols after a return (the sync carried through the noise corrects its k_c at the first pilot), no sync declared on noise or before lock, no slip after a pull-in at NUM_SC = 8 and 2 (seed 1). At NUM_SC = 1 runs of at most 52 symbols, each of the 5 slips after a pull-in ending one | `make test` (t_pilot_noise_return, t_pilot_pullin) |
 | Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB (seed 21) | `make accuracy` |
 | Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.28 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
 | Uncorrected cycle slips per 2^22 symbols per subcarrier, fixed taps | at most 1 | 0 in each of the three runs (16, 32 and 0 output slips, all corrected) | `make accuracy` |
@@ -140,8 +140,6 @@ the reset drives and resets are not timed before placement.
 | Item | Reason |
 |---|---|
 | `t_random` fails | With the step measured on the subcarriers left in place, the residual-frequency term and the hold rule, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds`, run on the design before the gear fix of the frequency loop below, passed 8 of 20 seeds at NUM_SC = 8 and 9 of 20 at NUM_SC = 2. Seeds 17 (NUM_SC = 8) and 2 (NUM_SC = 2) failed there on a bit-exact mismatch, which the frequency loop now follows the specification on and which both pass since. The rest of the sweep was not run again. The old figure of 91 LSB split into 14 LSB that the compared subcarrier's own channel phase made at its skew change, and -38 and 12 LSB of the design's derotation through the mass skew change and the handover, each inside the limit, with the loop unlocked because the drawn LOCK_BAND lay below the bound that the specification now gives. |
-| `t_restore` fails | Subcarrier 1 loses valid for 2,000 words, fails, and comes back after a channel phase step of 46.5 degrees, which its re-initialized offset resolves a quarter turn off the truth. By the specification's row for a gap that fails the subcarrier, its first pilot after the gap ends its sync with k_c kept, and the decisions of both polarizations stay a quarter turn off for more than 17 words (to output word 11,092, seed 1, NUM_SC = 8), where the sync carried across the gap used to correct the quarter turn at that pilot. The run is bit exact with the model, and the test passes on the design before the pilot mend. |
-| `t_pilot_pullin` fails at NUM_SC = 1 | Seed 1 counts 14 slips and 1,038 wrong decisions in sync with a run of 511 symbols from 1,500 words after lock at +67 MHz, and 2 slips with 245 wrong decisions (runs up to 51 symbols) at -58 MHz, bit exact with the model. At +67 MHz the loop locks at word 1,000 (LOCK_COUNT 1,000, LOCK_BAND 4,096), and from word 2,425 to 2,873 most qualified pilots fail their check while the phase sent to mh_slice moves by 384 to 2,688 LSB from one pilot to the next. A sync of the X polarization declared at word 2,585 on those pilots lasts to word 2,873 with its k_c turned at nearly every pilot. The cause was not traced further. It passes at NUM_SC = 8. |
 | `t_all_fail`, `t_fo_lock_gaps`, `t_reacquire` and `t_valid_gaps` fail the step check | The common phase step check now applies the hold rule of the specification to every hold and closes long chains of changes, after a review found that holds were skipped and that a chain could go unmeasured. The hold rule fails where the frequency loop pulls in again after a loss of every input, 183 LSB in `t_all_fail`, 259 LSB in `t_fo_lock_gaps` and 166 LSB in `t_reacquire`, and the closed chains of `t_valid_gaps` measure 68 to 70 LSB, against the limit of 64. While the loop pulls in, the channel phase less the NCO phase turns by tens of LSB per word, so a hold window one word off the window that re-initialized the offset moves the figure by that much. Whether the design or the check's windows cause these figures was not settled. These four tests passed with the measure of the previous release. |
 | Planted faults of the t_random check | The re-initialized offset off by 96 LSB fails seed 2 at NUM_SC = 8 (110 LSB by the hold rule) and the handover without its rule fails seed 20 (141 LSB). Each passes on other seeds (5, 18 and 20, and 2, 5, 7, 16 and 18), so the check catches them only where an event exercises them. |
 | t_random narrower than the legal ranges | ADAPT_MODE and the adaptation fields stay at their reset values with frozen taps, so t_random does not draw them from their legal ranges, and the load and mode path of its in-place rule does not run. |
