@@ -334,7 +334,8 @@ Review of the changes
        or in sync, and the gap table states this.
      - ``unit_slice_gap`` (paused gaps in sync, bit exact with the model).
        ``t_pilot_pause_acquire`` (paused gaps of 3, 7 and 12 words and a
-       lost pilot during acquisition, sync at the eleventh checked pilot).
+       lost pilot during acquisition, sync at the eleventh pilot collected
+       since acquisition last restarted).
    * - 29
      - With CMA_INTERVALS at 0 or 1, an automatic change to DD-LMS inside
        the wait after a re-seed starts the row alignment early, on cross
