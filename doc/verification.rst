@@ -54,7 +54,14 @@ filled histories in acquisition, from a source that paused and from one
 that lost the symbols, must fail no check and end in sync with the true
 correction. Sync must come at the eleventh checked pilot, or eleven checked
 pilots after skipped ones that cleared a partly filled history, and a slip at
-the first pilot after a gap in sync must fail exactly one check. It checks the
+the first pilot after a gap in sync must fail exactly one check. Two slips two
+checked pilots apart must end a sync that is not yet confirmed, and neither
+slips three apart, nor two apart after the confirmation, nor two failures with
+a skipped pilot and a pass between them may end it. A false
+sequence must stay in sync for the mean number of checked pilots that the
+specification gives at LOSS_COUNT 2, 4, 8 and 15 (within 0.2) with at most 1%
+beyond its 99% figure, a dropped pilot must clear a partly filled history, and
+a subcarrier that dies into noise must declare no sync on it. It checks the
 mh_align and mh_wavg entry point against the chain, and spot values of the
 phasor table, the CORDIC, the phase-search window, the pilot sequence, the
 pilot tracker under each quadrant hypothesis and on loss of sync, the
@@ -106,15 +113,17 @@ polarization stream and summed over the 16 streams.
 finds. Seeds 22 and 23 ran at the Es/N0 of seed 21, for example
 ``make accuracy ACCURACY_ARGS="1048576 14.58 22"`` for both parts of seed 22
 and ``make accuracy ACCURACY_ARGS="1048576 12.78 22 0 2"`` for its adaptation
-part at the Es/N0 of that part. Every run below was made on the final model.
+part at the Es/N0 of that part. The runs in the tables below were made on the
+model with the pilot qualifier of mh_slice. The runs of the adaptation at
+14.58 dB in the paragraph after them were made before it and not repeated.
 
 =============================================  ======================  =============================================
 Fixed taps                                     Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
 Es/N0 for double-precision BER 1e-2            set by the search       14.58 dB (seed 21)
-BER, fixed point against double precision      within 10 %             1.0088e-2 / 1.0061e-2, 1.0046e-2 /
-                                                                       1.0019e-2, 1.0042e-2 / 1.0022e-2
-                                                                       (+0.27 %, +0.27 %, +0.19 %)
+BER, fixed point against double precision      within 10 %             1.0087e-2 / 1.0060e-2, 1.0046e-2 /
+                                                                       1.0018e-2, 1.0042e-2 / 1.0022e-2
+                                                                       (+0.27 %, +0.28 %, +0.19 %)
 Slips of the phase estimate                    none given              16, 32, 0
 Output slips corrected                                                 16, 32, 0
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
@@ -125,9 +134,9 @@ Longest correction                             64 symbols              46, 57, 0
 Adaptation from identity taps                  Target                  Measured (seeds 21, 22, 23)
 =============================================  ======================  =============================================
 Es/N0 for double-precision BER 1e-2            set by the search       12.78 dB (seed 21)
-BER, fixed point against double precision      within 10 %             9.6684e-3 / 9.6910e-3, 9.6538e-3 /
-                                                                       9.6809e-3, 9.6363e-3 / 9.6691e-3
-                                                                       (-0.23 %, -0.28 %, -0.34 %)
+BER, fixed point against double precision      within 10 %             9.6660e-3 / 9.6896e-3, 9.6523e-3 /
+                                                                       9.6796e-3, 9.6362e-3 / 9.6684e-3
+                                                                       (-0.24 %, -0.28 %, -0.33 %)
 Slips of the phase estimate                    none given              48, 32, 16
 Output slips corrected                                                 41, 32, 20
 Uncorrected slips per subcarrier               at most 1 per 2^22      0 in every run
@@ -293,10 +302,30 @@ t_mass_skew_fail       the first change of t_mass_skew with FAIL_COUNT 1 and oth
                        taking skews between 11 and 61 (minimum 2), the same checks, so the
                        reference's low interval must not take it out of the mass skew change
 t_pilot_pause_acquire  a skew change restarts pilot acquisition on subcarrier 1 (minimum 2),
-                       whose source pauses for 3, 7 and 12 words with 3, 8 and 9 pilots
-                       collected, and from NUM_SC = 3 on subcarrier 2, whose source loses the
-                       20 words that hold its tenth pilot; each polarization syncs at the
-                       eleventh checked pilot after the restart, no slip counted
+                       whose source pauses for 3, 7 and 12 words, and from NUM_SC = 3 on
+                       subcarrier 2, whose source loses the 20 words that hold its tenth
+                       pilot. Each polarization syncs at the eleventh pilot collected since
+                       acquisition last started again, which is the restart, a pilot dropped
+                       because the model's qualifier of its word is low, or a skipped pilot
+                       that cleared a partly filled history. No slip is counted
+t_pilot_noise_return   at 30 dB with a 150 kHz transmit laser and a clean local oscillator, a
+                       subcarrier other than the reference carries noise with its valid and
+                       pilot strobes kept for 800 to 1,600 words, once at the reset PILOT_CFG
+                       and three times after PILOT_CFG 0xF1 is committed (minimum 2, the
+                       subcarrier and lengths drawn from the seed). For 1,500 words from each
+                       return it reports sync again, each polarization in sync gets at most 64
+                       wrong decisions and no run longer than 64 symbols, no slip is counted
+                       for a sync that may rest on pilots of the noise, and any other sync
+                       fails at most one check from 8 words after the return. The other
+                       subcarriers are held to the same limits and count no slip
+t_pilot_pullin         the channel of t_pilot_noise_return with one offset of each sign between
+                       50 and 100 MHz drawn from the seed, each pulled in from a datapath reset
+                       of 3 clocks whose commit takes PILOT_CFG 0xF1 (and FO_LOCK_CFG
+                       0x03E81000 at NUM_SC = 1). From 1,500 words after lock for 6,500 words
+                       every polarization reports sync for at least half the window and gets
+                       no run of wrong decisions longer than 64 symbols while it does, and
+                       every slip counted ends a run of wrong decisions up to its pilot on a
+                       polarization that fails the check
 t_restore_pi4          the reference and another subcarrier restored with a channel phase step
                        that puts their deviation at pi/4 less 0, 8, 32 and 64 LSB (minimum 2),
                        the common phase as a 64-word mean against the channel moves at most
@@ -341,6 +370,33 @@ decisions), 6 at NUM_SC = 2 and 15 at NUM_SC = 1. A window of 341 words can
 therefore hold a wrong decision that no load caused. The log gives the
 count from the load word on beside the count of the whole window, so that
 the words before the load can be told apart.
+
+Decisions in pilot sync
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The two pilot tests judge a polarization's decisions while the model's
+pilot state has it reporting sync (declared and confirmed, as SYNC_X and
+SYNC_Y show it) both before and after the word's pilot. The model's state
+is known for every output word, while a status read returns SYNC_X and
+SYNC_Y of one subcarrier at a time, and the RTL's sync flags and every
+SYNC_X, SYNC_Y and SC_SLIPS read are compared with the model in every test.
+The slips are the model's slip pulses for the same reason. A check failed
+where the k_c of a declared sync changed, confirmed or not. At 30 dB with one 150 kHz
+laser the phase estimate turns by a few hundredths of a radian per window
+against the pi/4 of a slip, so the channel makes no slip. A sync declared
+from the start of the noise until 8 + SYNC_COUNT pilots after its end may
+rest on pilots of the noise, and no slip may be counted for it. A sync from
+before the noise steps on through it, so its first check after the return
+may fail once to set the k_c that the noise left, which the specification
+prescribes. That is why the check starts 8 words (the phase search window)
+after the return and allows one failed check per polarization. One slip
+costs at most the 64 symbols up to the next pilot, which sets both limits
+on the wrong decisions in t_pilot_noise_return. After a pull-in the phase
+estimate of a single subcarrier still slips now and then, so t_pilot_pullin
+limits the runs alone and accepts a slip where the decisions of a
+polarization that fails the check were wrong up to the pilot, which is a
+quarter turn corrected. A slip of the estimate that falls exactly on the
+pilot symbol leaves no wrong decision before it and would be reported.
 
 Checks in every test
 --------------------
@@ -723,7 +779,7 @@ The other tests that hold or hand over the common phase give:
 Test               NUM_SC = 8                              NUM_SC = 2
 =================  ======================================  ======================================
 t_fresh_reference  5 chains measured, largest 13 LSB       4 chains measured, largest 24 LSB
-t_regs             1 chain measured, 2 LSB                 fails, 97 LSB after a hold with signal
+t_regs             1 chain measured, 2 LSB                 1 chain measured, 6 LSB
 t_handover         2 chains measured, largest 3 LSB        2 chains measured, largest 8 LSB
 t_restore          5 chains measured, largest 6 LSB        5 chains measured, largest 11 LSB
 t_mass_skew        1 chain measured, 2 LSB                 1 chain measured, 1 LSB
@@ -745,6 +801,47 @@ so it took 7 and doubled the step. The RTL was corrected to shift by the
 ACQ_KP that the update loads, and both seeds are now bit exact.
 
 The smaller sizes are covered in `Small sizes`_.
+
+Pilot sync results
+------------------
+
+The table gives seed 1 of the two pilot tests, each run as its own result
+target (``make build/tb/t_pilot_pullin.result``, with ``NUM_SC`` and
+``BUILD`` set for the smaller sizes). Every run was bit exact with the model.
+
+=====================  ======  ==============================================================
+Test                   NUM_SC  Result
+=====================  ======  ==============================================================
+t_pilot_noise_return   8       passes. Subcarrier 4 carries noise for 832, 1,158, 1,576 and
+                               1,161 words. No sync is declared on the noise. The sync
+                               carried through the noise fails one check after the returns
+                               of episodes 1 to 3 (one slip each), with at most 63 wrong
+                               decisions in sync after a return and runs of up to 53 symbols
+t_pilot_noise_return   2       passes on subcarrier 1, one slip after the returns of
+                               episodes 1 and 3, at most 36 wrong decisions in sync after a
+                               return
+t_pilot_pullin         8       passes. Lock at words 642 (+67 MHz) and 668 (-58 MHz), no
+                               sync declared before lock, and no slip and none of 416,000
+                               decisions in sync wrong in either window
+t_pilot_pullin         2       passes. Lock at words 600 and 1,594, no slip and no wrong
+                               decision in sync in either window
+t_pilot_pullin         1       passes. At +67 MHz (lock at word 1,000) 3 slips, each ending a
+                               run of wrong decisions, 196 of 49,136 decisions in sync wrong
+                               and runs of up to 52 symbols. At -58 MHz (lock at word 3,494)
+                               2 slips, 145 of 49,264 wrong, runs of up to 51 symbols
+=====================  ======  ==============================================================
+
+Both tests were also run on the design and model before the pilot
+qualifier, to see that they can fail. At NUM_SC = 8 t_pilot_noise_return
+counted 8, 90, 0 and 122 slips for syncs that may rest on the noise, and up
+to 4,724 of 6,004 decisions in sync were wrong after a return, with runs of
+up to 768 symbols. t_pilot_pullin counted 447 and 819 slips in its windows
+with runs of up to 1,216 symbols at NUM_SC = 8, and 193 and 128 slips with
+runs of up to 1,024 symbols at NUM_SC = 1.
+Those runs used the first form of the tests, which judged the declared sync
+and counted every slip of the pull-in window. The model of that design has
+neither the reported sync nor the probes that the present form reads, so the
+present form was not run on it.
 
 Continuity, gap and frequency results
 -------------------------------------
@@ -886,15 +983,34 @@ slips on the one subcarrier at NUM_SC = 1, none at NUM_SC = 2).
 Holds of the common phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When every subcarrier that carries the common phase restores at once, as
-at NUM_SC = 1 at every load or failure and at NUM_SC = 2 when a commit loads
-both, the common phase holds and then goes on from the held value. Against
-the channel it falls behind by the walk of the lasers over the hold, 233 to
-286 LSB rms by the specification. The subcarriers carry signal over such a
-hold, so the common phase step check measures it against the channel with
-the limit of pi/32, as described under Checks in every test. t_regs checks
-the hold rule at NUM_SC = 1 and 2 on the lane phase it sees frozen for 48
-words or more.
+The common phase holds only where the model's anchor is Psi and no
+subcarrier contributes, and the specification allows that only while no
+enabled subcarrier carries signal, as when every input is lost. A load of
+every subcarrier and the start after ``rst_n`` are carried by the
+reference, or by the lowest-numbered subcarrier that carries signal, so the
+limit of pi/32 applies to them as to any other change. Such a load comes at
+NUM_SC = 1 with every load and at NUM_SC = 2 when a commit loads both
+subcarriers.
+
+t_regs checks this at NUM_SC = 1 and 2, where its commit loads every
+subcarrier. The common phase against the channel is measured over the two
+windows of t_load_all around the commit on word M, and the two means must
+lie within 64 LSB of each other modulo a quarter turn. From the first
+aligned word after ``rst_n`` to the end of the run, no word may be held
+while an enabled subcarrier carries signal, and no lane may be held while
+the reference is live, neither noisy nor high, and its block in that lane is
+valid and within OUTLIER_QUALITY and VAR_THRESHOLD. Held words and
+contributions are read from the model and signal from the stimulus, as in
+the common phase step check. The test fails when the load is not seen,
+either window is less than half valid, or any aligned word from M - 100 to
+M + 240 is not checked. At NUM_SC = 8 the commit loads two of the eight
+subcarriers, the others carry the common phase, and the common phase step
+check measures the change.
+
+Run at NUM_SC = 2 against the averaging of the previous release, which held
+the common phase from ``rst_n`` and across a load of every subcarrier,
+t_regs fails with a step of 96 LSB across its load, 89 words held with
+signal and 256 lanes held while the reference could anchor.
 
 Results
 ~~~~~~~
@@ -904,13 +1020,12 @@ other test and unit testbench passes at both sizes. At NUM_SC = 2, 46
 results pass, 4 fail as known issues on step errors alone and 6 fail, four
 of them at once for their minimum of 3. At NUM_SC = 1, 25 pass, 3 fail as
 known issues and 28 fail, 20 of them at once because they need more
-subcarriers. At NUM_SC = 1 every load or failure holds the common phase
-with signal on the one input, so the step check measures it against the
-channel, as described under `Holds of the common phase`_. The rows of
-t_all_fail, t_reacquire, t_fo_lock_gaps and t_valid_gaps give single runs
-of those tests under the present rule for holds begun without signal. The
-whole of ``make test`` was not run again at NUM_SC = 2 and 1 under that
-rule, so the counts above predate it.
+subcarriers. At NUM_SC = 1 a load is carried by the one subcarrier, as
+described under `Holds of the common phase`_. The rows of t_all_fail,
+t_reacquire, t_fo_lock_gaps and t_valid_gaps give single runs of those
+tests under the present rule for holds begun without signal. The whole of
+``make test`` was not run again at NUM_SC = 2 and 1 under that rule, so the
+counts above predate it.
 
 ========================  ===========================================  ===========================================
 Test                      NUM_SC = 2                                   NUM_SC = 1
@@ -919,10 +1034,8 @@ t_fo_wander               passes, 1.386 and 0.472 MHz rms against      passes, 2
                           1.6 MHz                                      3.3 MHz
 t_resets                  passes, reset inside a ramp at word 1,506    passes, weight whole again 122 clocks after
                                                                        the reset
-t_regs                    fails, two holds checked, largest move 4     fails, three holds checked, largest move 23
-                          LSB, the load that empties the average held  LSB, its load held 61 words with signal and
-                          61 words with signal and 97 LSB against the  139 LSB against the channel
-                          channel
+t_regs                    passes, step of 0 LSB across the load on     passes, step of 5 LSB across the load on
+                          word 6,656, no word held                     word 5,632, no word held
 t_commit_skew             passes, no slip                              passes, 3 slips noted and not judged
 t_reference_late          passes                                       fails, the reference held across the load
                                                                        for 686 words with signal, 511 LSB against
@@ -1061,10 +1174,9 @@ t_regs               header against the register map and the model's reset value
                      during ``rst_n``, each field alone, reserved bits, byte strobes, errors on
                      every unmapped and misaligned address, COMMIT request and load mask,
                      COUNT_CLEAR. At one and two subcarriers, where its commit loads every
-                     enabled subcarrier, every hold of the common phase by a restore is
-                     checked against the channel after its release, and from the release to
-                     the next commit no lane may be anchored on Psi while the reference is
-                     live and its lane could anchor but for an exclusion
+                     enabled subcarrier, the common phase step across that load within
+                     64 LSB and no hold while a subcarrier carries signal (see `Holds of
+                     the common phase`_)
 t_cma                CMA from identity taps at 30 MHz under a rotation drawn from the seed,
                      crosstalk below 0.1
 t_auto_switch        automatic mode from identity taps with a 45 degree X/Y phase difference, a
@@ -1216,39 +1328,51 @@ of `Accuracy run`_.
 Run time
 --------
 
-``make ci`` runs lint, elab and the coverage build with its tests in one step
-that shares the job slots, then the coverage report, the formal proofs and
-the mutants, and prints the time of each step. The coverage build of the
-top-level testbench is started first, because it and the tests after it are
-the longest chain, and lint, elab and the unit builds fill the other slot.
-The longest tests start first. Every testbench build compiles the Verilator
-runtime through ccache, so it is compiled once per run.
+``make ci`` runs three steps on two job slots and prints the time of each.
+The first runs lint, elab and the coverage build with its tests. The coverage
+build of the top-level testbench and the tests after it are the longest
+chain, and lint, elab and the unit builds fill the other slot. The tests in
+``LONG_TESTS`` start first, longest first, and the others follow in the order
+of the test list. The second step writes the coverage report. The third runs
+the formal proofs and the mutants under one ``make -j 2``, so that the proof
+of align.skew, the longest single job, runs beside the mutant builds and
+neither part leaves a slot idle at its end. The mutant script takes a token
+of make's jobserver for each task beyond its first, so no more than two jobs
+run at a time. Every testbench build compiles the Verilator runtime through
+ccache, so it is compiled once per run.
 
-The figures below were taken with ``taskset -c 0,1`` on a shared 8-core
-machine whose load average stayed between 12 and 19 during both runs, so
-they are far above those of an idle two-core machine. The earlier build
-compiled the coverage testbench without inlining, which left every small
-Verilator helper as a call.
+The figures below are from ``.ci/run`` on a clean clone with an empty HOME,
+pinned with ``taskset`` to two cores of a shared 8-core machine on which
+other builds ran. Wall times vary with that load, so the processor time of
+the run is given too. The previous column is the release before the changes
+to the third step, the mutant scheduling and the test order.
 
-=====================================  ==================  ==================
-Step                                   Earlier build       This release
-=====================================  ==================  ==================
-Lint, elab, coverage build and tests   3,801 s             1,148 s
-Top-level testbench build, NUM_SC = 8  1,071 s             367 s
-Each unit testbench build              121 to 292 s        10 to 68 s
-Processor time of the 36 tests         2,763 s             1,174 s
-Coverage report                        4 s                 3 s
-Formal proofs                          440 s               306 s
-Mutants                                not run             792 s
-``make ci``                            4,245 s             2,350 s
-=====================================  ==================  ==================
+=======================================  ================  ==================
+Step                                     Previous          This release
+=======================================  ================  ==================
+Lint, elab, coverage build and tests     712 s             745 s
+Coverage report                          2 s               2 s
+Formal proofs and mutants                340 s and 776 s   551 s in one step
+``make ci``                              1,835 s           1,298 s
+Processor time of ``make ci``            2,503 s           2,438 s
+Processor time of the top-level tests    602 s             704 s
+=======================================  ================  ==================
 
-The whole run of this release used 4,128 s of processor time, so on two
-cores it cannot take less than about 34 minutes at this load. Of the mutant
-step, 371 s are the unmutated builds and runs. Rows 9 and 11 were still
-simulated as waivers in that run and are proved in about 10 s now. The
-formal figure is from a later run in which the two longest proofs start
-first. In the run of the other figures they started last and took 406 s.
+The 49 top-level tests ran the same binaries in both runs, so their
+processor time shows how much the load on the other cores slowed the second
+run. The coverage build of the top-level testbench at NUM_SC = 8, built
+alone without ccache, took 348 s of processor time, 58 s in Verilator and
+284 s in the C++ compiler, of which the two optimized groups took 93 s and
+122 s. The first step is therefore bound by processor time and stays above
+10 minutes on two cores. ``make mutants`` alone took 541 s and 707 s of
+processor time with the previous script and 374 s and 601 s with the
+current one, with the same verdict on every row.
+
+A second run of this release under a heavier load on the other cores took
+1,475 s and 2,611 s of processor time, with the tests at 754 s of it. Lint,
+elab and the tests took 861 s there, and the proofs and the mutants 612 s.
+Every verdict, the coverage figures and the mutant table were the same in
+all three runs.
 
 Bound checkers
 --------------
@@ -1286,9 +1410,13 @@ reason in the table.
 Each simulated mutant is built at the smallest subcarrier count its test
 needs, with unoptimized C++ in eight groups and a compiler cache shared by
 all builds of the run, two at a time, so that a mutant recompiles about one
-group. Every test named in the table must first pass on the unmutated copy
-at the same count. Its run time there, times four plus 60 s, is the time-out
-of the mutants on it. ``make mutants ROWS=3,7,12`` or
+group. The C model is compiled once per run and copied into every copy.
+Every test named in the table must first pass on the unmutated copy at the
+same count. Its run time there, times four plus 60 s, is the time-out of the
+mutants on it. The rows of a copy start as soon as that copy has passed,
+while the other slot builds the next copy or runs other rows. A row whose
+copy does not build or pass is reported as having no baseline and fails the
+run. ``make mutants ROWS=3,7,12`` or
 ``make mutants UNITS=mh_wavg`` runs part of the table.
 
 A row leaves the table only when it does not build or its line is gone, and

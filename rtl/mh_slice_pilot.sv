@@ -7,6 +7,7 @@ module mh_slice_pilot
     input logic                     check,
     input logic                     skip,
     input logic                     restart,
+    input logic                     qualified,
     input logic                     sign_i,
     input logic                     sign_q,
     input logic [PILOT_COUNT_W-1:0] sync_count,
@@ -15,6 +16,7 @@ module mh_slice_pilot
     output logic [QUADRANT_W-1:0] correction,
     output logic [QUADRANT_W-1:0] next_correction,
     output logic                  in_sync,
+    output logic                  reported,
     output logic                  slip
 );
 
@@ -24,6 +26,10 @@ module mh_slice_pilot
   typedef logic [PILOT_FILL_W-1:0] fill_t;
 
   localparam count_t COUNT_MAX = '1;
+  localparam int CONFIRM_PASSES = 8;
+  localparam int CONFIRM_W = $clog2(CONFIRM_PASSES + 1);
+
+  typedef logic [CONFIRM_W-1:0] passes_t;
 
   // sign pair (i, q) to quadrant, counted counter-clockwise
   function automatic quadrant_t to_quadrant(logic [1:0] bits);
@@ -58,17 +64,30 @@ module mh_slice_pilot
   sequence_t [NUM_HYPOTHESES-1:0] history;
   count_t [NUM_HYPOTHESES-1:0] hits;
   count_t failures;
+  logic failed_last;
+  logic recovered;
+  passes_t passes;
   sequence_t lfsr;
 
   // a restart clears acquisition ahead of the pilot of its own word
   logic sync_now;
+  logic dropped;
   fill_t fill_now;
   count_t failures_now;
+  logic failed_last_now;
+  logic recovered_now;
+  passes_t passes_now;
   logic fill_done;
 
   assign sync_now = in_sync && !restart;
-  assign fill_now = restart ? '0 : fill;
   assign failures_now = restart ? '0 : failures;
+  assign failed_last_now = failed_last && !restart;
+  assign recovered_now = recovered && !restart;
+  assign passes_now = restart ? '0 : passes;
+
+  // out of sync, a pilot without signal is dropped and collects nothing
+  assign dropped = (check || skip) && !sync_now && !qualified;
+  assign fill_now = restart || dropped ? '0 : fill;
   assign fill_done = fill_now == fill_t'(PILOT_FILL);
 
   // decode and predict under each hypothesis
@@ -111,13 +130,20 @@ module mh_slice_pilot
   assign predicted = predict(lfsr);
   assign tracked = quadrant - to_quadrant(predicted);
   assign failed = check && sync_now && tracked != correction;
-  assign slip = failed;
-  assign lost = failed && reaches(failures_now, loss_count);
+
+  // only a confirmed sync is reported and counts slips, and before confirmation a failure right
+  // after a recovery marks a sequence that was never real
+  logic confirmed;
+
+  assign confirmed = passes_now == passes_t'(CONFIRM_PASSES);
+  assign reported = in_sync && passes == passes_t'(CONFIRM_PASSES);
+  assign slip = failed && confirmed;
+  assign lost = failed && ((recovered_now && !confirmed) || reaches(failures_now, loss_count));
 
   always_comb begin
     next_correction = correction;
     if (check && sync_now) next_correction = tracked;
-    else if (check && declare) next_correction = winner;
+    else if (check && qualified && declare) next_correction = winner;
   end
 
   // pilot state
@@ -129,22 +155,34 @@ module mh_slice_pilot
       history <= '0;
       hits <= '0;
       failures <= '0;
+      failed_last <= 1'b0;
+      recovered <= 1'b0;
+      passes <= '0;
       lfsr <= '0;
     end else begin
       in_sync <= sync_now;
       correction <= next_correction;
       fill <= fill_now;
       failures <= failures_now;
+      failed_last <= failed_last_now;
+      recovered <= recovered_now;
+      passes <= passes_now;
       if (check && sync_now) begin
         lfsr <= step(lfsr);
         failures <= failed ? increment(failures_now) : '0;
+        failed_last <= failed;
+        recovered <= !failed && failed_last_now;
+        if (!confirmed) passes <= failed ? '0 : passes_now + 1'b1;
         if (lost) begin
           in_sync <= 1'b0;
           fill <= '0;
           hits <= '0;
           failures <= '0;
+          failed_last <= 1'b0;
+          recovered <= 1'b0;
+          passes <= '0;
         end
-      end else if (check) begin
+      end else if (check && qualified) begin
         for (int h = 0; h < NUM_HYPOTHESES; h++) begin
           history[h] <= advance(history[h], decoded[h]);
         end
@@ -156,6 +194,8 @@ module mh_slice_pilot
         end
       end else if (skip && sync_now) begin
         lfsr <= step(lfsr);
+        failed_last <= 1'b0;
+        recovered <= 1'b0;
       end else if (skip && fill_done) begin
         for (int h = 0; h < NUM_HYPOTHESES; h++) begin
           history[h] <= step(history[h]);

@@ -6,6 +6,7 @@ module mh_slice_pilot_harness
     input logic                     check,
     input logic                     skip,
     input logic                     restart,
+    input logic                     qualified,
     input logic                     sign_i,
     input logic                     sign_q,
     input logic [PILOT_COUNT_W-1:0] sync_count,
@@ -17,6 +18,7 @@ module mh_slice_pilot_harness
   logic [QUADRANT_W-1:0] correction;
   logic [QUADRANT_W-1:0] next_correction;
   logic in_sync;
+  logic reported;
   logic slip;
 
   // first clock is the reset clock
@@ -32,6 +34,7 @@ module mh_slice_pilot_harness
       .check          (check),
       .skip           (skip),
       .restart        (restart),
+      .qualified      (qualified),
       .sign_i         (sign_i),
       .sign_q         (sign_q),
       .sync_count     (sync_count),
@@ -39,6 +42,7 @@ module mh_slice_pilot_harness
       .correction     (correction),
       .next_correction(next_correction),
       .in_sync        (in_sync),
+      .reported       (reported),
       .slip           (slip)
   );
 

@@ -181,6 +181,15 @@ static void test_lfsr(void)
   CHECK(ok, "pilots not at the corner levels");
 }
 
+/* one checked pilot, 1 when a polarization in sync failed it, confirmed or not */
+static int failed_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
+{
+  int was = p->sync, kc = p->kc;
+
+  mh_pilot_check(p, g, sync_count, loss_count);
+  return was && p->kc != kc;
+}
+
 /*
  * Gaps in sync and while acquiring, from a source that lost the symbols of the gap and
  * strobed its pilots there (skipped pilots) and from one that paused (no strobe). No check
@@ -204,7 +213,7 @@ static void test_pilot_gaps(void)
         int expect_sync = lost && gap[k].before < 8 ? gap[k].before + 10 : 10;
         mh_pilot_reset(&p);
         for (next = 0; next < gap[k].before; next++, checked++) {
-          fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
+          fails += failed_check(&p, (quadrant[next] + h) & 3, 3, 4);
           if (p.sync && sync_at < 0)
             sync_at = checked;
         }
@@ -215,7 +224,7 @@ static void test_pilot_gaps(void)
         }
         h = (h + slip) & 3;
         for (int end = next + 30; next < end; next++, checked++) {
-          fails += mh_pilot_check(&p, (quadrant[next] + h) & 3, 3, 4);
+          fails += failed_check(&p, (quadrant[next] + h) & 3, 3, 4);
           if (p.sync && sync_at < 0)
             sync_at = checked;
         }
@@ -291,6 +300,127 @@ static void test_pilot_tracker(void)
     CHECK(mh_pilot_quadrant(0, 0) == 0 && mh_pilot_quadrant(-1, 0) == 1 && mh_pilot_quadrant(-1, -1) == 2 &&
               mh_pilot_quadrant(0, -1) == 3,
           "pilot quadrants");
+  }
+}
+
+static uint32_t test_random(uint32_t *state)
+{
+  *state ^= *state << 13;
+  *state ^= *state >> 17;
+  *state ^= *state << 5;
+  return *state;
+}
+
+/*
+ * Recovery flag, confirmation and dropped pilots. Two slips two checked pilots apart end a sync
+ * that is not yet confirmed, with the second slip corrected, and neither slips three apart nor
+ * two apart after 8 passes in a row end it, nor do two failures with a skipped pilot and a pass
+ * between them. A sync is reported, and its failed checks count as slips, only once it is
+ * confirmed. A false sequence leaves sync after the mean number of pilots that the
+ * specification gives for each LOSS_COUNT. A dropped pilot clears a partly filled history, and
+ * acquisition starts again at the next pilot.
+ */
+static void test_pilot_recovery(void)
+{
+  static const int loss[4] = {2, 4, 8, 15};
+  static const double mean_expect[4] = {2.8, 4.9, 7.2, 8.3};
+  static const int within_expect[4] = {7, 13, 21, 27};
+  int quadrant[200];
+  uint32_t state = 0x9E3779B9u;
+
+  pilot_quadrants(0x3A17, 200, quadrant);
+  for (int first = 12; first <= 30; first += 18)
+    for (int apart = 2; apart <= 3; apart++) {
+      mh_pilot_t p;
+      int offset = 0, fails = 0, left_at = -1, sync_again = -1;
+      mh_pilot_reset(&p);
+      for (int k = 0; k < 60; k++) {
+        if (k == first || k == first + apart)
+          offset++;
+        fails += failed_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+        if (k > 10 && !p.sync && left_at < 0)
+          left_at = k;
+        if (left_at >= 0 && p.sync && sync_again < 0)
+          sync_again = k;
+      }
+      if (first == 12 && apart == 2)
+        CHECK(fails == 2 && left_at == 14 && sync_again == 25 && p.kc == 2,
+              "slips at pilots 12 and 14: %d failed checks, left sync at %d (14), sync again at %d (25), k_c %d (2)",
+              fails, left_at, sync_again, p.kc);
+      else
+        CHECK(fails == 2 && left_at < 0 && p.kc == 2, "slips at pilots %d and %d: %d failed checks, left sync at %d, k_c %d",
+              first, first + apart, fails, left_at, p.kc);
+    }
+
+  {
+    mh_pilot_t p;
+    int fails = 0, k;
+    mh_pilot_reset(&p);
+    for (k = 0; k < 16; k++) {
+      int offset = k >= 15 ? 2 : (k >= 12 ? 1 : 0);
+      if (k == 13)
+        mh_pilot_skip(&p);
+      else
+        fails += failed_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+    }
+    CHECK(fails == 2 && p.sync && p.kc == 2, "failures around a skipped pilot: %d failed checks, sync %d, k_c %d",
+          fails, p.sync, p.kc);
+  }
+
+  {
+    mh_pilot_t p;
+    int pulses = 0, reported_at = -1;
+    mh_pilot_reset(&p);
+    for (int k = 0; k < 40; k++) {
+      int offset = k >= 30 ? 2 : (k >= 12 ? 1 : 0);
+      pulses += mh_pilot_check(&p, (quadrant[k] + offset) & 3, 3, 4);
+      if (mh_pilot_reported(&p) && reported_at < 0)
+        reported_at = k;
+    }
+    CHECK(pulses == 1 && reported_at == 20 && p.kc == 2,
+          "young and confirmed slips: %d slip pulses (1), reported from pilot %d (20), k_c %d (2)", pulses,
+          reported_at, p.kc);
+  }
+
+  for (int l = 0; l < 4; l++) {
+    enum { TRIALS = 20000 };
+    static int length[TRIALS];
+    int beyond = 0;
+    double mean = 0.0;
+    for (int t = 0; t < TRIALS; t++) {
+      mh_pilot_t p;
+      int k;
+      mh_pilot_reset(&p);
+      for (k = 0; k < 11; k++)
+        mh_pilot_check(&p, quadrant[k], 1, loss[l]);
+      CHECK(p.sync, "no sync before the false sequence");
+      for (length[t] = 0; p.sync && length[t] < 1000; length[t]++)
+        mh_pilot_check(&p, (int)(test_random(&state) >> 30), 1, loss[l]);
+      mean += length[t];
+      if (length[t] > within_expect[l])
+        beyond++;
+    }
+    mean /= TRIALS;
+    CHECK(fabs(mean - mean_expect[l]) < 0.2 && beyond <= TRIALS / 100,
+          "LOSS_COUNT %d: false sequence in sync for %.2f checked pilots (%.1f), %d of %d beyond %d", loss[l], mean,
+          mean_expect[l], beyond, TRIALS, within_expect[l]);
+  }
+
+  {
+    mh_pilot_t p;
+    int fails = 0, sync_at = -1, k;
+    mh_pilot_reset(&p);
+    for (k = 0; k < 5; k++)
+      fails += failed_check(&p, (quadrant[k] + 3) & 3, 3, 4);
+    mh_pilot_drop(&p);
+    CHECK(!p.sync && p.fill == 0, "dropped pilot: sync %d, fill %d", p.sync, p.fill);
+    for (k++; k < 40; k++) {
+      fails += failed_check(&p, (quadrant[k] + 3) & 3, 3, 4);
+      if (p.sync && sync_at < 0)
+        sync_at = k;
+    }
+    CHECK(fails == 0 && sync_at == 16 && p.kc == 3, "after a dropped pilot: %d failed checks, sync at %d (16), k_c %d",
+          fails, sync_at, p.kc);
   }
 }
 
@@ -556,6 +686,7 @@ static void test_sc_dies(void)
   enum { WORDS = 8000, BEHIND = 30, DROP = 3000, BACK = 5000 };
   io_t io;
   int bad_sums = 0, failed_at[NUM_SC], restored_at = -1, weight_while_failed = 0;
+  int noise_syncs = 0;
 
   mh_chan_init(NUM_SC, 23);
   mh_chan_set("snr_db", 30.0);
@@ -588,6 +719,11 @@ static void test_sc_dies(void)
     }
     if (m < 2000)
       continue;
+
+    /* no pilot sync taken on the noise of sc 3 */
+    for (int pol = 0; pol < MH_NUM_POL; pol++)
+      noise_syncs += m > DROP && mh_model_probe("sync", m, 3, pol, 0) && !mh_model_probe("sync", m - 1, 3, pol, 0);
+
     for (int sc = 0; sc < NUM_SC; sc++) {
       int weight = mh_model_probe("weight_raw", m, sc, 0, 0), failed = mh_model_probe("failed", m, sc, 0, 0);
       sum += weight;
@@ -604,6 +740,7 @@ static void test_sc_dies(void)
   CHECK(failed_at[3] > DROP && failed_at[3] < DROP + 200, "noisy sc 3 failed at word %d", failed_at[3]);
   CHECK(failed_at[5] > DROP && failed_at[5] < DROP + 200, "silent sc 5 failed at word %d", failed_at[5]);
   CHECK(restored_at > BACK && restored_at < BACK + 200, "sc 5 restored at word %d", restored_at);
+  CHECK(noise_syncs == 0, "noisy sc 3: %d syncs declared on noise", noise_syncs);
   for (int sc = 0; sc < NUM_SC; sc++) {
     double symbols, errors, bits;
     mh_score_result(0, sc, &symbols, &errors, &bits);
@@ -915,6 +1052,7 @@ int main(int argc, char **argv)
     test_lfsr();
     test_pilot_tracker();
     test_pilot_gaps();
+    test_pilot_recovery();
     test_weights();
     test_registers();
     test_equalizer();

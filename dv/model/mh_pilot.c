@@ -5,6 +5,8 @@
 static const int quadrant_bits[4] = {0, 2, 3, 1};
 static const int bits_quadrant[4] = {0, 3, 1, 2};
 
+int mh_pilot_reported(const mh_pilot_t *p) { return p->sync && p->confirm == 8; }
+
 int mh_pilot_quadrant(int re, int im)
 {
   if (re >= 0)
@@ -22,6 +24,9 @@ void mh_pilot_restart(mh_pilot_t *p)
 {
   p->sync = 0;
   p->fails = 0;
+  p->failure = 0;
+  p->recovery = 0;
+  p->confirm = 0;
   p->fill = 0;
   memset(p->hits, 0, sizeof p->hits);
 }
@@ -39,6 +44,7 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
   if (p->sync) {
     int residual = (int)mh_mod(g - p->kc - quadrant_of(p->s), 4);
     int absorbed = (int)mh_mod(g - quadrant_of(p->s), 4);
+    int failure_before = p->failure, recovery_before = p->recovery, confirm_before = p->confirm;
 
     p->s = step(p->s);
     if (residual) {
@@ -47,9 +53,13 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
     } else {
       p->fails = 0;
     }
-    if (p->fails >= loss_need)
+    p->failure = residual != 0;
+    p->recovery = !residual && failure_before;
+    if (p->confirm < 8)
+      p->confirm = residual ? 0 : p->confirm + 1;
+    if (residual && (p->fails >= loss_need || (recovery_before && confirm_before < 8)))
       mh_pilot_restart(p);
-    return residual != 0;
+    return residual && confirm_before == 8;
   }
 
   /* acquisition under the four hypotheses */
@@ -78,6 +88,10 @@ int mh_pilot_check(mh_pilot_t *p, int g, int sync_count, int loss_count)
       p->kc = found;
       p->s = p->history[found];
       p->sync = 1;
+      p->fails = 0;
+      p->failure = 0;
+      p->recovery = 0;
+      p->confirm = 0;
     }
   }
   return 0;
@@ -87,6 +101,8 @@ void mh_pilot_skip(mh_pilot_t *p)
 {
   if (p->sync) {
     p->s = step(p->s);
+    p->failure = 0;
+    p->recovery = 0;
     return;
   }
   if (p->fill == 8)
@@ -94,6 +110,12 @@ void mh_pilot_skip(mh_pilot_t *p)
       p->history[h] = step(p->history[h]);
   else
     p->fill = 0;
+}
+
+void mh_pilot_drop(mh_pilot_t *p)
+{
+  p->fill = 0;
+  memset(p->hits, 0, sizeof p->hits);
 }
 
 void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im)
@@ -106,7 +128,7 @@ void mh_pilot_correct(int re, int im, int kc, int *out_re, int *out_im)
   }
 }
 
-int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pilot, const int *sym_re,
+int mh_slice_sc(mh_pilot_t *pol_state, int restart, int qualified, int lane_valid, int lane_pilot, const int *sym_re,
                 const int *sym_im, const int *phase, int soft_scale, int sync_count, int loss_count, int *out_i,
                 int *out_q, int *out_hard)
 {
@@ -128,7 +150,9 @@ int mh_slice_sc(mh_pilot_t *pol_state, int restart, int lane_valid, int lane_pil
 
   for (int pol = 0; pol < MH_NUM_POL; pol++) {
     kc_before[pol] = pol_state[pol].kc;
-    if (pilot_lane >= 0 && ((lane_valid >> pilot_lane) & 1)) {
+    if (pilot_lane >= 0 && !qualified && !pol_state[pol].sync) {
+      mh_pilot_drop(&pol_state[pol]);
+    } else if (pilot_lane >= 0 && ((lane_valid >> pilot_lane) & 1)) {
       int k = pol * MH_NUM_LANES + pilot_lane;
       slip |= mh_pilot_check(&pol_state[pol], mh_pilot_quadrant(rot_re[k], rot_im[k]), sync_count, loss_count);
     } else if (pilot_lane >= 0) {

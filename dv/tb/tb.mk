@@ -3,7 +3,7 @@ TESTS := t_smoke t_channel t_random t_valid_gaps t_latency t_commit_skew t_coef_
          t_quadrant_start t_quadrant_disagree t_phase_wrap t_slip_one t_max_skew_tilt t_sc_dies \
          t_reference_dies t_handover t_all_fail t_restore t_restore_pi4 t_fresh_drop t_fresh_reference \
          t_skew_reference t_pilot_gap t_fo_wander t_load_max_skew t_mass_skew t_mass_skew_fail \
-         t_pilot_pause_acquire t_mass_skew_ramp t_restore_burst t_load_all
+         t_pilot_pause_acquire t_pilot_noise_return t_pilot_pullin t_mass_skew_ramp t_restore_burst t_load_all
 
 TB_F := dv/tb/tb.f
 
@@ -115,9 +115,12 @@ KNOWN_FAILING := t_random:step t_all_fail:step t_valid_gaps:step t_fo_lock_gaps:
                  t_load_all:decisions
 
 # The top-level testbench build comes first and the longest tests start first, so that none of
-# them is left running alone at the end. The model self-test builds its own binary and can wait.
-LONG_TESTS := t_fo_lock t_fo_wander t_resets t_leakage
-TEST_ORDER = $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+# them is left running alone at the end. LONG_TESTS is in the order of their processor time in
+# the coverage build, longest first, and every test of 13 s or more belongs in it. The
+# model self-test builds its own binary and can wait.
+LONG_TESTS := t_fo_lock t_fo_lock_gaps t_fo_wander t_leakage t_resets t_resets_degenerate t_resets_adapt \
+              t_reseed_unlocked t_lock_band_low t_reseed_wait
+TEST_ORDER = $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 
 test-results: $(addprefix $(TB_DIR)/,$(addsuffix .result,$(TEST_ORDER))) \
               $(addprefix $(UNIT_DIR)/,$(addsuffix .result,$(UNIT_TESTS))) $(TB_DIR)/model_selftest.result

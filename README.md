@@ -50,6 +50,9 @@ coverage, the coverage report, the formal proofs and the mutants:
 
     make ci
 
+The formal proofs and the mutants run in one step that shares the two job
+slots, so the long proof of align.skew runs beside the mutant builds.
+
 Single targets are `make lint`, `make test`, `make elab`, `make coverage`,
 `make mutants` and `make formal`. `make mutants ROWS=3,7,12` or
 `make mutants UNITS=mh_wavg,mh_slice` runs part of the mutant table.
@@ -83,25 +86,25 @@ in every clock.
 | Row alignment after a re-seed in configured CMA at +100 MHz | aligned rows at DD-LMS, BER of the subcarrier like the others' | alignment from the first two locked boundaries (lock at word 831), rows within 1.0 degree, BER 3.1e-4 to 4.4e-4 on every subcarrier | `make test` (t_reseed_unlocked) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
 | Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every passing test, with every hold in which an enabled subcarrier carries signal measured against the channel and the hold rule applied only to holds without signal, 477 LSB in t_random before lock, 503 and 65 LSB in t_all_fail and t_reacquire across holds that outlast the loss of every input, 259 LSB by the hold rule in t_fo_lock_gaps and 70 LSB in t_valid_gaps (known issues) | `make test` |
+| Decisions in pilot sync once the signal is back on a subcarrier that carried noise, and from 1,500 words after lock after a pull-in from +67 and -58 MHz (30 dB, 150 kHz transmit laser, SYNC_COUNT 1 and LOSS_COUNT 15) | no run of wrong decisions longer than 64 symbols, no slip counted for a sync that was never real | no wrong decision in sync and no such slip at NUM_SC = 8 and 2 (seed 1). At NUM_SC = 1 a run of 511 symbols and 14 slips after lock at +67 MHz (known issue) | `make test` (t_pilot_noise_return, t_pilot_pullin) |
 | Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB (seed 21) | `make accuracy` |
-| Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.27 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
+| Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.28 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
 | Uncorrected cycle slips per 2^22 symbols per subcarrier, fixed taps | at most 1 | 0 in each of the three runs (16, 32 and 0 output slips, all corrected) | `make accuracy` |
 | Longest slip correction, fixed taps | within 64 symbols | 46, 57 and 0 symbols | `make accuracy` |
 | Es/N0 for a double-precision BER of 1e-2 with adaptation from identity taps (automatic mode on every subcarrier, both models adapting, 65,536 warm-up words) | set by the search | 12.78 dB (seed 21) | `make accuracy` |
-| Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.24 % (seed 21 on the final model), -0.28 % and -0.34 % (seeds 22 and 23 on the model before the restore and re-seed rules of this release) at 12.78 dB | `make accuracy` |
+| Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.24 %, -0.28 % and -0.33 % (seeds 21, 22, 23 at 12.78 dB) | `make accuracy` |
 | Uncorrected cycle slips with adaptation | at most 1 | 0 in each of the three runs (41, 32 and 20 output slips, all corrected) | `make accuracy` |
 | Longest slip correction with adaptation | within 64 symbols | 62, 63 and 59 symbols | `make accuracy` |
-| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 629 s of `make ci` | `make mutants` |
-| Formal properties | proved | 14 properties: csr.idle, csr.wait, csr.marker, wavg.interval, slice_pilot.residual, .slip, .hold and .sequence and latency.lanes, .allowed and .start unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing in 242 s | `make formal` |
+| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 374 s of `make mutants` alone | `make mutants` |
+| Formal properties | proved | 14 properties: csr.idle, csr.wait, csr.marker, wavg.interval, slice_pilot.residual, .slip, .hold and .sequence and latency.lanes, .allowed and .start unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing, align.skew in 191 s and the other 13 in 163 s of `make ci` | `make formal` |
 | Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.7 % (2,082 of 2,130), branches 96.9 % (894 of 923), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
 
 `make accuracy` runs the C model alone, the fixed-tap and the adaptation
 parts after each other, for about 15 minutes on one core, and is not part of
-CI. Seed 21 was rerun on the final model (+0.27 % with fixed taps, -0.24 %
-with adaptation). The slip figures with adaptation for seed 21 are from the
-model with the restore rules before the last three review fixes, and seeds
-22 and 23 were not rerun in this release. Seeds 22 and 23 were run with `ACCURACY_ARGS="1048576 14.58 22"` and,
-for the adaptation part alone, `ACCURACY_ARGS="1048576 12.78 22 0 2"`.
+CI. Its figures above are from the model with the pilot qualifier of
+mh_slice. Seeds 22 and 23 were run with `ACCURACY_ARGS="1048576 14.58 22 0 1"`
+for the fixed-tap part and `ACCURACY_ARGS="1048576 12.78 22 0 2"` for the
+adaptation part.
 
 ### Synthesis
 
@@ -146,7 +149,7 @@ the reset drives and resets are not timed before placement.
 | Small sizes | At NUM_SC = 2 `t_resets_adapt` fails with steps of 84, 300 and 313 LSB when subcarrier 1 enters or leaves the average. The offset of subcarrier 1 swings by up to 250 LSB even with frozen taps, and the cause was not found. At NUM_SC = 1 `t_quadrant_start` leaves decisions two or three quarter turns off with the loop 6 MHz off, which the specification's table of small sizes does not allow, while the test is marked to need two subcarriers. `t_fo_wander` measures 1.386 MHz rms at NUM_SC = 2 and 3.292 MHz at NUM_SC = 1, inside the specification's figures for those sizes (1.6 and 3.3 MHz for 90 % of runs). With the reset LOCK_BAND and LOCK_COUNT, lock within 9,000 clocks is not guaranteed at NUM_SC = 1 and 2, and a lock 112.5 MHz off is not excluded there. CI runs NUM_SC = 8. |
 | Re-seed in configured CMA | A commit of DD-LMS after configured CMA starts no alignment, so where the channel's differential phase between the polarizations moves during CMA the rows stay up to 33 degrees apart (design review 42). Automatic mode aligns at its change to DD-LMS. With CMA_INTERVALS below its legal range two orders of re-seeds, loads and changes leave rows unaligned (design review 40 and 41). A subcarrier in configured CMA that really carries one polarization is re-seeded every 96 clocks. |
 | Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
-| Step check at NUM_SC = 1 and 2 | A load or failure that leaves no subcarrier to carry the common phase holds it while the inputs carry signal, and the step check measures that hold against the channel. At NUM_SC = 2 `t_regs` fails by 97 LSB. At NUM_SC = 1 `t_apb`, `t_coef_load`, `t_coef_load_adapt`, `t_regs`, `t_reference_late`, `t_degenerate`, `t_resets_adapt` and `t_resets_degenerate` fail by 151, 261, 247, 139, 511, 245, 291 and 68 LSB. At NUM_SC = 1 `t_resets_degenerate` also fails its alignment checks (rows YX and YY changed during the alignment, one restore where two were expected), and `t_random` fails with 77 LSB and no chain measured in its second half, both also with the measure before holds with signal were measured against the channel. |
+| Step check at NUM_SC = 1 and 2 | A load or failure that leaves no subcarrier to carry the common phase holds it while the inputs carry signal, and the step check measures that hold against the channel. At NUM_SC = 1 `t_apb`, `t_coef_load`, `t_coef_load_adapt`, `t_reference_late`, `t_degenerate`, `t_resets_adapt` and `t_resets_degenerate` fail by 151, 261, 247, 511, 245, 291 and 68 LSB. At NUM_SC = 1 `t_resets_degenerate` also fails its alignment checks (rows YX and YY changed during the alignment, one restore where two were expected), and `t_random` fails with 77 LSB and no chain measured in its second half, both also with the measure before holds with signal were measured against the channel. |
 | Load of every subcarrier | A probe that added a commit loading every subcarrier to `t_coef_load` at NUM_SC = 8 with 150 kHz per laser held the common phase for 61 words with signal on every input, and the step check measured 185 LSB against the channel, where the hold rule passes the same hold within 23 LSB. The probe is not part of the suite, and no test of `make test` holds the common phase that way at NUM_SC = 8. |
 | Step measure during the reference's gap | The common phase is compared with the reference subcarrier's channel phase, so no step is measured while the reference has its own skew gap (`t_mass_skew_fail` measures none there). The per-word check of the common phase still runs. |
 | Weight-sum proof bounded | `wavg_weights.sum` is bounded at 52 clocks. Unbounded and deeper runs gave no result within 15 minutes. |
@@ -155,5 +158,5 @@ the reset drives and resets are not timed before placement.
 | Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, the mode control of the adaptation and one coefficient update (mh_eq_adapt_tap, 7,078 cells, +173.9 and +19.9 ps setup and hold at WC, +975.8 and +31.0 ps at BC), each with no DRC violation and a passing gate-level check. A second run gave the same figures up to global routing for mh_fo_derotator (35,491 cells, +212.9 ps setup, +45.0 ps hold) and mh_align_sc (15,023 cells and 10 register-file macros, +970.6 and +15.9 ps), both without overflow. mh_fo_derotator was stopped in the first pass of the detailed router for memory, and mh_align_sc had 522 violations left after its second pass when the run ended. mh_slice_sc (56,265 cells), mh_eq_adapt_stats (51,235), mh_eq_adapt_delay (50,424) and mh_fo_detector (48,837) are above 40,000 cells and have no size parameter, so they need their RTL split before layout. The align part of the adaptation (mh_eq_adapt_align, 17,707 cells) reached detailed routing after a global route without overflow, with +428.5 ps setup and +29.1 ps hold at WC, and was stopped there. mh_wavg at NUM_SC = 2 and the error part of the adaptation were synthesized only. The figures are in the implementation document, section Layout. |
 | Gate-level test not run | `make gls` synthesized mh_cpr at NUM_SC = 1 (1,107,377 cells, 72 minutes) and passed the joining, port and cell checks. Its Verilator build (8.8 GB in the first pass, then up to 3 GB for each block, each of which reads the whole netlist) was killed for memory twice, and the Icarus reset check was killed at 7.1 GB, on a 24 GB machine shared with other runs. t_smoke and t_ports have not run on the netlist. The port-only testbench passes on the RTL and fails with one output bit inverted (`make gls-rtl`). |
 | Cell count far above plan | 8.70 million cells at full size against about 2 million planned. |
-| CI time at its limit | A `.ci/run` on a clean clone with an empty HOME, pinned to two cores while a second CI run and other work used the rest of the machine, took 1,968 s: lint, elab and the tests in the coverage build 1,092 s against the 10 minutes of the requirements, the coverage report 5 s, the formal proofs 242 s and the mutants 629 s, of which 326 s were the unmutated baseline builds. Without the second run beside it the mutants took 472 s in the previous release, which would bring the total to about 1,810 s, at the 30 minutes of the requirements. |
+| Lint, elab and tests above 10 minutes in CI | A `.ci/run` on a clean clone with an empty HOME, pinned to two cores of a shared 8-core machine while other builds ran, took 1,298 s and 2,438 s of processor time. Lint, elab and the tests in the coverage build took 745 s against the 10 minutes of the requirements, the coverage report 2 s, and the formal proofs and the mutants 551 s in one step. The first step is bound by processor time, about 350 s for the coverage build of the top-level testbench at NUM_SC = 8 and 602 to 704 s for the tests, so it cannot reach 10 minutes on two cores with the present testbench build. A second run of the same commit under a heavier load took 1,475 s, 861 s of it in lint, elab and the tests. |
 | Release 1.0 not cut | `t_random` and four other tests still fail the pi/32 check, no top-level test has run on a netlist, and the layout of the large units is not complete, so the block is not tagged as a release. |
