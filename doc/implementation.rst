@@ -154,15 +154,12 @@ only input is ``rst_n`` and so lies behind the reset exception.
 Results
 ~~~~~~~
 
-The run of the table was made on the final RTL. The modules that changed
-since the previous release (the adaptation's control, coefficient update and
-tap, the loop filter of mh_fo, mh_wavg_sc, the two modules sized by NUM_SC)
-and the top were synthesized afresh, and the netlists of the other modules
-came from the module runs of the gate-level netlist, which use the same
-sources. The modules took 22 minutes and the rerun of mh_wavg_sc, the loop
-filter and the top 15 minutes, three runs at a time on a shared machine. The
-figures are before placement, at the slow corner and 2,222 ps. Cells and
-area include the 80 register-file macros of mh_align.
+The run of the table was made on the final RTL. The 19 modules whose sources
+did not change in this release were synthesized from its sources in about 35
+minutes, two at a time on a shared machine, and mh_wavg_sc, mh_wavg_weights,
+mh_slice_sc and the top then took 6 minutes. The figures are before
+placement, at the slow corner and 2,222 ps. Cells and area include the 80
+register-file macros of mh_align.
 
 =============  ==========  ==========  ===================================
 Unit           Cells       Area (um2)  Worst setup slack (ps)
@@ -173,26 +170,24 @@ mh_eq_adapt    2,674,227   325,109     +103.9 (in mh_eq_adapt_stats,
                                        dispersion to the settled flag)
 mh_bps         1,546,607   192,007     +202.6 (in mh_bps_sc, input word
                                        into a test-phase rotation)
-mh_fo          695,767     82,399      +110.2 (lock flag of the loop
-                                       filter into the detector sum)
-mh_slice       448,000     55,623      +685.6
-mh_wavg        118,495     15,378      +123.9 (held thresholds to the
+mh_fo          695,685     82,390      +140.0 (in mh_fo_detector, input
+                                       word into the differential product)
+mh_slice       444,472     55,313      +696.8 (in mh_slice_sc, phase into
+                                       the phasor lookup)
+mh_wavg        122,016     15,784      +196.9 (configuration into the
                                        anchor choice)
-mh_align       95,218      18,315      +193.5 (quality into the anchor
+mh_align       95,218      18,315      +245.5 (quality into the anchor
                                        choice of mh_wavg)
-mh_csr         50,188      6,388       +141.2 (configuration into the
+mh_csr         50,188      6,388       +196.9 (configuration into the
                                        anchor choice of mh_wavg)
-Total          8,695,135   1,076,182   +103.9, no failing path
+Total          8,694,610   1,076,157   +103.9, no failing path
 =============  ==========  ==========  ===================================
 
-The first pass of this run found the top at -23.0 ps, from the commit marker
-at the mh_wavg input to the anchor choice. The marker chose between the
-committed and the held outlier and variance thresholds, and the chosen value
-fanned out to the quality comparators of every lane of every subcarrier.
-mh_wavg_sc now compares the block quality with both thresholds and the
-marker selects the result, which leaves the comparators off the marker's
-path. One endpoint is unconstrained, the first-clock flag of mh_csr, which
-only the reset drives.
+The anchor choice of mh_wavg picks the lowest-numbered candidate of each
+rule through a tree of pairs rather than a chain, so the added rules leave
+its paths shorter than before. The worst path of the top is the lock flag of
+the loop filter into the detector sum of mh_fo (+184.7 ps). One endpoint is
+unconstrained, the first-clock flag of mh_csr, which only the reset drives.
 
 The slack of a unit is the worst of its own modules timed alone and of its
 paths at the top. The cells of the adaptation unit are mostly the gradient

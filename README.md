@@ -120,23 +120,20 @@ gets a budget of 555 ps at each port.
 | mh_eq | 3,066,197 | +621.8 ps (mh_eq_sum) |
 | mh_eq_adapt | 2,674,227 | +103.9 ps (mh_eq_adapt_stats), +112.4 ps (mh_eq_adapt_coef), +295.3 ps (mh_eq_adapt_tap) |
 | mh_bps | 1,546,607 | +202.6 ps (mh_bps_sc) |
-| mh_fo | 695,767 | +140.0 ps (mh_fo_detector) |
-| mh_slice | 448,000 | +685.6 ps (mh_slice_sc) |
-| mh_wavg | 118,495 | +216.0 ps (mh_wavg_sc) |
+| mh_fo | 695,685 | +140.0 ps (mh_fo_detector) |
+| mh_slice | 444,472 | +696.8 ps (mh_slice_sc) |
+| mh_wavg | 122,016 | +207.3 ps (mh_wavg_sc) |
 | mh_align | 95,218 | +1,217.4 ps (mh_align_sc, data delay in 80 register-file macros) |
 | mh_csr | 50,188 | timed in the top |
-| mh_cpr, NUM_SC = 8 | 8,695,135 cells, 1,076,182 um2 | +110.2 ps at the top (lock flag of mh_fo_loop to the detector sum of mh_fo) |
+| mh_cpr, NUM_SC = 8 | 8,694,610 cells, 1,076,157 um2 | +184.7 ps at the top (lock flag of mh_fo_loop to the detector sum of mh_fo) |
 
-The run on the final RTL synthesized the modules that changed in this
-release and the top afresh and took the netlists of the unchanged modules
-from the synthesis that `make gls` ran on the same sources. Its first pass
-found the top at -23.0 ps on the path from the commit marker at the mh_wavg
-input to the anchor choice, through the marker's choice of the outlier and
-variance thresholds. mh_wavg_sc now compares the block quality with both
-thresholds and the marker selects the result, and the top meets with
-+110.2 ps. The register read multiplexer (psel to prdata) has +756.0 ps.
-One endpoint is unconstrained, the first-clock flag of mh_csr, which only
-the reset drives and resets are not timed before placement.
+The run on the final RTL synthesized the 19 unchanged modules from the
+sources of this release and then mh_wavg_sc, mh_wavg_weights, mh_slice_sc
+and the top. The anchor choice of mh_wavg, with its new rules, is at
++196.9 ps at the top (configuration to the anchor choice), and the register
+read multiplexer (psel to prdata) has +756.0 ps. One endpoint is
+unconstrained, the first-clock flag of mh_csr, which only the reset drives
+and resets are not timed before placement.
 
 ## Known issues
 
