@@ -1015,17 +1015,13 @@ signal and 256 lanes held while the reference could anchor.
 Results
 ~~~~~~~
 
-The table gives seed 1 of ``make test`` at each size on this release. Every
-other test and unit testbench passes at both sizes. At NUM_SC = 2, 46
-results pass, 4 fail as known issues on step errors alone and 6 fail, four
-of them at once for their minimum of 3. At NUM_SC = 1, 25 pass, 3 fail as
-known issues and 28 fail, 20 of them at once because they need more
-subcarriers. At NUM_SC = 1 a load is carried by the one subcarrier, as
-described under `Holds of the common phase`_. The rows of t_all_fail,
-t_reacquire, t_fo_lock_gaps and t_valid_gaps give single runs of those
-tests under the present rule for holds begun without signal. The whole of
-``make test`` was not run again at NUM_SC = 2 and 1 under that rule, so the
-counts above predate it.
+The table gives seed 1 of ``make test`` at each size on this release, run
+on the final design. Every other test and unit testbench passes at both
+sizes. At NUM_SC = 2, 47 results pass, 6 fail as known issues with listed
+kinds of error alone and 6 fail, four of them at once for their minimum of
+3. At NUM_SC = 1, 28 pass, 6 fail as known issues and 25 fail, 21 of them
+at once because they need more subcarriers. At NUM_SC = 1 a load is carried
+by the one subcarrier, as described under `Holds of the common phase`_.
 
 ========================  ===========================================  ===========================================
 Test                      NUM_SC = 2                                   NUM_SC = 1
@@ -1036,23 +1032,20 @@ t_resets                  passes, reset inside a ramp at word 1,506    passes, w
                                                                        the reset
 t_regs                    passes, step of 0 LSB across the load on     passes, step of 5 LSB across the load on
                           word 6,656, no word held                     word 5,632, no word held
-t_commit_skew             passes, no slip                              passes, 3 slips noted and not judged
-t_reference_late          passes                                       fails, the reference held across the load
-                                                                       for 686 words with signal, 511 LSB against
-                                                                       the channel
-t_apb, t_coef_load,       passes, largest steps 1, 6 and 1 LSB         fail, each load held 61 words with signal,
-t_coef_load_adapt                                                      151, 261 and 247 LSB against the channel
-t_degenerate              passes                                       fails, 245 LSB after a hold of 894 words
-                                                                       with signal
-t_resets_adapt            fails, steps of 84, 300 and 313 LSB          fails, 291 LSB after a hold of 1,326 words
-                                                                       with signal
+t_commit_skew             fails, the hold from word 7,426, begun       fails, the hold from word 3,075, begun
+                          without signal, not measured                 without signal, not measured
+t_skew_reference          passes, largest step 35 LSB                  fails, the hold from word 3,072, begun
+                                                                       without signal, not measured
+t_reference_late          passes                                       fails, 221 LSB against the window before
+                                                                       the change
+t_apb, t_coef_load,       pass, largest steps 1, 6 and 1 LSB           pass, largest steps 5, 9 and 32 LSB
+t_coef_load_adapt
+t_degenerate              passes                                       passes
+t_resets_adapt            fails, steps of 84, 300 and 313 LSB          passes
 t_resets_degenerate       passes                                       fails, rows YX and YY changed during the
-                                                                       alignment and one restore where two were
-                                                                       expected, and 68 LSB after a hold of 2,527
-                                                                       words with signal
-t_random                  fails, steps up to 488 LSB (known issue)     fails, 77 LSB against reference 0 and no
-                                                                       chain measured in the second half (known
-                                                                       issue)
+                                                                       alignment and not derotated at its end
+t_random                  fails, steps up to 493 LSB (known issue)     fails, 77 LSB against reference 0 and
+                                                                       holds not measured (known issue)
 t_all_fail, t_reacquire   fail, 2 and 1 holds begun without signal     fail, 2 and 1 holds begun without signal
                           not measured (known issues)                  not measured (known issues)
 t_fo_lock_gaps            fails, 292 LSB by the hold rule and 5 holds  fails, 8 holds begun without signal not

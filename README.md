@@ -27,8 +27,8 @@ demapper with a fixed latency of 40 clocks at 450 MHz.
 | mh_fo | fourth-power differential detector over every included subcarrier, one symbol apart while acquiring and four symbols apart in lock, second-order loop with acquisition and tracking gains and a gear shift of the proportional gain after lock, integral cleared when lock sets, lock detector that keeps its in-band count over words without any detector term, one NCO with four lane phasors |
 | mh_bps | 16 test phases over a quarter turn, joint over both polarizations, centered 32-symbol window, arg-min and quality, +t and -t rotations from shared products |
 | mh_align | unwrap, symbol-granular skew of 0 to 63 symbols with restart on a skew change, per-lane phases, valids and pilot flags, offset removal, data delay in register-file macros |
-| mh_wavg | per-lane weighted average of the resolved phases against an anchor chain (reference, else the lowest weighted subcarrier that can anchor, else the common phase six words before), noisy and high flags that stop a subcarrier anchoring, restore requests with a wait that covers the skew, offsets re-initialized against the window's first block and refined one interval later, fresh subcarriers kept out of the average until refined, the reference chosen from settled, then healthy, then live subcarriers, the reference kept through a mass skew change, reciprocal weights from the decision-error variance, 16-step ramp with an exact sum, failure and restore, offset trackers, reference selection and handover, SNR estimate |
-| mh_slice | phasor derotation, per-polarization pilot acquisition and cycle-slip correction on one pilot sequence per polarization that steps at every source strobe, also across valid gaps, 16QAM Gray decisions, soft scaling, output balance to 40 clocks |
+| mh_wavg | per-lane weighted average of the resolved phases against an anchor chain (reference, else the lowest weighted subcarrier that can anchor, else a subcarrier that carries signal through its own restore, and the common phase six words before only where no subcarrier carries signal), noisy and high flags that stop a subcarrier anchoring, restore requests with a wait that covers the skew, offsets re-initialized against the window's first block and refined one interval later, fresh subcarriers kept out of the average until refined, the reference chosen from settled, then healthy, then live subcarriers, the reference kept through a mass skew change, reciprocal weights from the decision-error variance, 16-step ramp with an exact sum, failure and restore, offset trackers, reference selection and handover, SNR estimate |
+| mh_slice | phasor derotation, per-polarization pilot acquisition from pilots of locked, settled subcarriers only, cycle-slip correction on one pilot sequence per polarization that steps at every source strobe, also across valid gaps, an early exit for a sync that fails right after recovering before it is confirmed, sync flags and slip counts for confirmed syncs, 16QAM Gray decisions, soft scaling, output balance to 40 clocks |
 | mh_csr | complete register map, shadow and active configuration, commit at superframe boundaries, both resets, status, slip and re-seed counters, adapted-tap readback |
 | mh_ram_1r1w | arrays of at most 4,096 bits in flops, larger ones tiled over the ASAP7 register-file macros, with simulation models of the macros |
 
@@ -51,7 +51,9 @@ coverage, the coverage report, the formal proofs and the mutants:
     make ci
 
 The formal proofs and the mutants run in one step that shares the two job
-slots, so the long proof of align.skew runs beside the mutant builds.
+slots, so the long proof of align.skew runs beside the mutant builds. A test
+in the known issues is listed in `dv/tb/tb.mk` with the kinds of check it
+fails, and `make test` fails on any error of another kind.
 
 Single targets are `make lint`, `make test`, `make elab`, `make coverage`,
 `make mutants` and `make formal`. `make mutants ROWS=3,7,12` or
