@@ -1340,32 +1340,27 @@ other builds ran. Wall times vary with that load, so the processor time of
 the run is given too. The previous column is the release before the changes
 to the third step, the mutant scheduling and the test order.
 
-=======================================  ================  ==================
-Step                                     Previous          This release
-=======================================  ================  ==================
-Lint, elab, coverage build and tests     712 s             745 s
-Coverage report                          2 s               2 s
-Formal proofs and mutants                340 s and 776 s   551 s in one step
-``make ci``                              1,835 s           1,298 s
-Processor time of ``make ci``            2,503 s           2,438 s
-Processor time of the top-level tests    602 s             704 s
-=======================================  ================  ==================
+=======================================  ================  ==================  ==================
+Step                                     Previous          Scheduling change   This release
+=======================================  ================  ==================  ==================
+Lint, elab, coverage build and tests     712 s             745 s               676 s
+Coverage report                          2 s               2 s                 3 s
+Formal proofs and mutants                340 s and 776 s   551 s in one step   613 s in one step
+``make ci``                              1,835 s           1,298 s             1,292 s
+Processor time of ``make ci``            2,503 s           2,438 s             2,569 s
+=======================================  ================  ==================  ==================
 
-The 49 top-level tests ran the same binaries in both runs, so their
-processor time shows how much the load on the other cores slowed the second
-run. The coverage build of the top-level testbench at NUM_SC = 8, built
-alone without ccache, took 348 s of processor time, 58 s in Verilator and
-284 s in the C++ compiler, of which the two optimized groups took 93 s and
-122 s. The first step is therefore bound by processor time and stays above
-10 minutes on two cores. ``make mutants`` alone took 541 s and 707 s of
-processor time with the previous script and 374 s and 601 s with the
-current one, with the same verdict on every row.
-
-A second run of this release under a heavier load on the other cores took
-1,475 s and 2,611 s of processor time, with the tests at 754 s of it. Lint,
-elab and the tests took 861 s there, and the proofs and the mutants 612 s.
-Every verdict, the coverage figures and the mutant table were the same in
-all three runs.
+The middle column is the release's suite before the tests and properties
+that this release adds (t_load_all, t_pilot_noise_return, t_pilot_pullin,
+wavg.anchor and four pilot properties), and the last column is the final
+design with them. The coverage build of the top-level testbench at
+NUM_SC = 8, built alone without ccache, took 348 s of processor time, 58 s in
+Verilator and 284 s in the C++ compiler, of which the two optimized groups
+took 93 s and 122 s. The first step is therefore bound by processor time and
+stays above 10 minutes on two cores. ``make mutants`` alone took 541 s and
+707 s of processor time with the previous script and 374 s and 601 s with
+the current one, with the same verdict on every row. A run of the
+scheduling change under a heavier load on the other cores took 1,475 s.
 
 Bound checkers
 --------------
@@ -1511,6 +1506,32 @@ after reset, which is applied in clock 35 at the earliest, and the first
 ramp step of a second boundary 16 clocks later. Longer ramps, later
 boundaries and the real variances are covered by the concurrent form of the
 same rules in every top-level test.
+
+The averaging and pilot properties are proved on mh_wavg at NUM_SC = 2 and on
+mh_slice_pilot alone, each with every input free that the rest of the block
+drives freely. Their times are from the last ``make ci`` of this release.
+
+====================  ==================  ==========================================================  ==================  ======
+Property              Unit, NUM_SC        Rule                                                        Proof               Time
+====================  ==================  ==========================================================  ==================  ======
+wavg.interval         mh_wavg, 2          two boundaries are at least 16 clocks apart                 unbounded, abc pdr  13 s
+wavg.anchor           mh_wavg, 2          the anchor of every lane is the one that the anchor rules   unbounded, abc pdr  23 s
+                                          of the specification give, taken one after another
+slice_pilot.residual  mh_slice_pilot      a pilot checked in sync adds its residual to k_c modulo 4   unbounded, abc pdr  1 s
+slice_pilot.slip      mh_slice_pilot      a slip pulse exactly at a failed check of a confirmed sync  unbounded, abc pdr  1 s
+slice_pilot.hold      mh_slice_pilot      k_c moves only at a pilot checked in sync or at the pilot   unbounded, abc pdr  1 s
+                                          that declares sync
+slice_pilot.sequence  mh_slice_pilot      in sync every pilot, checked or skipped, steps the          unbounded, abc pdr  1 s
+                                          sequence by one pilot
+slice_pilot.drop      mh_slice_pilot      out of sync, a pilot of a word that is not qualified        unbounded, abc pdr  1 s
+                                          declares no sync and keeps k_c
+slice_pilot.exit      mh_slice_pilot      before confirmation, a failure right after a single pass    unbounded, abc pdr  1 s
+                                          that followed a failed check ends sync
+slice_pilot.keep      mh_slice_pilot      a failure after a passing check keeps sync when LOSS_COUNT  unbounded, abc pdr  2 s
+                                          is 2 or more, unless it ends a young recovery
+slice_pilot.report    mh_slice_pilot      sync is reported exactly while it is declared and has       unbounded, abc pdr  1 s
+                                          passed 8 checks in a row
+====================  ==================  ==========================================================  ==================  ======
 
 Every proof was seen to fail once on a scratch copy of the RTL in which the
 unit was renamed and wrapped in a faulty shell with the same ports.

@@ -87,8 +87,9 @@ in every clock.
 | Lock with LOCK_BAND at half its lower bound (797) at 12.78 dB, +60 MHz, then the reset band committed | no lock while the band is below the bound, then within 9,000 clocks | no lock in 12,000 words, lock 247 words after the commit | `make test` (t_lock_band_low) |
 | Row alignment after a re-seed in configured CMA at +100 MHz | aligned rows at DD-LMS, BER of the subcarrier like the others' | alignment from the first two locked boundaries (lock at word 831), rows within 1.0 degree, BER 3.1e-4 to 4.4e-4 on every subcarrier | `make test` (t_reseed_unlocked) |
 | Weight sum | active weights sum to one within one LSB | exactly 2^20 in every clock of every test, or all zero | `make test` (every test), `make formal` (wavg_weights.sum, bounded to 52 clocks) |
-| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every passing test, with every hold in which an enabled subcarrier carries signal measured against the channel and the hold rule applied only to holds without signal, 477 LSB in t_random before lock, 503 and 65 LSB in t_all_fail and t_reacquire across holds that outlast the loss of every input, 259 LSB by the hold rule in t_fo_lock_gaps and 70 LSB in t_valid_gaps (known issues) | `make test` |
-| Decisions in pilot sync once the signal is back on a subcarrier that carried noise, and from 1,500 words after lock after a pull-in from +67 and -58 MHz (30 dB, 150 kHz transmit laser, SYNC_COUNT 1 and LOSS_COUNT 15) | no run of wrong decisions longer than 64 symbols, no slip counted for a sync that was never real | no wrong decision in sync and no such slip at NUM_SC = 8 and 2 (seed 1). At NUM_SC = 1 a run of 511 symbols and 14 slips after lock at +67 MHz (known issue) | `make test` (t_pilot_noise_return, t_pilot_pullin) |
+| Common phase step at a drop, restore or handover | at most pi/32 (64 LSB) | at most 34 LSB in every passing test, each change and each hold that begins while an enabled subcarrier carries signal measured against the channel, and the hold rule applied only to holds that begin without signal. Known issues: 473 LSB in t_random, 70 LSB in t_valid_gaps, 281 LSB by the hold rule before lock in t_fo_lock_gaps, and the holds after a loss of every input in t_all_fail and t_reacquire not measured | `make test` |
+| Common phase across a load of every subcarrier (22 dB, 150 kHz per laser, identity taps, four loads 1,024 words apart) | within 64 LSB of the channel, no decision lost | steps of -2, 10, 5 and 6 LSB (seed 1), at most 12 LSB over seeds 1 to 6, at most 8 and 10 LSB at NUM_SC = 2 and 1. Wrong decisions about twice as frequent as away from the loads (known issue) | `make test` (t_load_all) |
+| Decisions in pilot sync once the signal is back on a subcarrier that carried noise, and from 1,500 words after lock after a pull-in from +67 and -58 MHz (30 dB, 150 kHz transmit laser, SYNC_COUNT 1 and LOSS_COUNT 15) | no run of wrong decisions longer than 64 symbols, no slip counted for a sync that was never real | no sync declared on noise or before lock. At NUM_SC = 8 no slip and no wrong decision in sync after the pull-in, and after each return of the signal one failed check of the sync carried through the noise, at most 63 wrong decisions and runs of at most 53 symbols (seed 1). At NUM_SC = 1 3 and 2 slips of the phase estimate after lock, each corrected at the next pilot, runs of at most 52 symbols | `make test` (t_pilot_noise_return, t_pilot_pullin) |
 | Es/N0 for a double-precision BER of 1e-2 (150 kHz per laser, 40 MHz with drift, polarization rotation, 3 dB tilt, skews, fixed taps) | set by the search | 14.58 dB (seed 21) | `make accuracy` |
 | Fixed-point BER against double precision, fixed taps, 2^22 symbols per subcarrier | within 10 % | +0.27 %, +0.28 %, +0.19 % (seeds 21, 22, 23 at 14.58 dB) | `make accuracy` |
 | Uncorrected cycle slips per 2^22 symbols per subcarrier, fixed taps | at most 1 | 0 in each of the three runs (16, 32 and 0 output slips, all corrected) | `make accuracy` |
@@ -97,16 +98,16 @@ in every clock.
 | Fixed-point BER against double precision with adaptation, 2^22 symbols per subcarrier | within 10 % | -0.24 %, -0.28 % and -0.33 % (seeds 21, 22, 23 at 12.78 dB) | `make accuracy` |
 | Uncorrected cycle slips with adaptation | at most 1 | 0 in each of the three runs (41, 32 and 20 output slips, all corrected) | `make accuracy` |
 | Longest slip correction with adaptation | within 64 symbols | 62, 63 and 59 symbols | `make accuracy` |
-| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived, in 374 s of `make mutants` alone | `make mutants` |
-| Formal properties | proved | 14 properties: csr.idle, csr.wait, csr.marker, wavg.interval, slice_pilot.residual, .slip, .hold and .sequence and latency.lanes, .allowed and .start unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing, align.skew in 191 s and the other 13 in 163 s of `make ci` | `make formal` |
-| Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.7 % (2,082 of 2,130), branches 96.9 % (894 of 923), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
+| Mutants (30 rows, every unit) | each killed, proved equivalent, or one of at most two waivers | 22 killed, 8 proved equivalent, none waived | `make mutants` |
+| Formal properties | proved | 19 properties: csr.idle, csr.wait, csr.marker, wavg.interval, wavg.anchor, slice_pilot.residual, .slip, .hold, .sequence, .drop, .exit, .keep and .report and latency.lanes, .allowed and .start unbounded (abc pdr), wavg_weights.sum and .zero bounded to 52 clocks, align.skew bounded to 72 clocks, all passing, align.skew in 231 s | `make formal` |
+| Line and branch coverage of the RTL, NUM_SC = 8 | 90 % | lines 97.8 % (2,131 of 2,179), branches 96.9 % (909 of 938), 388 of 389 cover bins hit, the one at zero excluded with its reason | `make coverage` |
 
 `make accuracy` runs the C model alone, the fixed-tap and the adaptation
-parts after each other, for about 15 minutes on one core, and is not part of
-CI. Its figures above are from the model with the pilot qualifier of
-mh_slice. Seeds 22 and 23 were run with `ACCURACY_ARGS="1048576 14.58 22 0 1"`
-for the fixed-tap part and `ACCURACY_ARGS="1048576 12.78 22 0 2"` for the
-adaptation part.
+parts after each other, for about 10 minutes on one core, and is not part of
+CI. Its figures above are from the final model, with the averaging and pilot
+rules of this release, for all three seeds. Seeds 22 and 23 were run with
+`ACCURACY_ARGS="1048576 14.58 22 0 1"` for the fixed-tap part and
+`ACCURACY_ARGS="1048576 12.78 22 0 2"` for the adaptation part.
 
 ### Synthesis
 
@@ -141,21 +142,26 @@ and resets are not timed before placement.
 
 | Item | Reason |
 |---|---|
-| `t_random` fails | With the step measured on the subcarriers left in place and the residual-frequency term, seed 1 at NUM_SC = 8 steps by up to 477 LSB against the pi/32 limit of 64. Every step above the limit in that run comes before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. After lock it measures 4 and 50 LSB, and the second half at most 25 LSB. The hold of 71 words after the second commit (word 8,448) carries signal and is counted as not measured, because that commit changes the enables and the skew of the one subcarrier that stays enabled, so no enabled subcarrier keeps its channel phase through it. The term assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds` passes 7 of 20 seeds at NUM_SC = 8 and 7 of 20 at NUM_SC = 2, and every seed that fails has step errors alone. The second commit of seeds 1, 4, 9 and 11 at NUM_SC = 8 holds the common phase in the same way, and seeds 4, 9 and 11 fail because their second half then measures no chain. The old figure of 91 LSB split into 14 LSB that the compared subcarrier's own channel phase made at its skew change, and -38 and 12 LSB of the design's derotation through the mass skew change and the handover, each inside the limit, with the loop unlocked because the drawn LOCK_BAND lay below the bound that the specification now gives. |
-| `t_all_fail`, `t_fo_lock_gaps`, `t_reacquire` and `t_valid_gaps` fail the step check | In `t_all_fail` the common phase holds from the loss of valid on every subcarrier (aligned word 3,500) to word 4,994 and from the noise on every subcarrier (word 6,172) to word 7,458. No subcarrier restores before the input returns, so both holds carry signal in their last 494 and 379 words, and against the channel from the window before the loss they move by 472 and 503 LSB. In `t_reacquire` the hold from word 1,508 to 4,074 carries signal in its last 566 words and measures 65 LSB. Over 1,000 words without input the lasers walk by about 1,300 LSB rms, more than the quarter turn modulo which the step is taken. In `t_fo_lock_gaps` a hold in which neither enabled subcarrier carries signal fails the hold rule by 259 LSB, where the frequency loop pulls in again, and the closed chains of `t_valid_gaps` measure 68 to 70 LSB, against the limit of 64. Whether the design or the check's windows cause these two figures was not settled. |
-| Planted faults of the t_random check | The re-initialized offset off by 96 LSB fails seed 2 at NUM_SC = 8 (110 LSB by the hold rule) and the handover without its rule fails seed 20 (141 LSB). Each passes on other seeds (5, 18 and 20, and 2, 5, 7, 16 and 18), so the check catches them only where an event exercises them. These runs applied the hold rule to every hold and were not repeated with holds with signal measured against the channel. |
+| `t_random` fails the step check | Seed 1 at NUM_SC = 8 steps by 245, 383, 387, 80 and 473 LSB against the subcarriers left in place, against the pi/32 limit of 64, and a one-word hold at word 13,568 ends with the test and is not measured. The steps come before lock (word 5,100) or while the NCO frequency moves by 4.3 MHz at word 5,441. The residual-frequency term of the measure assumes offsets that stay where they are over an event, while offset tracking moves them by 2^-TRACK_SHIFT of their error in every interval, which the term does not model. `make random-seeds` was last run before the averaging and pilot changes of this release (7 of 20 seeds passed at NUM_SC = 8 and at NUM_SC = 2, every failure by step errors alone). |
+| `t_all_fail` and `t_reacquire` fail the step check | Every input is lost for 1,000 words or more, and the common phase rightly holds. When the inputs return the reference takes the common phase up again without a re-initialized offset, so the hold rule, which compares with the window that re-initialized an offset, has nothing to compare with, and no chain after the release has a baseline. The check counts such an unmeasured hold as a step error (two in `t_all_fail`, one in `t_reacquire`). The relock target is met (509 clocks). |
+| `t_valid_gaps` and `t_fo_lock_gaps` fail the step check | The closed chains of `t_valid_gaps` measure 68, 69 and 70 LSB against the limit of 64, and a one-word hold at word 16,395 is not measured. `t_fo_lock_gaps` fails the hold rule by 281 LSB before lock in its -60 MHz part, and five short holds begun without signal are not measured. Whether the design or the windows of the check cause the 68 to 70 LSB was not settled. |
+| `t_load_all` fails on wrong decisions | Across four loads of every subcarrier the common phase stays within 12 LSB of the channel (seeds 1 to 6 at NUM_SC = 8, and 8 and 10 LSB at NUM_SC = 2 and 1), but the loads about double the rate of wrong decisions, where the test allows none. Seed 1 at NUM_SC = 8 has 3, 0, 3 and 6 wrong decisions in the windows of the loads against 2, 1, 2, 3 and 3 in the equal stretches away from them, and seeds 1 to 6 have 34 in the 5,784 words from the load words on against 71 in 24,504 words away from the windows. A trace of one load in the model shows every weight at zero for 80 words with the reference anchoring alone, and no larger derotation error there. The cause was not found. |
+| Load whose taps turn the anchor's phase | A load of every subcarrier in which the taps of the anchoring subcarrier turn its phase moves the common phase by that turn, and every other subcarrier is off by the difference of the turns until its offset is re-initialized (25 to 40 words at zero skew). A turn of 30 degrees gives 341 LSB against the limit of 64 (design review 52). The specification states it. Carrying the angle of a load into the offset would close it and was not done. |
+| Staggered restores after a load of every subcarrier | Where one subcarrier's restore wait ends a boundary before the reference's, it settles first, becomes the reference with an offset refined against the reference alone, and the common phase moves by that offset's error (22 to 35 LSB rms by the reviewer's estimate, above 64 LSB in up to 7 % of such loads). No test covers it (design review 51). |
+| Pilot sync limits | A slip during acquisition can give a false sync on real signal, about 3e-4 per acquisition at SYNC_COUNT 1 and 1e-4 at the reset value. Such a sync is never reported, but k_c is left wrong until the next sync. A confirmed sync whose subcarrier turns to noise counts its failed checks as slips until LOSS_COUNT failures in a row, and slips in the first 8 checks of a sync are corrected but not counted. In `t_pilot_noise_return` one episode has 63 wrong decisions in sync after the return, against the test's limit of 64, so another seed could fail. |
+| Holds begun with signal and never measured | A hold that begins while a subcarrier carries signal and ends with no baseline for any chain is not an error, so the start-up hold of `t_lock_band_low` (words 96 to 100) is not measured. A chain whose baseline lies after a hold can still count as measuring that hold. |
+| VAR_THRESHOLD under a 3 dB tilt | By the specification's rule that the VAR_THRESHOLD limits apply to the weakest subcarrier, no legal value exists for the 3 dB tilt of `make accuracy` (lower limit about 14,100, above the upper limit of 13,000). This was found by reading the specification and was not checked by a run. |
+| Planted faults of the t_random check | The re-initialized offset off by 96 LSB fails seed 2 at NUM_SC = 8 (110 LSB by the hold rule) and the handover without its rule fails seed 20 (141 LSB). Each passes on other seeds, so the check catches them only where an event exercises them. These runs used the step measure and averaging of the previous release. |
 | t_random narrower than the legal ranges | ADAPT_MODE and the adaptation fields stay at their reset values with frozen taps, so t_random does not draw them from their legal ranges, and the load and mode path of its in-place rule does not run. |
-| Small sizes | At NUM_SC = 2 `t_resets_adapt` fails with steps of 84, 300 and 313 LSB when subcarrier 1 enters or leaves the average. The offset of subcarrier 1 swings by up to 250 LSB even with frozen taps, and the cause was not found. At NUM_SC = 1 `t_quadrant_start` leaves decisions two or three quarter turns off with the loop 6 MHz off, which the specification's table of small sizes does not allow, while the test is marked to need two subcarriers. `t_fo_wander` measures 1.386 MHz rms at NUM_SC = 2 and 3.292 MHz at NUM_SC = 1, inside the specification's figures for those sizes (1.6 and 3.3 MHz for 90 % of runs). With the reset LOCK_BAND and LOCK_COUNT, lock within 9,000 clocks is not guaranteed at NUM_SC = 1 and 2, and a lock 112.5 MHz off is not excluded there. CI runs NUM_SC = 8. |
+| Small sizes | CI runs NUM_SC = 8. At NUM_SC = 2 `make test` has 6 failures besides the listed tests: 4 tests that need three subcarriers, `t_resets_adapt` (steps of 84, 300 and 313 LSB when subcarrier 1 enters or leaves the average, cause not found) and `t_commit_skew` (a hold begun without signal at word 7,426 that nothing measured). At NUM_SC = 1 it has 25: 21 tests that need more subcarriers, `t_reference_late` (221 LSB), `t_resets_degenerate` (rows YX and YY changed during the alignment), and `t_commit_skew` and `t_skew_reference` (holds after a skew change of the only subcarrier that nothing measured). `t_quadrant_start` is marked to need two subcarriers. Run at NUM_SC = 1 in the previous release, it left decisions two or three quarter turns off with the loop 6 MHz off (design review 46), and it was not run at that size since. `t_pilot_pullin` passes at NUM_SC = 1 with 3 and 2 slips of the phase estimate after lock, each corrected at the next pilot. `t_fo_wander` measures 1.386 MHz rms at NUM_SC = 2 and 3.292 MHz at NUM_SC = 1, inside the specification's figures for those sizes. With the reset LOCK_BAND and LOCK_COUNT, lock within 9,000 clocks is not guaranteed at NUM_SC = 1 and 2. |
 | Re-seed in configured CMA | A commit of DD-LMS after configured CMA starts no alignment, so where the channel's differential phase between the polarizations moves during CMA the rows stay up to 33 degrees apart (design review 42). Automatic mode aligns at its change to DD-LMS. With CMA_INTERVALS below its legal range two orders of re-seeds, loads and changes leave rows unaligned (design review 40 and 41). A subcarrier in configured CMA that really carries one polarization is re-seeded every 96 clocks. |
-| Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
-| Step check at NUM_SC = 1 and 2 | A load or failure that leaves no subcarrier to carry the common phase holds it while the inputs carry signal, and the step check measures that hold against the channel. At NUM_SC = 1 `t_apb`, `t_coef_load`, `t_coef_load_adapt`, `t_reference_late`, `t_degenerate`, `t_resets_adapt` and `t_resets_degenerate` fail by 151, 261, 247, 511, 245, 291 and 68 LSB. At NUM_SC = 1 `t_resets_degenerate` also fails its alignment checks (rows YX and YY changed during the alignment, one restore where two were expected), and `t_random` fails with 77 LSB and no chain measured in its second half, both also with the measure before holds with signal were measured against the channel. |
-| Load of every subcarrier | A probe that added a commit loading every subcarrier to `t_coef_load` at NUM_SC = 8 with 150 kHz per laser held the common phase for 61 words with signal on every input, and the step check measured 185 LSB against the channel, where the hold rule passes the same hold within 23 LSB. The probe is not part of the suite, and no test of `make test` holds the common phase that way at NUM_SC = 8. |
+| Frequency loop limits | In lock the detector difference spans four symbols, so a frequency step of more than about 56 MHz is not followed until lock drops. Pilot acquisition needs 8 + SYNC_COUNT checked pilots of a locked, settled subcarrier, and a pilot skipped before the first 8 restarts the count, which takes thousands of words when a source that loses symbols loses a large share of its pilots. |
 | Step measure during the reference's gap | The common phase is compared with the reference subcarrier's channel phase, so no step is measured while the reference has its own skew gap (`t_mass_skew_fail` measures none there). The per-word check of the common phase still runs. |
 | Weight-sum proof bounded | `wavg_weights.sum` is bounded at 52 clocks. Unbounded and deeper runs gave no result within 15 minutes. |
 | Mutant proofs without eqy | The rows settled by equivalence are proved with the Yosys equivalence passes (equiv_make, equiv_simple, equiv_induct) at the row's scope, the engine that eqy's sat strategy drives, rather than through eqy. Through eqy at the top scope one proof outlasted the CI time. |
 | mh_align_sc control outputs unknown after reset | In the gate-level check of the unit, started from x with random inputs, `out_valid` and `out_pilot` of mh_align_sc are x for 13 clocks after reset in the RTL and the netlist alike, because a block marker within the read lag of reset lets through lanes whose register-file words were never written. At the top the marker comes from reset logic and no top-level test sees it. |
-| Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, the mode control of the adaptation and one coefficient update (mh_eq_adapt_tap, 7,078 cells, +173.9 and +19.9 ps setup and hold at WC, +975.8 and +31.0 ps at BC), each with no DRC violation and a passing gate-level check. A second run gave the same figures up to global routing for mh_fo_derotator (35,491 cells, +212.9 ps setup, +45.0 ps hold) and mh_align_sc (15,023 cells and 10 register-file macros, +970.6 and +15.9 ps), both without overflow. mh_fo_derotator was stopped in the first pass of the detailed router for memory, and mh_align_sc had 522 violations left after its second pass when the run ended. mh_slice_sc (56,265 cells), mh_eq_adapt_stats (51,235), mh_eq_adapt_delay (50,424) and mh_fo_detector (48,837) are above 40,000 cells and have no size parameter, so they need their RTL split before layout. The align part of the adaptation (mh_eq_adapt_align, 17,707 cells) reached detailed routing after a global route without overflow, with +428.5 ps setup and +29.1 ps hold at WC, and was stopped there. mh_wavg at NUM_SC = 2 and the error part of the adaptation were synthesized only. The figures are in the implementation document, section Layout. |
+| Layout incomplete after two attempts | `make pnr` routed mh_csr (NUM_SC = 1), one complex multiply and one tap sum of mh_eq, one window sum of mh_bps, the loop filter and the angle of mh_fo, the mode control of the adaptation and one coefficient update (mh_eq_adapt_tap, 7,078 cells, +173.9 and +19.9 ps setup and hold at WC, +975.8 and +31.0 ps at BC), each with no DRC violation and a passing gate-level check. A second run gave the same figures up to global routing for mh_fo_derotator (35,491 cells, +212.9 ps setup, +45.0 ps hold) and mh_align_sc (15,023 cells and 10 register-file macros, +970.6 and +15.9 ps), both without overflow. mh_fo_derotator was stopped in the first pass of the detailed router for memory, and mh_align_sc had 522 violations left after its second pass when the run ended. mh_slice_sc (55,559 cells), mh_eq_adapt_stats (51,235), mh_eq_adapt_delay (50,424) and mh_fo_detector (48,837) are above 40,000 cells and have no size parameter, so they need their RTL split before layout. The align part of the adaptation (mh_eq_adapt_align, 17,707 cells) reached detailed routing after a global route without overflow, with +428.5 ps setup and +29.1 ps hold at WC, and was stopped there. mh_wavg at NUM_SC = 2 and the error part of the adaptation were synthesized only. The RTL of mh_wavg and mh_slice changed in this release, and neither had been laid out, so no layout was repeated. The figures are in the implementation document, section Layout. |
 | Gate-level test not run | `make gls` synthesized mh_cpr at NUM_SC = 1 (1,107,377 cells, 72 minutes) and passed the joining, port and cell checks. Its Verilator build (8.8 GB in the first pass, then up to 3 GB for each block, each of which reads the whole netlist) was killed for memory twice, and the Icarus reset check was killed at 7.1 GB, on a 24 GB machine shared with other runs. t_smoke and t_ports have not run on the netlist. The port-only testbench passes on the RTL and fails with one output bit inverted (`make gls-rtl`). |
-| Cell count far above plan | 8.70 million cells at full size against about 2 million planned. |
-| Lint, elab and tests above 10 minutes in CI | A `.ci/run` on a clean clone with an empty HOME, pinned to two cores of a shared 8-core machine while other builds ran, took 1,298 s and 2,438 s of processor time. Lint, elab and the tests in the coverage build took 745 s against the 10 minutes of the requirements, the coverage report 2 s, and the formal proofs and the mutants 551 s in one step. The first step is bound by processor time, about 350 s for the coverage build of the top-level testbench at NUM_SC = 8 and 602 to 704 s for the tests, so it cannot reach 10 minutes on two cores with the present testbench build. A second run of the same commit under a heavier load took 1,475 s, 861 s of it in lint, elab and the tests. |
-| Release 1.0 not cut | `t_random` and four other tests still fail the pi/32 check, no top-level test has run on a netlist, and the layout of the large units is not complete, so the block is not tagged as a release. |
+| Cell count far above plan | 8.69 million cells at full size against about 2 million planned. |
+| Lint, elab and tests above 10 minutes in CI | The last `.ci/run` of this release, on a clean clone with an empty HOME, pinned to two cores of a shared 8-core machine while other runs used the rest, passed in 1,292 s and 2,569 s of processor time. Lint, elab and the tests in the coverage build took 676 s against the 10 minutes of the requirements, the coverage report 3 s, and the formal proofs and the mutants 613 s in one step. The first step is bound by processor time, about 350 s for the coverage build of the top-level testbench at NUM_SC = 8 and the rest for the tests, so it cannot reach 10 minutes on two cores with the present testbench build. |
+| Release 1.0 not cut | Five tests fail the common phase step check and `t_load_all` loses decisions at a load of every subcarrier, no top-level test has run on a netlist, and the layout of the large units is not complete, so the block is not tagged as a release. |
