@@ -147,7 +147,7 @@ and resets are not timed before placement.
 | `t_valid_gaps` and `t_fo_lock_gaps` fail the step check | The closed chains of `t_valid_gaps` measure 68, 69 and 70 LSB against the limit of 64, and a one-word hold at word 16,395 is not measured. `t_fo_lock_gaps` fails the hold rule by 281 LSB before lock in its -60 MHz part, and five short holds begun without signal are not measured. Whether the design or the windows of the check cause the 68 to 70 LSB was not settled. |
 | `t_load_all` fails on wrong decisions | Across four loads of every subcarrier the common phase stays within 12 LSB of the channel (seeds 1 to 6 at NUM_SC = 8, and 8 and 10 LSB at NUM_SC = 2 and 1), but the loads about double the rate of wrong decisions, where the test allows none. Seed 1 at NUM_SC = 8 has 3, 0, 3 and 6 wrong decisions in the windows of the loads against 2, 1, 2, 3 and 3 in the equal stretches away from them, and seeds 1 to 6 have 34 in the 5,784 words from the load words on against 71 in 24,504 words away from the windows. A trace of one load in the model shows every weight at zero for 80 words with the reference anchoring alone, and no larger derotation error there. The cause was not found. |
 | Load whose taps turn the anchor's phase | A load of every subcarrier in which the taps of the anchoring subcarrier turn its phase moves the common phase by that turn, and every other subcarrier is off by the difference of the turns until its offset is re-initialized (25 to 40 words at zero skew). A turn of 30 degrees gives 341 LSB against the limit of 64 (design review 52). The specification states it. Carrying the angle of a load into the offset would close it and was not done. |
-| Staggered restores after a load of every subcarrier | Where one subcarrier's restore wait ends a boundary before the reference's, it settles first, becomes the reference with an offset refined against the reference alone, and the common phase moves by that offset's error (22 to 35 LSB rms by the reviewer's estimate, above 64 LSB in up to 7 % of such loads). No test covers it (design review 51). |
+| Staggered restores after a load of every subcarrier | Where one subcarrier's restore wait ends a boundary before the reference's, it settles first, becomes the reference with an offset refined against the reference alone, and the common phase moves by that offset's error (22 to 35 LSB rms as estimated in the design review, above 64 LSB in up to 7 % of such loads). No test covers it (design review 51). |
 | Pilot sync limits | A slip during acquisition can give a false sync on real signal, about 3e-4 per acquisition at SYNC_COUNT 1 and 1e-4 at the reset value. Such a sync is never reported, but k_c is left wrong until the next sync. A confirmed sync whose subcarrier turns to noise counts its failed checks as slips until LOSS_COUNT failures in a row, and slips in the first 8 checks of a sync are corrected but not counted. In `t_pilot_noise_return` one episode has 63 wrong decisions in sync after the return, against the test's limit of 64, so another seed could fail. |
 | Holds begun with signal and never measured | A hold that begins while a subcarrier carries signal and ends with no baseline for any chain is not an error, so the start-up hold of `t_lock_band_low` (words 96 to 100) is not measured. A chain whose baseline lies after a hold can still count as measuring that hold. |
 | VAR_THRESHOLD under a 3 dB tilt | By the specification's rule that the VAR_THRESHOLD limits apply to the weakest subcarrier, no legal value exists for the 3 dB tilt of `make accuracy` (lower limit about 14,100, above the upper limit of 13,000). This was found by reading the specification and was not checked by a run. |
